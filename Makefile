@@ -1,0 +1,40 @@
+# nd_fabric_debug build and verification targets
+
+BUILD ?= build
+TOP := nd_fabric_debug
+FLIST := rtl/$(TOP).f
+SMALL := -GNUM_PORTS=2 -GNUM_OUTSTANDING=4
+export TMPDIR ?= /tmp
+
+.PHONY: all lint test elab model formal synth pnr clean
+
+all: lint elab test
+
+# Verilator -Wall and slang on the full-size and the proof-size build
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) -f $(FLIST)
+	verilator --lint-only -Wall --top-module $(TOP) -f $(FLIST) $(SMALL)
+	slang --top $(TOP) -f $(FLIST) -Wextra -Werror
+	slang --top $(TOP) -f $(FLIST) -Wextra -Werror $(SMALL)
+
+test:
+	python3 dv/run_tests.py --build $(BUILD)/test
+
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+model:
+	bash dv/murphi/run.sh $(BUILD)/murphi
+
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal
+
+synth:
+	bash syn/run_synth.sh $(BUILD)/synth
+
+pnr:
+	bash syn/run_pnr.sh $(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,264 @@
+// Shared widths, encodings, bundles and register map of nd_fabric_debug.
+// Included inside a module body, so every name is a localparam.
+
+// Every module takes the whole map and uses a few names of it.
+/* verilator lint_off UNUSEDPARAM */
+
+// AXI4 port widths
+localparam integer ND_ADDR_W = 32;
+localparam integer ND_DATA_W = 64;
+localparam integer ND_STRB_W = 8;
+localparam integer ND_ID_W = 6;
+localparam integer ND_LEN_W = 8;
+localparam integer ND_SIZE_W = 3;
+localparam integer ND_BURST_W = 2;
+localparam integer ND_CACHE_W = 4;
+localparam integer ND_PROT_W = 3;
+localparam integer ND_QOS_W = 4;
+localparam integer ND_RESP_W = 2;
+
+localparam [1:0] ND_BURST_FIXED = 2'd0;
+localparam [1:0] ND_BURST_INCR = 2'd1;
+localparam [1:0] ND_BURST_WRAP = 2'd2;
+
+localparam [1:0] ND_RESP_OKAY = 2'd0;
+localparam [1:0] ND_RESP_EXOKAY = 2'd1;
+localparam [1:0] ND_RESP_SLVERR = 2'd2;
+localparam [1:0] ND_RESP_DECERR = 2'd3;
+
+// AxPROT[1] low marks a secure transaction
+localparam integer ND_PROT_NONSECURE_BIT = 1;
+
+// Global sizes
+localparam integer ND_NUM_FILTERS = 4;
+localparam integer ND_TIME_W = 48;
+localparam integer ND_PORT_IDX_W = 4;
+
+// Run-control granularity
+localparam integer ND_GRAN_W = 2;
+localparam [1:0] ND_GRAN_BEAT = 2'd0;
+localparam [1:0] ND_GRAN_BURST = 2'd1;
+localparam [1:0] ND_GRAN_TXN = 2'd2;
+
+// Shell wait bits (PORT_STATUS[11:4] and sh_wait)
+localparam integer ND_SH_WAIT_W = 6;
+localparam integer ND_SH_WAIT_AW = 0;
+localparam integer ND_SH_WAIT_W_PEND = 1;
+localparam integer ND_SH_WAIT_AR = 2;
+localparam integer ND_SH_WAIT_BURST = 3;
+localparam integer ND_SH_WAIT_WRITES = 4;
+localparam integer ND_SH_WAIT_READS = 5;
+
+// Trigger actions (FLT_ACTION)
+localparam integer ND_ACT_W = 4;
+localparam integer ND_ACT_STOP = 0;
+localparam integer ND_ACT_HALT = 1;
+localparam integer ND_ACT_IRQ = 2;
+localparam integer ND_ACT_TRACE = 3;
+
+// Filter configuration bundle, one per filter in cfg_filter
+localparam integer ND_FLT_EN = 0;
+localparam integer ND_FLT_ADDR_EN = 1;
+localparam integer ND_FLT_DATA_EN = 2;
+localparam integer ND_FLT_ID_EN = 3;
+localparam integer ND_FLT_DIR_EN = 4;
+localparam integer ND_FLT_PROT_EN = 5;
+localparam integer ND_FLT_DIR = 6;
+localparam integer ND_FLT_PROT_VAL_LSB = 7;
+localparam integer ND_FLT_PROT_MASK_LSB = 10;
+localparam integer ND_FLT_ID_VAL_LSB = 13;
+localparam integer ND_FLT_ID_MASK_LSB = 19;
+localparam integer ND_FLT_ADDR_LO_LSB = 25;
+localparam integer ND_FLT_ADDR_HI_LSB = 57;
+localparam integer ND_FLT_DATA_VAL_LSB = 89;
+localparam integer ND_FLT_DATA_MASK_LSB = 153;
+localparam integer ND_FLT_ACTION_LSB = 217;
+localparam integer ND_FLT_THRESH_LSB = 221;
+localparam integer ND_FLT_TRACE_EN = 253;
+localparam integer ND_FLT_W = 254;
+localparam integer ND_THRESH_W = 32;
+
+// Completion bundle from the monitor, one for writes and one for reads
+localparam integer ND_CPL_TRACKED = 0;
+localparam integer ND_CPL_WRITE = 1;
+localparam integer ND_CPL_SECURE = 2;
+localparam integer ND_CPL_DATA_VALID = 3;
+localparam integer ND_CPL_MATCH_LSB = 4;
+localparam integer ND_CPL_ID_LSB = 8;
+localparam integer ND_CPL_LEN_LSB = 14;
+localparam integer ND_CPL_SIZE_LSB = 22;
+localparam integer ND_CPL_BURST_LSB = 25;
+localparam integer ND_CPL_PROT_LSB = 27;
+localparam integer ND_CPL_RESP_LSB = 30;
+localparam integer ND_CPL_ADDR_LSB = 32;
+localparam integer ND_CPL_DATA_LSB = 64;
+localparam integer ND_CPL_ISSUE_LSB = 128;
+localparam integer ND_CPL_DONE_LSB = 176;
+localparam integer ND_CPL_W = 224;
+
+// Trace records, header word fields common to every type
+localparam integer ND_REC_WORD_W = 64;
+localparam integer ND_REC_MAX_WORDS = 4;
+localparam integer ND_REC_BUS_W = 256;
+localparam integer ND_REC_TYPE_LSB = 0;
+localparam integer ND_REC_TYPE_W = 4;
+localparam integer ND_REC_PORT_LSB = 4;
+localparam integer ND_REC_NWORDS_LSB = 8;
+localparam integer ND_REC_SECURE = 10;
+localparam [3:0] ND_REC_PAD = 4'd0;
+localparam [3:0] ND_REC_COMPACT = 4'd1;
+localparam [3:0] ND_REC_FULL = 4'd2;
+localparam [3:0] ND_REC_LOSS = 4'd3;
+
+// Transaction record header (compact and full)
+localparam integer ND_REC_WRITE = 11;
+localparam integer ND_REC_DATA = 12;
+localparam integer ND_REC_REDACTED = 13;
+localparam integer ND_REC_RESP_LSB = 14;
+localparam integer ND_REC_LEN_LSB = 16;
+localparam integer ND_REC_SIZE_LSB = 24;
+localparam integer ND_REC_BURST_LSB = 27;
+localparam integer ND_REC_ID_LSB = 29;
+localparam integer ND_REC_TAIL_LSB = 35;
+localparam integer ND_REC_TAIL_W = 29;
+
+// Records and blocks
+localparam integer ND_SYNC_PERIOD = 256;
+localparam integer ND_BLOCK_WORDS = 64;
+
+// Funnel FIFO per source
+localparam integer ND_FIFO_WORDS = 16;
+localparam integer ND_FIFO_FREE_W = 5;
+localparam integer ND_LOSS_INC_W = 4;
+localparam integer ND_WEIGHT_W = 8;
+
+// Trace buffer
+localparam integer ND_BUF_WORDS = 4096;
+localparam integer ND_BUF_ADDR_W = 12;
+localparam integer ND_RAM_WORDS = 2048;
+localparam integer ND_RAM_ADDR_W = 11;
+
+// Sink memory port
+localparam integer ND_SINK_BURST_BEATS = 16;
+localparam integer ND_SINK_WINDOW = 1024;
+localparam integer ND_SINK_SHARE_W = 11;
+localparam [10:0] ND_SINK_SHARE_DEFAULT = 11'd256;
+
+// Register bus
+localparam integer ND_RB_ADDR_W = 16;
+localparam integer ND_RB_DATA_W = 32;
+localparam integer ND_RB_STRB_W = 4;
+localparam integer ND_RB_LATENCY = 2;
+
+// Register regions
+localparam [15:0] ND_REGION_GLOBAL = 16'h0000;
+localparam [15:0] ND_REGION_RC = 16'h0100;
+localparam [15:0] ND_REGION_FUNNEL = 16'h0200;
+localparam [15:0] ND_REGION_SINK = 16'h0400;
+localparam [15:0] ND_REGION_PORT = 16'h1000;
+localparam [15:0] ND_PORT_STRIDE = 16'h0200;
+localparam [15:0] ND_PORT_EVENT_OFFSET = 16'h0100;
+
+// Global registers
+localparam [15:0] ND_REG_ID = 16'h0000;
+localparam [15:0] ND_REG_PARAMS = 16'h0004;
+localparam [15:0] ND_REG_DBG_CTRL = 16'h0008;
+localparam [15:0] ND_REG_DBG_STATUS = 16'h000C;
+localparam [15:0] ND_REG_COMMIT = 16'h0010;
+localparam [15:0] ND_REG_COMMIT_PENDING = 16'h0014;
+localparam [31:0] ND_ID_VALUE = 32'h4E44_0100;
+
+localparam integer ND_DBG_CTRL_DBG_EN = 0;
+localparam integer ND_DBG_CTRL_SEC_EN = 1;
+localparam integer ND_DBG_CTRL_FN_RST_REQ = 2;
+
+// Run-control registers
+localparam [15:0] ND_REG_RC_CMD = 16'h0100;
+localparam [15:0] ND_REG_RC_PORT_EN = 16'h0104;
+localparam [15:0] ND_REG_RC_STEP_MASK = 16'h0108;
+localparam [15:0] ND_REG_RC_SRC_EN = 16'h010C;
+localparam [15:0] ND_REG_RC_HALT_CTRL = 16'h0110;
+localparam [15:0] ND_REG_RC_STATUS = 16'h0114;
+localparam [15:0] ND_REG_RC_STOP_SRC = 16'h0118;
+localparam [15:0] ND_REG_RC_STOP_TIME_LO = 16'h011C;
+localparam [15:0] ND_REG_RC_STOP_TIME_HI = 16'h0120;
+localparam [15:0] ND_REG_RC_STOPPED = 16'h0124;
+localparam [15:0] ND_REG_RC_SETTLED = 16'h0128;
+localparam [15:0] ND_REG_RC_STEP_PENDING = 16'h012C;
+localparam [15:0] ND_REG_RC_IRQ_STATUS = 16'h0130;
+localparam [15:0] ND_REG_RC_IRQ_EN = 16'h0134;
+localparam [15:0] ND_REG_TIME_LO = 16'h0138;
+localparam [15:0] ND_REG_TIME_HI = 16'h013C;
+localparam [15:0] ND_REG_RC_QUIESCENT = 16'h0140;
+
+localparam integer ND_RC_CMD_STOP = 0;
+localparam integer ND_RC_CMD_CONTINUE = 1;
+localparam integer ND_RC_CMD_STEP = 2;
+
+// Funnel registers
+localparam [15:0] ND_REG_FN_WEIGHT = 16'h0200;
+localparam [15:0] ND_REG_FN_CTRL = 16'h0210;
+localparam [15:0] ND_REG_FN_LOSS = 16'h0240;
+localparam [15:0] ND_REG_FN_RECORDS = 16'h0280;
+localparam [15:0] ND_REG_FN_SEC_DROP = 16'h02C0;
+
+// Sink registers
+localparam [15:0] ND_REG_SNK_CTRL = 16'h0400;
+localparam [15:0] ND_REG_SNK_STATUS = 16'h0404;
+localparam [15:0] ND_REG_SNK_POST_TRIG = 16'h0408;
+localparam [15:0] ND_REG_SNK_WRPTR = 16'h040C;
+localparam [15:0] ND_REG_SNK_RING_BASE = 16'h0410;
+localparam [15:0] ND_REG_SNK_RING_SIZE = 16'h0414;
+localparam [15:0] ND_REG_SNK_RING_RDPTR = 16'h0418;
+localparam [15:0] ND_REG_SNK_SHARE = 16'h041C;
+localparam [15:0] ND_REG_SNK_ERR_ADDR = 16'h0420;
+localparam [15:0] ND_REG_SNK_BUF_ADDR = 16'h0424;
+localparam [15:0] ND_REG_SNK_BUF_DATA_LO = 16'h0428;
+localparam [15:0] ND_REG_SNK_BUF_DATA_HI = 16'h042C;
+localparam [15:0] ND_REG_SNK_WORDS = 16'h0430;
+
+// Port registers, offsets inside a port's block
+localparam [15:0] ND_REG_PORT_RC = 16'h0000;
+localparam [15:0] ND_REG_PORT_STATUS = 16'h0004;
+localparam [15:0] ND_REG_PORT_TRACE = 16'h0008;
+localparam [15:0] ND_REG_PORT_HIST = 16'h000C;
+localparam [15:0] ND_REG_PORT_UNTRACKED = 16'h0010;
+localparam [15:0] ND_REG_FLT_BASE = 16'h0040;
+localparam [15:0] ND_REG_FLT_STRIDE = 16'h0030;
+localparam [15:0] ND_REG_FLT_CTRL = 16'h0000;
+localparam [15:0] ND_REG_FLT_ADDR_LO = 16'h0004;
+localparam [15:0] ND_REG_FLT_ADDR_HI = 16'h0008;
+localparam [15:0] ND_REG_FLT_DATA_LO = 16'h000C;
+localparam [15:0] ND_REG_FLT_DATA_HI = 16'h0010;
+localparam [15:0] ND_REG_FLT_MASK_LO = 16'h0014;
+localparam [15:0] ND_REG_FLT_MASK_HI = 16'h0018;
+localparam [15:0] ND_REG_FLT_THRESH = 16'h001C;
+localparam [15:0] ND_REG_FLT_ACTION = 16'h0020;
+
+// Event unit registers, offsets inside a port's block
+localparam [15:0] ND_REG_EV_CTRL = 16'h0100;
+localparam [15:0] ND_REG_EV_MATCH = 16'h0104;
+localparam [15:0] ND_REG_EV_CYCLES_LO = 16'h0114;
+localparam [15:0] ND_REG_EV_CYCLES_HI = 16'h0118;
+localparam [15:0] ND_REG_EV_BUSY_LO = 16'h011C;
+localparam [15:0] ND_REG_EV_BUSY_HI = 16'h0120;
+localparam [15:0] ND_REG_EV_RLAT_MIN = 16'h0124;
+localparam [15:0] ND_REG_EV_RLAT_MAX = 16'h0128;
+localparam [15:0] ND_REG_EV_RLAT_SUM_LO = 16'h012C;
+localparam [15:0] ND_REG_EV_RLAT_SUM_HI = 16'h0130;
+localparam [15:0] ND_REG_EV_RLAT_COUNT = 16'h0134;
+localparam [15:0] ND_REG_EV_WLAT_MIN = 16'h0138;
+localparam [15:0] ND_REG_EV_WLAT_MAX = 16'h013C;
+localparam [15:0] ND_REG_EV_WLAT_SUM_LO = 16'h0140;
+localparam [15:0] ND_REG_EV_WLAT_SUM_HI = 16'h0144;
+localparam [15:0] ND_REG_EV_WLAT_COUNT = 16'h0148;
+localparam [15:0] ND_REG_EV_CRC = 16'h014C;
+localparam [15:0] ND_REG_EV_TRIG_STATUS = 16'h0150;
+localparam [15:0] ND_REG_EV_RHIST = 16'h0180;
+localparam [15:0] ND_REG_EV_WHIST = 16'h01C0;
+
+localparam integer ND_EV_CTRL_SNAPSHOT = 0;
+localparam integer ND_EV_CTRL_CLEAR = 1;
+localparam integer ND_HIST_BINS = 16;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,194 @@
+/* Register map of nd_fabric_debug as software sees it. */
+#ifndef ND_FABRIC_DEBUG_REGS_H
+#define ND_FABRIC_DEBUG_REGS_H
+
+#include <stdint.h>
+
+/* Blocks */
+#define ND_REGION_GLOBAL            0x0000u
+#define ND_REGION_RC                0x0100u
+#define ND_REGION_FUNNEL            0x0200u
+#define ND_REGION_SINK              0x0400u
+#define ND_PORT_BASE(p)             (0x1000u + 0x200u * (uint32_t)(p))
+
+/* Global control */
+#define ND_ID                       0x0000u
+#define ND_PARAMS                   0x0004u
+#define ND_DBG_CTRL                 0x0008u
+#define ND_DBG_STATUS               0x000Cu
+#define ND_COMMIT                   0x0010u
+#define ND_COMMIT_PENDING           0x0014u
+#define ND_ID_VALUE                 0x4E440100u
+
+#define ND_DBG_CTRL_DBG_EN          (1u << 0)
+#define ND_DBG_CTRL_SEC_EN          (1u << 1)
+#define ND_DBG_CTRL_FN_RST_REQ      (1u << 2)
+
+#define ND_DBG_STATUS_DBGEN         (1u << 0)
+#define ND_DBG_STATUS_SPIDEN        (1u << 1)
+#define ND_DBG_STATUS_DBG_ON        (1u << 2)
+#define ND_DBG_STATUS_SEC_ON        (1u << 3)
+#define ND_DBG_STATUS_FN_RST        (1u << 4)
+
+/* Run control and time */
+#define ND_RC_CMD                   0x0100u
+#define ND_RC_PORT_EN               0x0104u
+#define ND_RC_STEP_MASK             0x0108u
+#define ND_RC_SRC_EN                0x010Cu
+#define ND_RC_HALT_CTRL             0x0110u
+#define ND_RC_STATUS                0x0114u
+#define ND_RC_STOP_SRC              0x0118u
+#define ND_RC_STOP_TIME_LO          0x011Cu
+#define ND_RC_STOP_TIME_HI          0x0120u
+#define ND_RC_STOPPED               0x0124u
+#define ND_RC_SETTLED               0x0128u
+#define ND_RC_STEP_PENDING          0x012Cu
+#define ND_RC_IRQ_STATUS            0x0130u
+#define ND_RC_IRQ_EN                0x0134u
+#define ND_TIME_LO                  0x0138u
+#define ND_TIME_HI                  0x013Cu
+#define ND_RC_QUIESCENT             0x0140u
+
+#define ND_RC_CMD_STOP              (1u << 0)
+#define ND_RC_CMD_CONTINUE          (1u << 1)
+#define ND_RC_CMD_STEP              (1u << 2)
+
+#define ND_RC_SRC_PORTS             (1u << 0)
+#define ND_RC_SRC_HALT(c)           (1u << (1 + (c)))
+#define ND_RC_SRC_PIN               (1u << 5)
+
+#define ND_RC_STATUS_STOPPED        (1u << 0)
+#define ND_RC_STATUS_ALL_STOPPED    (1u << 1)
+#define ND_RC_STATUS_ALL_SETTLED    (1u << 2)
+#define ND_RC_STATUS_IRQ            (1u << 3)
+#define ND_RC_STATUS_TRACE_TRIG     (1u << 4)
+
+#define ND_RC_IRQ_TRIGGER           (1u << 0)
+#define ND_RC_IRQ_STOP              (1u << 1)
+
+/* Trace funnel */
+#define ND_FN_WEIGHT(k)             (0x0200u + 4u * (uint32_t)(k))
+#define ND_FN_CTRL                  0x0210u
+#define ND_FN_LOSS(p)               (0x0240u + 4u * (uint32_t)(p))
+#define ND_FN_RECORDS(p)            (0x0280u + 4u * (uint32_t)(p))
+#define ND_FN_SEC_DROP(p)           (0x02C0u + 4u * (uint32_t)(p))
+
+/* Trace sink */
+#define ND_SNK_CTRL                 0x0400u
+#define ND_SNK_STATUS               0x0404u
+#define ND_SNK_POST_TRIG            0x0408u
+#define ND_SNK_WRPTR                0x040Cu
+#define ND_SNK_RING_BASE            0x0410u
+#define ND_SNK_RING_SIZE            0x0414u
+#define ND_SNK_RING_RDPTR           0x0418u
+#define ND_SNK_SHARE                0x041Cu
+#define ND_SNK_ERR_ADDR             0x0420u
+#define ND_SNK_BUF_ADDR             0x0424u
+#define ND_SNK_BUF_DATA_LO          0x0428u
+#define ND_SNK_BUF_DATA_HI          0x042Cu
+#define ND_SNK_WORDS                0x0430u
+
+/* Port registers, offsets from ND_PORT_BASE(p) */
+#define ND_PORT_RC                  0x0000u
+#define ND_PORT_STATUS              0x0004u
+#define ND_PORT_TRACE               0x0008u
+#define ND_PORT_HIST                0x000Cu
+#define ND_PORT_UNTRACKED           0x0010u
+
+#define ND_GRAN_BEAT                0u
+#define ND_GRAN_BURST               1u
+#define ND_GRAN_TXN                 2u
+
+#define ND_PORT_STATUS_STOPPED      (1u << 0)
+#define ND_PORT_STATUS_SETTLED      (1u << 1)
+#define ND_PORT_STATUS_QUIESCENT    (1u << 2)
+#define ND_PORT_STATUS_STEP_PENDING (1u << 3)
+#define ND_PORT_STATUS_AW_PENDING   (1u << 4)
+#define ND_PORT_STATUS_W_PENDING    (1u << 5)
+#define ND_PORT_STATUS_AR_PENDING   (1u << 6)
+#define ND_PORT_STATUS_BURST_OPEN   (1u << 7)
+#define ND_PORT_STATUS_WRITES       (1u << 8)
+#define ND_PORT_STATUS_READS        (1u << 9)
+#define ND_PORT_STATUS_COMMIT       (1u << 10)
+#define ND_PORT_STATUS_MON_IDLE     (1u << 11)
+
+#define ND_PORT_TRACE_EN(f)         (1u << (f))
+#define ND_PORT_TRACE_DATA          (1u << 4)
+#define ND_PORT_TRACE_STAT_EN       (1u << 5)
+#define ND_PORT_TRACE_STAT_SEL(f)   ((uint32_t)(f) << 6)
+
+/* Filters, offsets from ND_PORT_BASE(p) */
+#define ND_FLT(f)                   (0x0040u + 0x30u * (uint32_t)(f))
+#define ND_FLT_CTRL(f)              (ND_FLT(f) + 0x00u)
+#define ND_FLT_ADDR_LO(f)           (ND_FLT(f) + 0x04u)
+#define ND_FLT_ADDR_HI(f)           (ND_FLT(f) + 0x08u)
+#define ND_FLT_DATA_LO(f)           (ND_FLT(f) + 0x0Cu)
+#define ND_FLT_DATA_HI(f)           (ND_FLT(f) + 0x10u)
+#define ND_FLT_MASK_LO(f)           (ND_FLT(f) + 0x14u)
+#define ND_FLT_MASK_HI(f)           (ND_FLT(f) + 0x18u)
+#define ND_FLT_THRESH(f)            (ND_FLT(f) + 0x1Cu)
+#define ND_FLT_ACTION(f)            (ND_FLT(f) + 0x20u)
+
+#define ND_FLT_CTRL_EN              (1u << 0)
+#define ND_FLT_CTRL_ADDR_EN         (1u << 1)
+#define ND_FLT_CTRL_DATA_EN         (1u << 2)
+#define ND_FLT_CTRL_ID_EN           (1u << 3)
+#define ND_FLT_CTRL_DIR_EN          (1u << 4)
+#define ND_FLT_CTRL_PROT_EN         (1u << 5)
+#define ND_FLT_CTRL_DIR_WRITE       (1u << 6)
+#define ND_FLT_CTRL_PROT_VAL(v)     (((uint32_t)(v) & 7u) << 8)
+#define ND_FLT_CTRL_PROT_MASK(m)    (((uint32_t)(m) & 7u) << 12)
+#define ND_FLT_CTRL_ID_VAL(v)       (((uint32_t)(v) & 0x3Fu) << 16)
+#define ND_FLT_CTRL_ID_MASK(m)      (((uint32_t)(m) & 0x3Fu) << 24)
+
+#define ND_ACT_STOP                 (1u << 0)
+#define ND_ACT_HALT                 (1u << 1)
+#define ND_ACT_IRQ                  (1u << 2)
+#define ND_ACT_TRACE                (1u << 3)
+
+/* Event unit, offsets from ND_PORT_BASE(p) */
+#define ND_EV_CTRL                  0x0100u
+#define ND_EV_MATCH(f)              (0x0104u + 4u * (uint32_t)(f))
+#define ND_EV_CYCLES_LO             0x0114u
+#define ND_EV_CYCLES_HI             0x0118u
+#define ND_EV_BUSY_LO               0x011Cu
+#define ND_EV_BUSY_HI               0x0120u
+#define ND_EV_RLAT_MIN              0x0124u
+#define ND_EV_RLAT_MAX              0x0128u
+#define ND_EV_RLAT_SUM_LO           0x012Cu
+#define ND_EV_RLAT_SUM_HI           0x0130u
+#define ND_EV_RLAT_COUNT            0x0134u
+#define ND_EV_WLAT_MIN              0x0138u
+#define ND_EV_WLAT_MAX              0x013Cu
+#define ND_EV_WLAT_SUM_LO           0x0140u
+#define ND_EV_WLAT_SUM_HI           0x0144u
+#define ND_EV_WLAT_COUNT            0x0148u
+#define ND_EV_CRC                   0x014Cu
+#define ND_EV_TRIG_STATUS           0x0150u
+#define ND_EV_RHIST(b)              (0x0180u + 4u * (uint32_t)(b))
+#define ND_EV_WHIST(b)              (0x01C0u + 4u * (uint32_t)(b))
+
+#define ND_EV_CTRL_SNAPSHOT         (1u << 0)
+#define ND_EV_CTRL_CLEAR            (1u << 1)
+
+/* Trace records */
+#define ND_REC_PAD                  0u
+#define ND_REC_COMPACT              1u
+#define ND_REC_FULL                 2u
+#define ND_REC_LOSS                 3u
+#define ND_REC_TYPE(w)              ((unsigned)((w) & 0xFu))
+#define ND_REC_PORT(w)              ((unsigned)(((w) >> 4) & 0xFu))
+#define ND_REC_NWORDS(w)            ((unsigned)(((w) >> 8) & 0x3u) + 1u)
+#define ND_REC_SECURE(w)            ((unsigned)(((w) >> 10) & 1u))
+#define ND_REC_WRITE(w)             ((unsigned)(((w) >> 11) & 1u))
+#define ND_REC_DATA(w)              ((unsigned)(((w) >> 12) & 1u))
+#define ND_REC_REDACTED(w)          ((unsigned)(((w) >> 13) & 1u))
+#define ND_REC_RESP(w)              ((unsigned)(((w) >> 14) & 0x3u))
+#define ND_REC_LEN(w)               ((unsigned)(((w) >> 16) & 0xFFu))
+#define ND_REC_SIZE(w)              ((unsigned)(((w) >> 24) & 0x7u))
+#define ND_REC_BURST(w)             ((unsigned)(((w) >> 27) & 0x3u))
+#define ND_REC_ID(w)                ((unsigned)(((w) >> 29) & 0x3Fu))
+#define ND_REC_TAIL(w)              ((uint32_t)((w) >> 35))
+#define ND_BLOCK_WORDS              64u
+
+#endif
