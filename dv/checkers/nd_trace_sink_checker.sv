@@ -1,0 +1,80 @@
+// AXI and regulator assertions of the trace sink, bound into every instance
+module nd_trace_sink_checker (
+    input logic clk,
+    input logic dbg_rst_n,
+    input logic fn_rst_n,
+    input logic fn_valid,
+    input logic fn_sop,
+    input logic [63:0] fn_data,
+    input logic snk_ready,
+    input logic snk_awvalid,
+    input logic snk_awready,
+    input logic [31:0] snk_awaddr,
+    input logic [7:0] snk_awlen,
+    input logic snk_wvalid,
+    input logic snk_wready,
+    input logic [63:0] snk_wdata,
+    input logic [7:0] snk_wstrb,
+    input logic snk_wlast,
+    input logic [2:0] ax_ahead_q,
+    input logic [5:0] reg_tokens_q,
+    input logic [5:0] reg_depth,
+    input logic reg_unlimited
+);
+
+  // raised VALIDs are held with their payload
+  a_aw_hold: assert property (@(posedge clk) disable iff (!fn_rst_n)
+    snk_awvalid && !snk_awready |=> snk_awvalid && $stable(snk_awaddr));
+  a_w_hold: assert property (@(posedge clk) disable iff (!fn_rst_n)
+    snk_wvalid && !snk_wready |=> snk_wvalid && $stable(snk_wdata) && $stable(snk_wstrb)
+      && $stable(snk_wlast));
+
+  // a burst never crosses 4 KiB
+  a_4k: assert property (@(posedge clk) disable iff (!fn_rst_n)
+    snk_awvalid |-> ({1'b0, snk_awaddr[11:0]} + ({5'd0, snk_awlen} + 9'd1) * 13'd8) <= 13'h1000);
+
+  a_outstanding: assert property (@(posedge clk) disable iff (!fn_rst_n)
+    ax_ahead_q <= 3'd4);
+
+  // no new burst while the debug reset is applied
+  a_no_aw_dbg: assert property (@(posedge clk) disable iff (!fn_rst_n)
+    !dbg_rst_n && !snk_awvalid |=> !snk_awvalid);
+
+  // the beat on the bus still holds its token against the depth
+  a_bucket: assert property (@(posedge clk) disable iff (!fn_rst_n)
+    !reg_unlimited && $stable(reg_depth) |-> ({1'b0, reg_tokens_q} + {6'd0, snk_wvalid})
+      <= {1'b0, reg_depth});
+
+  // WLAST on every 16th beat
+  logic [3:0] chk_beat;
+  always_ff @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) chk_beat <= 4'd0;
+    else if (snk_wvalid && snk_wready) chk_beat <= chk_beat + 4'd1;
+  end
+  a_wlast: assert property (@(posedge clk) disable iff (!fn_rst_n)
+    snk_wvalid |-> (snk_wlast == (chk_beat == 4'd15)));
+
+endmodule
+
+bind nd_trace_sink nd_trace_sink_checker u_checker (
+    .clk          (clk),
+    .dbg_rst_n    (dbg_rst_n),
+    .fn_rst_n     (fn_rst_n),
+    .fn_valid     (fn_valid),
+    .fn_sop       (fn_sop),
+    .fn_data      (fn_data),
+    .snk_ready    (snk_ready),
+    .snk_awvalid  (snk_awvalid),
+    .snk_awready  (snk_awready),
+    .snk_awaddr   (snk_awaddr),
+    .snk_awlen    (snk_awlen),
+    .snk_wvalid   (snk_wvalid),
+    .snk_wready   (snk_wready),
+    .snk_wdata    (snk_wdata),
+    .snk_wstrb    (snk_wstrb),
+    .snk_wlast    (snk_wlast),
+    .ax_ahead_q   (u_axi.ax_ahead_q),
+    .reg_tokens_q (u_axi.u_regulator.reg_tokens_q),
+    .reg_depth    (u_axi.u_regulator.depth),
+    .reg_unlimited(u_axi.u_regulator.reg_unlimited)
+);

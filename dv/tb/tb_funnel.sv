@@ -1,0 +1,549 @@
+// Unit testbench of the trace funnel
+module tb_funnel;
+
+  localparam int P = 16;
+  localparam int WORD_W = 64;
+  localparam int REC_BUS_W = 256;
+  localparam int WINDOW = 8192;
+  localparam int MAX_CYCLES = 400000;
+
+  typedef struct {
+    int unsigned seq;
+    int          len;
+    bit          sec;
+    bit          compact;
+    logic [63:0] words[4];
+    longint      push_cycle;
+    bit          visible;
+    bit          dropped;
+  } rec_t;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic dbg_rst_n = 1'b0;
+  logic sec_dbg_en = 1'b1;
+  logic [P-1:0] enc_rec_valid = '0;
+  logic [P*REC_BUS_W-1:0] enc_rec_data = '0;
+  logic [P*2-1:0] enc_rec_nwords_m1 = '0;
+  logic [P-1:0] enc_rec_secure = '0;
+  logic [P*4-1:0] enc_loss_inc = '0;
+  wire [P*5-1:0] fn_free;
+  wire [P*4-1:0] fn_drop;
+  wire fn_valid;
+  wire [63:0] fn_data;
+  wire fn_sop;
+  wire fn_eop;
+  wire fn_secure;
+  logic snk_ready = 1'b1;
+  wire fn_idle;
+  logic rb_valid = 1'b0;
+  logic rb_write = 1'b0;
+  logic [15:0] rb_addr = '0;
+  logic [31:0] rb_wdata = '0;
+  logic [3:0] rb_wstrb = '0;
+  logic rb_secure = 1'b0;
+  wire rb_hit;
+  wire [31:0] rb_rdata;
+
+  nd_trace_funnel #(
+      .NUM_PORTS(P)
+  ) dut (
+      .clk              (clk),
+      .dbg_rst_n        (dbg_rst_n),
+      .sec_dbg_en       (sec_dbg_en),
+      .enc_rec_valid    (enc_rec_valid),
+      .enc_rec_data     (enc_rec_data),
+      .enc_rec_nwords_m1(enc_rec_nwords_m1),
+      .enc_rec_secure   (enc_rec_secure),
+      .enc_loss_inc     (enc_loss_inc),
+      .fn_free          (fn_free),
+      .fn_drop          (fn_drop),
+      .fn_valid         (fn_valid),
+      .fn_data          (fn_data),
+      .fn_sop           (fn_sop),
+      .fn_eop           (fn_eop),
+      .fn_secure        (fn_secure),
+      .snk_ready        (snk_ready),
+      .fn_idle          (fn_idle),
+      .rb_valid         (rb_valid),
+      .rb_write         (rb_write),
+      .rb_addr          (rb_addr),
+      .rb_wdata         (rb_wdata),
+      .rb_wstrb         (rb_wstrb),
+      .rb_secure        (rb_secure),
+      .rb_hit           (rb_hit),
+      .rb_rdata         (rb_rdata)
+  );
+
+  // Test settings
+  string test_name;
+  int unsigned seed;
+  int src_pct[P];          // push attempt per cycle, percent
+  int burst_on_pct;        // bursty sources: chance to switch on
+  int burst_off_pct;
+  bit src_on[P];
+  int ready_pct = 100;
+  int secure_pct = 0;
+  int compact_pct = 50;
+  int loss_pct = 0;
+  int min_len = 1;
+  int max_len = 4;
+  int weight[P];
+  bit gen_stop = 1'b0;
+  bit fair_check = 1'b0;
+  bit bound_check = 1'b0;
+  longint fair_from = 0;
+  longint fair_to = 0;
+
+  // Model state
+  rec_t q[P][$];
+  int unsigned seq_next[P];
+  bit gate[P];
+  longint offered[P];
+  longint accepted[P];
+  longint delivered[P];
+  longint model_drop[P];
+  longint model_sec_drop[P];
+  longint loss_sum[P];
+  longint drop_seen[P];
+  int flush_pending[P][$];
+  bit flush_armed = 1'b0;
+  longint cycle = 0;
+  longint last_fall = -100;
+  bit sec_prev = 1'b1;
+  bit prev_valid = 1'b0;
+  bit prev_hs = 1'b0;
+  bit in_rec = 1'b0;
+  int cur_src = 0;
+  int cur_word = 0;
+  int cum[P][$];
+  int fails = 0;
+
+  task automatic fail(string msg);
+    if (fails == 0) begin
+      $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cycle, msg);
+    end
+    fails++;
+    $fatal(1, "stopping on first failure");
+  endtask
+
+  function automatic int find_next(int s);
+    // drop dropped records at the head, return index of the first live record
+    while (q[s].size() > 0 && q[s][0].dropped) begin
+      void'(q[s].pop_front());
+    end
+    return (q[s].size() > 0) ? 0 : -1;
+  endfunction
+
+  // Monitor and model, one step per cycle
+  always @(posedge clk) begin
+    if (dbg_rst_n) begin
+      bit fall;
+      bit new_word;
+      bit hs;
+      cycle++;
+      fall = sec_prev && !sec_dbg_en;
+      hs = fn_valid && snk_ready;
+      new_word = fn_valid && (!prev_valid || prev_hs);
+
+      // Output: visibility of a new record
+      if (new_word && fn_sop) begin
+        int s;
+        int i;
+        int unsigned sq;
+        s = int'(fn_data[7:4]);
+        sq = fn_data[63:35];
+        if (in_rec) fail("sop inside a record");
+        i = find_next(s);
+        if (i < 0) fail($sformatf("source %0d delivered a record that was never accepted", s));
+        if (q[s][0].seq != sq) begin
+          fail($sformatf("source %0d out of order: expected seq %0d, seen %0d", s, q[s][0].seq, sq));
+        end
+        if (q[s][0].visible) fail("record started twice");
+        q[s][0].visible = 1'b1;
+      end
+
+      // Output: words at the handshake
+      if (hs) begin
+        int s;
+        if (fn_sop) begin
+          s = int'(fn_data[7:4]);
+          in_rec = 1'b1;
+          cur_src = s;
+          cur_word = 0;
+        end else if (!in_rec) begin
+          fail("word outside a record");
+        end
+        s = cur_src;
+        if (q[s].size() == 0 || !q[s][0].visible) fail("handshake without a started record");
+        if (fn_data !== q[s][0].words[cur_word]) begin
+          fail($sformatf("source %0d seq %0d word %0d: expected %h, seen %h", s, q[s][0].seq,
+                         cur_word, q[s][0].words[cur_word], fn_data));
+        end
+        if (fn_secure !== q[s][0].sec) fail("secure flag differs");
+        if (fn_eop !== (cur_word == q[s][0].len - 1)) fail("eop misplaced");
+        cur_word++;
+        if (fn_eop) begin
+          void'(q[s].pop_front());
+          delivered[s]++;
+          in_rec = 1'b0;
+        end
+      end
+      for (int s = 0; s < P; s++) begin
+        cum[s].push_back(int'(delivered[s]));
+      end
+
+      // Flush of the previous cycle, now that the started record is known
+      if (flush_armed) begin
+        for (int s = 0; s < P; s++) begin
+          int n;
+          n = 0;
+          foreach (q[s][k]) begin
+            if (!q[s][k].visible && !q[s][k].dropped && (q[s][k].push_cycle < cycle)) begin
+              foreach (flush_pending[s][m]) begin
+                if (flush_pending[s][m] == q[s][k].seq) begin
+                  q[s][k].dropped = 1'b1;
+                  n++;
+                end
+              end
+            end
+          end
+          model_drop[s] += n;
+          model_sec_drop[s] += n;
+          if (n > 0) gate[s] = 1'b1;
+          flush_pending[s].delete();
+        end
+        flush_armed = 1'b0;
+      end
+
+      // Bubble check
+      if (!fn_valid && (cycle > last_fall + 8)) begin
+        for (int s = 0; s < P; s++) begin
+          foreach (q[s][k]) begin
+            if (!q[s][k].dropped && !q[s][k].visible && (q[s][k].push_cycle <= cycle - 3)) begin
+              fail($sformatf("bubble while source %0d seq %0d waits since cycle %0d", s,
+                             q[s][k].seq, q[s][k].push_cycle));
+            end
+          end
+        end
+      end
+
+      // Pushes of this cycle
+      if (fall) begin
+        last_fall = cycle;
+        for (int s = 0; s < P; s++) begin
+          bit any_sec;
+          any_sec = enc_rec_valid[s] && enc_rec_secure[s];
+          foreach (q[s][k]) begin
+            if (!q[s][k].visible && !q[s][k].dropped && q[s][k].sec) any_sec = 1'b1;
+          end
+          if (any_sec) begin
+            foreach (q[s][k]) begin
+              if (!q[s][k].visible && !q[s][k].dropped) flush_pending[s].push_back(q[s][k].seq);
+            end
+            flush_armed = 1'b1;
+          end
+        end
+      end
+      for (int s = 0; s < P; s++) begin
+        loss_sum[s] += enc_loss_inc[s*4+:4];
+        drop_seen[s] += fn_drop[s*4+:4];
+        if (enc_rec_valid[s]) begin
+          rec_t r;
+          bit flushed;
+          bit drop_sec;
+          bit drop_gate;
+          r.len = int'(enc_rec_nwords_m1[s*2+:2]) + 1;
+          for (int w = 0; w < 4; w++) r.words[w] = enc_rec_data[s*REC_BUS_W+w*WORD_W+:WORD_W];
+          r.seq = r.words[0][63:35];
+          r.sec = enc_rec_secure[s];
+          r.compact = r.words[0][3:0] == 4'd1;
+          r.push_cycle = cycle;
+          r.visible = 1'b0;
+          r.dropped = 1'b0;
+          offered[s]++;
+          flushed = 1'b0;
+          foreach (flush_pending[s][m]) flushed = 1'b1;
+          flushed = flushed || (fall && r.sec);
+          drop_sec = r.sec && !sec_dbg_en;
+          drop_gate = gate[s] && r.compact;
+          if (flushed || drop_sec || drop_gate) begin
+            model_drop[s]++;
+            if (flushed || drop_sec) model_sec_drop[s]++;
+            gate[s] = 1'b1;
+          end else begin
+            accepted[s]++;
+            q[s].push_back(r);
+            if (!r.compact) gate[s] = 1'b0;
+          end
+        end
+      end
+      sec_prev = sec_dbg_en;
+      prev_valid = fn_valid;
+      prev_hs = hs;
+      if (cycle > MAX_CYCLES) fail("watchdog");
+    end
+  end
+
+  // Sources and sink, decided for the next cycle
+  always @(posedge clk) begin
+    if (dbg_rst_n) begin
+      for (int s = 0; s < P; s++) begin
+        int credit;
+        int len;
+        logic [63:0] words[4];
+        credit = int'(fn_free[s*5+:5]) - (enc_rec_valid[s] ? int'(enc_rec_nwords_m1[s*2+:2]) + 1 : 0);
+        if (burst_on_pct > 0) begin
+          if (src_on[s] && ($urandom_range(99) < burst_off_pct)) src_on[s] = 1'b0;
+          else if (!src_on[s] && ($urandom_range(99) < burst_on_pct)) src_on[s] = 1'b1;
+        end else begin
+          src_on[s] = 1'b1;
+        end
+        len = $urandom_range(max_len, min_len);
+        enc_loss_inc[s*4+:4] <= (!gen_stop && (loss_pct > 0) && ($urandom_range(99) < loss_pct)) ?
+            4'($urandom_range(15, 1)) : 4'd0;
+        if (!gen_stop && src_on[s] && (len <= credit) && ($urandom_range(99) < src_pct[s])) begin
+          bit sec;
+          bit compact;
+          sec = $urandom_range(99) < secure_pct;
+          compact = $urandom_range(99) < compact_pct;
+          for (int w = 0; w < 4; w++) words[w] = {$urandom, $urandom};
+          words[0][3:0] = compact ? 4'd1 : 4'd2;
+          words[0][7:4] = 4'(s);
+          words[0][9:8] = 2'(len - 1);
+          words[0][10] = sec;
+          words[0][63:35] = 29'(seq_next[s]);
+          seq_next[s]++;
+          enc_rec_valid[s] <= 1'b1;
+          enc_rec_nwords_m1[s*2+:2] <= 2'(len - 1);
+          enc_rec_secure[s] <= sec;
+          for (int w = 0; w < 4; w++) begin
+            enc_rec_data[s*REC_BUS_W+w*WORD_W+:WORD_W] <= (w < len) ? words[w] : {$urandom, $urandom};
+          end
+        end else begin
+          enc_rec_valid[s] <= 1'b0;
+        end
+      end
+      snk_ready <= $urandom_range(99) < ready_pct;
+    end
+  end
+
+  // Register bus master, answer two cycles after the request
+  task automatic rb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                           input logic [3:0] strb, output logic [31:0] rdata);
+    @(posedge clk);
+    rb_valid <= 1'b1;
+    rb_write <= write;
+    rb_addr <= addr;
+    rb_wdata <= wdata;
+    rb_wstrb <= strb;
+    @(posedge clk);
+    rb_valid <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    if (rb_hit !== 1'b1) fail($sformatf("no rb_hit for address %h", addr));
+    rdata = rb_rdata;
+  endtask
+
+  task automatic rb_write_reg(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    rb_access(1'b1, addr, data, 4'hF, unused);
+  endtask
+
+  task automatic rb_expect(input logic [15:0] addr, input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    rb_access(1'b0, addr, '0, 4'h0, data);
+    if (data !== expected) fail($sformatf("%s: expected %0d (%h), read %0d (%h)", what, expected,
+                                          expected, data, data));
+  endtask
+
+  task automatic set_weights();
+    for (int k = 0; k < 4; k++) begin
+      rb_write_reg(16'h0200 + 16'(4 * k), {8'(weight[4*k+3]), 8'(weight[4*k+2]), 8'(weight[4*k+1]),
+                                             8'(weight[4*k])});
+    end
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int guard;
+    gen_stop = 1'b1;
+    ready_pct = 100;
+    guard = 0;
+    wait_cycles(4);
+    while (!fn_idle) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 20000) fail("funnel never idle after the sources stopped");
+    end
+    wait_cycles(4);
+  endtask
+
+  // Accounting against the model and the counters
+  task automatic check_accounts();
+    for (int s = 0; s < P; s++) begin
+      longint live;
+      live = 0;
+      foreach (q[s][k]) if (!q[s][k].dropped) live++;
+      if (live != 0) fail($sformatf("source %0d: %0d accepted records never delivered", s, live));
+      if (delivered[s] + model_drop[s] != offered[s]) begin
+        fail($sformatf("source %0d: delivered %0d + dropped %0d != offered %0d", s, delivered[s],
+                       model_drop[s], offered[s]));
+      end
+      if (drop_seen[s] != model_drop[s]) begin
+        fail($sformatf("source %0d: fn_drop reported %0d, model %0d", s, drop_seen[s],
+                       model_drop[s]));
+      end
+      rb_expect(16'h0280 + 16'(4 * s), 32'(delivered[s]), $sformatf("FN_RECORDS[%0d]", s));
+      rb_expect(16'h0240 + 16'(4 * s), 32'(model_drop[s] + loss_sum[s]), $sformatf("FN_LOSS[%0d]", s));
+      rb_expect(16'h02C0 + 16'(4 * s), 32'(model_sec_drop[s]), $sformatf("FN_SEC_DROP[%0d]", s));
+    end
+  endtask
+
+  // Share of every source in every window against its weight share
+  task automatic check_fairness(real tolerance, bit use_bound);
+    int wsum;
+    longint checked;
+    wsum = 0;
+    for (int s = 0; s < P; s++) wsum += (weight[s] == 0) ? 1 : weight[s];
+    checked = 0;
+    for (longint t = fair_from; t + WINDOW <= fair_to; t++) begin
+      int total;
+      total = 0;
+      for (int s = 0; s < P; s++) total += cum[s][t+WINDOW-1] - cum[s][t-1];
+      for (int s = 0; s < P; s++) begin
+        int count;
+        int w;
+        real expected;
+        real err;
+        w = (weight[s] == 0) ? 1 : weight[s];
+        count = cum[s][t+WINDOW-1] - cum[s][t-1];
+        expected = real'(total) * real'(w) / real'(wsum);
+        err = (real'(count) > expected) ? real'(count) - expected : expected - real'(count);
+        if (use_bound) begin
+          if (err > real'(w) + 2.0) begin
+            fail($sformatf("window at %0d: source %0d weight %0d got %0d, share %0.1f", t, s, w,
+                           count, expected));
+          end
+        end else if (err > tolerance * expected) begin
+          fail($sformatf("window at %0d: source %0d weight %0d got %0d, share %0.1f (%0.2f%%)", t, s,
+                         w, count, expected, 100.0 * err / expected));
+        end
+        checked++;
+      end
+    end
+    if (checked == 0) fail("no fairness window checked");
+    $display("fairness: %0d source windows checked", checked);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "fair_equal";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int s = 0; s < P; s++) begin
+      src_pct[s] = 100;
+      weight[s] = 1;
+      src_on[s] = 1'b1;
+    end
+    burst_on_pct = 0;
+    burst_off_pct = 0;
+
+    repeat (5) @(posedge clk);
+    dbg_rst_n <= 1'b1;
+    @(posedge clk);
+
+    case (test_name)
+      "fair_equal", "fair_weights", "weights_random": begin
+        if (test_name == "fair_weights") for (int s = 0; s < P; s++) weight[s] = (s % 4) + 1;
+        if (test_name == "weights_random") for (int s = 0; s < P; s++) weight[s] = $urandom_range(255);
+        gen_stop = 1'b1;
+        set_weights();
+        gen_stop = 1'b0;
+        wait_cycles(500);
+        fair_from = cycle;
+        wait_cycles((test_name == "weights_random") ? 60000 : 40000);
+        fair_to = cycle;
+        drain();
+        check_fairness(0.05, test_name == "weights_random");
+        check_accounts();
+      end
+      "bursty_stall": begin
+        for (int s = 0; s < P; s++) begin
+          weight[s] = $urandom_range(8);
+          src_pct[s] = $urandom_range(100, 10);
+        end
+        burst_on_pct = 5;
+        burst_off_pct = 3;
+        ready_pct = 60;
+        loss_pct = 5;
+        compact_pct = 70;
+        gen_stop = 1'b1;
+        set_weights();
+        gen_stop = 1'b0;
+        wait_cycles(30000);
+        drain();
+        check_accounts();
+      end
+      "one_word": begin
+        min_len = 1;
+        max_len = 1;
+        for (int s = 0; s < P; s++) src_pct[s] = (s < 3) ? 100 : 20;
+        wait_cycles(20000);
+        drain();
+        check_accounts();
+      end
+      "secure_withdraw": begin
+        secure_pct = 30;
+        compact_pct = 60;
+        for (int s = 0; s < P; s++) src_pct[s] = $urandom_range(100, 20);
+        for (int round = 0; round < 6; round++) begin
+          wait_cycles($urandom_range(3000, 500));
+          // stall the sink so the FIFOs hold records when secure debug goes away
+          ready_pct = 0;
+          wait_cycles(100);
+          sec_dbg_en <= 1'b0;
+          wait_cycles($urandom_range(200, 20));
+          ready_pct = 70;
+          wait_cycles($urandom_range(2000, 200));
+          sec_dbg_en <= 1'b1;
+        end
+        drain();
+        check_accounts();
+        begin
+          longint total;
+          total = 0;
+          for (int s = 0; s < P; s++) total += model_sec_drop[s];
+          if (total == 0) fail("no record was dropped on withdrawal, the test did not exercise it");
+          $display("secure drops: %0d", total);
+        end
+      end
+      "regs": begin
+        gen_stop = 1'b1;
+        for (int k = 0; k < 4; k++) rb_expect(16'h0200 + 16'(4 * k), 32'h0101_0101, "FN_WEIGHT reset");
+        rb_access(1'b1, 16'h0204, 32'hA1B2_C3D4, 4'b0101, data);
+        rb_expect(16'h0204, 32'h01B2_01D4, "FN_WEIGHT byte strobes");
+        rb_expect(16'h0210, 32'h0, "FN_CTRL");
+        gen_stop = 1'b0;
+        loss_pct = 20;
+        wait_cycles(3000);
+        drain();
+        check_accounts();
+        rb_write_reg(16'h0210, 32'h1);
+        for (int s = 0; s < P; s++) begin
+          rb_expect(16'h0240 + 16'(4 * s), 32'h0, "FN_LOSS after clear");
+          rb_expect(16'h0280 + 16'(4 * s), 32'h0, "FN_RECORDS after clear");
+        end
+      end
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    $display("RESULT PASS %s seed=%0d", test_name, seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/nd_ram_sp.v
+rtl/nd_trace_sink_regulator.v
+rtl/nd_trace_sink_axi.v
+rtl/nd_trace_sink.v
+dv/checkers/nd_trace_sink_checker.sv
+dv/tb/tb_sink.sv

@@ -1,0 +1,774 @@
+// Unit testbench of the trace sink, with an AXI4 memory model on its write port
+module tb_sink;
+
+  localparam int MAX_CYCLES = 600000;
+  localparam int WINDOW = 1024;
+
+  localparam logic [15:0] R_CTRL = 16'h0400;
+  localparam logic [15:0] R_STATUS = 16'h0404;
+  localparam logic [15:0] R_POST_TRIG = 16'h0408;
+  localparam logic [15:0] R_WRPTR = 16'h040C;
+  localparam logic [15:0] R_RING_BASE = 16'h0410;
+  localparam logic [15:0] R_RING_SIZE = 16'h0414;
+  localparam logic [15:0] R_RING_RDPTR = 16'h0418;
+  localparam logic [15:0] R_SHARE = 16'h041C;
+  localparam logic [15:0] R_ERR_ADDR = 16'h0420;
+  localparam logic [15:0] R_BUF_ADDR = 16'h0424;
+  localparam logic [15:0] R_BUF_LO = 16'h0428;
+  localparam logic [15:0] R_BUF_HI = 16'h042C;
+  localparam logic [15:0] R_WORDS = 16'h0430;
+
+  localparam int C_ENABLE = 1;
+  localparam int C_MODE = 2;
+  localparam int C_STOP = 4;
+  localparam int C_CLEAR = 8;
+  localparam int C_FLUSH = 16;
+
+  localparam int S_FULL = 0;
+  localparam int S_TRIG = 1;
+  localparam int S_FROZEN = 2;
+  localparam int S_ERROR = 3;
+  localparam int S_WRAPPED = 4;
+  localparam int S_SECURE = 5;
+  localparam int S_LOCKED = 6;
+  localparam int S_IDLE = 7;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic dbg_rst_n = 1'b0;
+  logic fn_rst_n = 1'b0;
+  logic sec_dbg_en = 1'b1;
+  logic fn_valid = 1'b0;
+  logic [63:0] fn_data = '0;
+  logic fn_sop = 1'b0;
+  logic fn_eop = 1'b0;
+  logic fn_secure = 1'b0;
+  wire snk_ready;
+  logic trace_trigger = 1'b0;
+  wire snk_sync_req;
+  wire snk_awvalid;
+  logic snk_awready = 1'b0;
+  wire [5:0] snk_awid;
+  wire [31:0] snk_awaddr;
+  wire [7:0] snk_awlen;
+  wire [2:0] snk_awsize;
+  wire [1:0] snk_awburst;
+  wire [3:0] snk_awcache;
+  wire [2:0] snk_awprot;
+  wire snk_wvalid;
+  logic snk_wready = 1'b0;
+  wire [63:0] snk_wdata;
+  wire [7:0] snk_wstrb;
+  wire snk_wlast;
+  logic snk_bvalid = 1'b0;
+  wire snk_bready;
+  logic [5:0] snk_bid = '0;
+  logic [1:0] snk_bresp = '0;
+  logic rb_valid = 1'b0;
+  logic rb_write = 1'b0;
+  logic [15:0] rb_addr = '0;
+  logic [31:0] rb_wdata = '0;
+  logic [3:0] rb_wstrb = '0;
+  logic rb_secure = 1'b0;
+  wire rb_hit;
+  wire [31:0] rb_rdata;
+
+  nd_trace_sink dut (
+      .clk          (clk),
+      .dbg_rst_n    (dbg_rst_n),
+      .fn_rst_n     (fn_rst_n),
+      .sec_dbg_en   (sec_dbg_en),
+      .fn_valid     (fn_valid),
+      .fn_data      (fn_data),
+      .fn_sop       (fn_sop),
+      .fn_eop       (fn_eop),
+      .fn_secure    (fn_secure),
+      .snk_ready    (snk_ready),
+      .trace_trigger(trace_trigger),
+      .snk_sync_req (snk_sync_req),
+      .snk_awvalid  (snk_awvalid),
+      .snk_awready  (snk_awready),
+      .snk_awid     (snk_awid),
+      .snk_awaddr   (snk_awaddr),
+      .snk_awlen    (snk_awlen),
+      .snk_awsize   (snk_awsize),
+      .snk_awburst  (snk_awburst),
+      .snk_awcache  (snk_awcache),
+      .snk_awprot   (snk_awprot),
+      .snk_wvalid   (snk_wvalid),
+      .snk_wready   (snk_wready),
+      .snk_wdata    (snk_wdata),
+      .snk_wstrb    (snk_wstrb),
+      .snk_wlast    (snk_wlast),
+      .snk_bvalid   (snk_bvalid),
+      .snk_bready   (snk_bready),
+      .snk_bid      (snk_bid),
+      .snk_bresp    (snk_bresp),
+      .rb_valid     (rb_valid),
+      .rb_write     (rb_write),
+      .rb_addr      (rb_addr),
+      .rb_wdata     (rb_wdata),
+      .rb_wstrb     (rb_wstrb),
+      .rb_secure    (rb_secure),
+      .rb_hit       (rb_hit),
+      .rb_rdata     (rb_rdata)
+  );
+
+  string test_name;
+  int unsigned seed;
+  longint cycle = 0;
+  int fails = 0;
+
+  task automatic fail(string msg);
+    if (fails == 0) begin
+      $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cycle, msg);
+    end
+    fails++;
+    $fatal(1, "stopping on first failure");
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > MAX_CYCLES) fail("watchdog");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record source and the reference stream
+  // ---------------------------------------------------------------------------
+  bit gen_run = 1'b0;
+  int valid_pct = 100;
+  int secure_pct = 0;
+  int rec_left = 0;
+  int unsigned seq = 0;
+  logic [63:0] rec_words[4];
+  int rec_len;
+  int rec_pos;
+  bit mem_mode = 1'b0;
+
+  logic [63:0] exp_stream[$];     // every word the sink must write, pads included
+  longint accepted = 0;
+  longint accepted_after_trig = 0;
+  bit trig_seen = 1'b0;
+  longint post_limit = 0;
+  bit in_rec = 1'b0;
+  int cur_len = 0;
+  longint last_accept_cycle = 0;
+
+  function automatic void model_pad_to(int unit);
+    while ((exp_stream.size() % unit) != 0) exp_stream.push_back(64'd0);
+  endfunction
+
+  always @(posedge clk) begin
+    if (dbg_rst_n) begin
+      if (fn_valid && snk_ready) begin
+        if (fn_sop) begin
+          int n;
+          n = int'(fn_data[9:8]) + 1;
+          if ((exp_stream.size() % 64) + n > 64) model_pad_to(64);
+          if (trig_seen && (accepted_after_trig >= post_limit)) begin
+            fail("record started after the post-trigger count was reached");
+          end
+          cur_len = n;
+        end
+        exp_stream.push_back(fn_data);
+        accepted++;
+        last_accept_cycle = cycle;
+        if (trig_seen) accepted_after_trig++;
+        in_rec = !fn_eop;
+      end
+      if (trace_trigger && !trig_seen) trig_seen = 1'b1;
+    end
+  end
+
+  // Driver, one word per cycle at most, records back to back
+  bit rec_active = 1'b0;
+
+  always @(posedge clk) begin
+    if (fn_valid && snk_ready) begin
+      rec_pos++;
+      if (rec_pos == rec_len) rec_active = 1'b0;
+    end
+    if (!rec_active && gen_run && ($urandom_range(99) < valid_pct)) begin
+      bit sec;
+      rec_len = $urandom_range(4, 1);
+      rec_pos = 0;
+      sec = $urandom_range(99) < secure_pct;
+      for (int w = 0; w < 4; w++) rec_words[w] = {$urandom, $urandom};
+      rec_words[0][3:0] = ($urandom_range(1) == 1) ? 4'd1 : 4'd2;
+      rec_words[0][7:4] = 4'($urandom_range(15));
+      rec_words[0][9:8] = 2'(rec_len - 1);
+      rec_words[0][10] = sec;
+      rec_words[0][63:35] = 29'(seq);
+      seq++;
+      fn_secure <= sec;
+      rec_active = 1'b1;
+    end
+    if (rec_active) begin
+      fn_valid <= 1'b1;
+      fn_data <= rec_words[rec_pos];
+      fn_sop <= (rec_pos == 0);
+      fn_eop <= (rec_pos == rec_len - 1);
+    end else begin
+      fn_valid <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI4 memory model
+  // ---------------------------------------------------------------------------
+  logic [63:0] mem[longint];
+  int aw_pct = 80;
+  int w_pct = 80;
+  int b_pct = 80;
+  int b_delay = 4;
+  bit hold_w = 1'b0;
+  int err_burst = -1;           // index of the burst answered with SLVERR
+  logic [31:0] aw_q[$];
+  logic [63:0] wbeat_q[$];
+  logic [7:0] wstrb_q[$];
+  longint b_due[$];
+  logic [1:0] b_resp_q[$];
+  int bursts_done = 0;          // bursts committed since the start
+  int bursts_ok = 0;            // OKAY responses handed over
+  int aw_count = 0;
+  longint w_hs[$];
+  int beats_zero_strb = 0;
+  int sync_pulses = 0;
+  logic [31:0] ring_base = 32'h8000_0000;
+  int ring_log2 = 12;
+  logic [31:0] err_addr_seen = '0;
+
+  always @(posedge clk) begin
+    if (dbg_rst_n && snk_sync_req) sync_pulses++;
+  end
+
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
+      aw_q.delete();
+      wbeat_q.delete();
+      wstrb_q.delete();
+      b_due.delete();
+      b_resp_q.delete();
+      snk_awready <= 1'b0;
+      snk_wready <= 1'b0;
+      snk_bvalid <= 1'b0;
+    end else begin
+      if (snk_awvalid && snk_awready) begin
+        if (snk_awlen != 8'd15 || snk_awsize != 3'd3 || snk_awburst != 2'd1 || snk_awid != 6'd0 ||
+            snk_awcache != 4'b0011 || snk_awprot != 3'b010) begin
+          fail("AW attributes");
+        end
+        if (snk_awaddr[6:0] != 7'd0) fail("AW address not burst aligned");
+        if (mem_mode && ((snk_awaddr & ~((32'd1 << ring_log2) - 1)) != ring_base)) begin
+          fail($sformatf("AW address %h outside the ring", snk_awaddr));
+        end
+        aw_q.push_back(snk_awaddr);
+        aw_count++;
+      end
+      if (snk_wvalid && snk_wready) begin
+        wbeat_q.push_back(snk_wdata);
+        wstrb_q.push_back(snk_wstrb);
+        w_hs.push_back(cycle);
+        if (snk_wstrb == 8'h00) beats_zero_strb++;
+        else if (snk_wstrb != 8'hFF) fail("partial WSTRB");
+        if (snk_wlast != ((wbeat_q.size() % 16) == 0)) fail("WLAST misplaced");
+      end
+      // complete bursts
+      if (aw_q.size() > 0 && wbeat_q.size() >= 16) begin
+        logic [31:0] a;
+        logic [1:0] resp;
+        a = aw_q.pop_front();
+        resp = (bursts_done == err_burst) ? 2'b10 : 2'b00;
+        for (int i = 0; i < 16; i++) begin
+          logic [63:0] d;
+          logic [7:0] s;
+          d = wbeat_q.pop_front();
+          s = wstrb_q.pop_front();
+          if (resp == 2'b00 && s == 8'hFF) mem[longint'(a) / 8 + i] = d;
+        end
+        if (resp != 2'b00) err_addr_seen = a;
+        bursts_done++;
+        b_due.push_back(cycle + b_delay + $urandom_range(8));
+        b_resp_q.push_back(resp);
+      end
+      if (snk_bvalid && snk_bready) begin
+        if (snk_bresp == 2'b00) bursts_ok++;
+        void'(b_due.pop_front());
+        void'(b_resp_q.pop_front());
+        snk_bvalid <= 1'b0;
+      end else if (!snk_bvalid && b_due.size() > 0 && b_due[0] <= cycle &&
+                   ($urandom_range(99) < b_pct)) begin
+        snk_bvalid <= 1'b1;
+        snk_bresp <= b_resp_q[0];
+      end
+      snk_awready <= $urandom_range(99) < aw_pct;
+      snk_wready <= !hold_w && ($urandom_range(99) < w_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register bus master
+  // ---------------------------------------------------------------------------
+  task automatic rb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                           input bit secure, output logic [31:0] rdata);
+    @(posedge clk);
+    rb_valid <= 1'b1;
+    rb_write <= write;
+    rb_addr <= addr;
+    rb_wdata <= wdata;
+    rb_wstrb <= 4'hF;
+    rb_secure <= secure;
+    @(posedge clk);
+    rb_valid <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    if (rb_hit !== 1'b1) fail($sformatf("no rb_hit for address %h", addr));
+    rdata = rb_rdata;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    rb_access(1'b1, addr, data, 1'b1, unused);
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data);
+    rb_access(1'b0, addr, '0, 1'b1, data);
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] value, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    if (data !== value) fail($sformatf("%s: expected %h, read %h", what, value, data));
+  endtask
+
+  task automatic read_buf_word(input int index, input bit secure, output logic [63:0] word);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    rb_access(1'b1, R_BUF_ADDR, 32'(index), 1'b1, lo);
+    rb_access(1'b0, R_BUF_LO, '0, secure, lo);
+    rb_access(1'b0, R_BUF_HI, '0, secure, hi);
+    word = {hi, lo};
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_status(int bit_index, int limit, string what);
+    logic [31:0] st;
+    int guard;
+    guard = 0;
+    do begin
+      rd(R_STATUS, st);
+      guard++;
+      if (guard > limit) fail({"timeout waiting for ", what});
+    end while (!st[bit_index]);
+  endtask
+
+  // stop the source at a record boundary and let the sink take what it has
+  task automatic stop_source();
+    gen_run = 1'b0;
+    while (rec_active || fn_valid) @(posedge clk);
+    wait_cycles(8);
+  endtask
+
+  task automatic start_buffer(bit stop_mode);
+    wr(R_CTRL, C_CLEAR | (stop_mode ? C_STOP : 0));
+    wr(R_CTRL, C_ENABLE | (stop_mode ? C_STOP : 0));
+  endtask
+
+  task automatic start_memory(int log2size, bit stop_mode, int share);
+    ring_log2 = log2size;
+    mem_mode = 1'b1;
+    wr(R_RING_BASE, ring_base);
+    wr(R_RING_SIZE, 32'(log2size));
+    wr(R_SHARE, 32'(share));
+    wr(R_RING_RDPTR, 32'd0);
+    wr(R_CTRL, C_CLEAR | C_MODE | (stop_mode ? C_STOP : 0));
+    wr(R_CTRL, C_ENABLE | C_MODE | (stop_mode ? C_STOP : 0));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks against the reference stream
+  // ---------------------------------------------------------------------------
+  task automatic check_buffer();
+    int n;
+    int first;
+    logic [63:0] word;
+    logic [31:0] data;
+    n = exp_stream.size();
+    expect_reg(R_WORDS, 32'(n), "SNK_WORDS");
+    expect_reg(R_WRPTR, 32'(n % 4096), "SNK_WRPTR");
+    first = (n > 4096) ? n - 4096 : 0;
+    wr(R_BUF_ADDR, 32'(first % 4096));
+    for (int i = first; i < n; i++) begin
+      logic [31:0] lo;
+      logic [31:0] hi;
+      rd(R_BUF_LO, lo);
+      rd(R_BUF_HI, hi);
+      if ({hi, lo} !== exp_stream[i]) begin
+        fail($sformatf("buffer word %0d (index %0d): expected %h, read %h", i, i % 4096,
+                       exp_stream[i], {hi, lo}));
+      end
+    end
+    rd(R_STATUS, data);
+    if (data[S_WRAPPED] != (n > 4096)) fail("WRAPPED status");
+    check_sync(1024);
+    $display("buffer: %0d words checked, %0d pad words in stream", n - first, count_pads());
+  endtask
+
+  function automatic int count_pads();
+    int pads;
+    pads = 0;
+    foreach (exp_stream[i]) if (exp_stream[i] == 64'd0) pads++;
+    return pads;
+  endfunction
+
+  task automatic check_sync(int quarter);
+    int expected;
+    expected = (exp_stream.size() + quarter - 1) / quarter;
+    if (sync_pulses != expected) begin
+      fail($sformatf("sync requests: expected %0d, seen %0d", expected, sync_pulses));
+    end
+  endtask
+
+  task automatic check_ring(int upto_words);
+    int size_words;
+    int first;
+    size_words = (1 << ring_log2) / 8;
+    first = (upto_words > size_words) ? upto_words - size_words : 0;
+    for (int i = first; i < upto_words; i++) begin
+      longint a;
+      a = longint'(ring_base) / 8 + (i % size_words);
+      if (!mem.exists(a)) fail($sformatf("ring word %0d never written", i));
+      if (mem[a] !== exp_stream[i]) begin
+        fail($sformatf("ring word %0d: expected %h, memory %h", i, exp_stream[i], mem[a]));
+      end
+    end
+    $display("ring: %0d words checked", upto_words - first);
+  endtask
+
+  task automatic check_share(int share);
+    int limit;
+    limit = (share >= 1024) ? 1024 : ((share < 2) ? 2 : share);
+    for (int i = 0; i + limit < w_hs.size(); i++) begin
+      if (w_hs[i+limit] - w_hs[i] < WINDOW) begin
+        fail($sformatf("%0d W beats within %0d cycles from cycle %0d (share %0d)", limit + 1,
+                       w_hs[i+limit] - w_hs[i] + 1, w_hs[i], share));
+      end
+    end
+    if (w_hs.size() <= limit) fail("too few beats to check the share");
+    $display("share %0d: %0d beats checked", share, w_hs.size());
+  endtask
+
+  task automatic finish_memory();
+    stop_source();
+    wr(R_CTRL, C_ENABLE | C_MODE | C_FLUSH);
+    model_pad_to(16);
+    wait_status(S_IDLE, 40000, "idle after flush");
+  endtask
+
+  task automatic run_words(int words);
+    gen_run = 1'b1;
+    while (accepted < words) @(posedge clk);
+    stop_source();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  initial begin
+    logic [31:0] data;
+    logic [63:0] word;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "buf_basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    repeat (5) @(posedge clk);
+    dbg_rst_n <= 1'b1;
+    fn_rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    case (test_name)
+      "regs": begin
+        expect_reg(R_CTRL, 32'h0, "CTRL reset");
+        expect_reg(R_STATUS, 32'h80, "STATUS reset");
+        expect_reg(R_POST_TRIG, 32'd2048, "POST_TRIG reset");
+        expect_reg(R_RING_SIZE, 32'd12, "RING_SIZE reset");
+        expect_reg(R_SHARE, 32'd256, "SHARE reset");
+        wr(R_RING_SIZE, 32'd3);
+        expect_reg(R_RING_SIZE, 32'd12, "RING_SIZE clamp low");
+        wr(R_RING_SIZE, 32'd30);
+        expect_reg(R_RING_SIZE, 32'd24, "RING_SIZE clamp high");
+        wr(R_RING_BASE, 32'h1234_5678);
+        expect_reg(R_RING_BASE, 32'h1234_5000, "RING_BASE low bits");
+      end
+
+      "buf_basic": begin
+        valid_pct = 70;
+        start_buffer(1'b0);
+        gen_run = 1'b1;
+        // reads while the sink writes, of words written long ago
+        for (int k = 0; k < 60; k++) begin
+          wait_cycles($urandom_range(40));
+          if (exp_stream.size() > 200) begin
+            int index;
+            index = $urandom_range(exp_stream.size() - 100);
+            read_buf_word(index, 1'b1, word);
+            if (word !== exp_stream[index]) begin
+              fail($sformatf("read during capture, word %0d: expected %h, read %h", index,
+                             exp_stream[index], word));
+            end
+          end
+        end
+        while (accepted < 3000) @(posedge clk);
+        stop_source();
+        wait_status(S_IDLE, 100, "idle");
+        check_buffer();
+      end
+
+      "buf_wrap": begin
+        start_buffer(1'b0);
+        run_words(10000 + $urandom_range(500));
+        wait_status(S_IDLE, 100, "idle");
+        check_buffer();
+      end
+
+      "buf_stop": begin
+        valid_pct = 90;
+        start_buffer(1'b1);
+        gen_run = 1'b1;
+        wait_status(S_FULL, 2000, "full");
+        wait_cycles(200);
+        if (cycle - last_accept_cycle < 150) fail("sink still accepts after full");
+        gen_run = 1'b0;
+        // the sink stops at the first record boundary with fewer than four words left
+        if (exp_stream.size() > 4096 || exp_stream.size() <= 4092 || in_rec) begin
+          fail($sformatf("stopped with %0d words", exp_stream.size()));
+        end
+        check_buffer();
+      end
+
+      "post_trig": begin
+        int limit;
+        limit = $urandom_range(1500, 50);
+        post_limit = limit;
+        wr(R_POST_TRIG, 32'(limit));
+        start_buffer(1'b0);
+        gen_run = 1'b1;
+        while (accepted < 2000 + $urandom_range(3000)) @(posedge clk);
+        @(posedge clk);
+        trace_trigger <= 1'b1;
+        @(posedge clk);
+        trace_trigger <= 1'b0;
+        wait_status(S_FROZEN, 2000, "frozen");
+        wait_cycles(100);
+        if (in_rec) fail("frozen inside a record");
+        if (accepted_after_trig < limit || accepted_after_trig > limit + 4) begin
+          fail($sformatf("post-trigger words %0d for a count of %0d", accepted_after_trig, limit));
+        end
+        if (cycle - last_accept_cycle < 90) fail("sink still accepts after freeze");
+        gen_run = 1'b0;
+        rd(R_STATUS, data);
+        if (!data[S_TRIG]) fail("TRIGGERED status");
+        check_buffer();
+      end
+
+      "secure_lock": begin
+        secure_pct = 50;
+        start_buffer(1'b0);
+        run_words(500);
+        expect_reg(R_STATUS, 32'h0000_00A0, "status with secure content");
+        sec_dbg_en <= 1'b0;
+        wait_cycles(4);
+        rd(R_STATUS, data);
+        if (!data[S_LOCKED]) fail("LOCKED not set after withdrawal");
+        read_buf_word(0, 1'b0, word);
+        if (word !== 64'd0) fail("non-secure read returned buffer data while locked");
+        read_buf_word(0, 1'b1, word);
+        if (word !== exp_stream[0]) fail("secure read while locked");
+        sec_dbg_en <= 1'b1;
+        wait_cycles(4);
+        read_buf_word(1, 1'b0, word);
+        if (word !== 64'd0) fail("lock released without a clear");
+        wr(R_CTRL, 0);
+        wr(R_CTRL, C_CLEAR);
+        rd(R_STATUS, data);
+        if (data[S_LOCKED] || data[S_SECURE]) fail("clear kept the lock");
+        read_buf_word(1, 1'b0, word);
+        if (word !== exp_stream[1]) fail("non-secure read after clear");
+      end
+
+      "mem_basic", "mem_share": begin
+        int share;
+        share = 256;
+        if (test_name == "mem_share") begin
+          int pick;
+          pick = $urandom_range(3);
+          share = (pick == 0) ? 40 : (pick == 1) ? 512 : (pick == 2) ? 1000 : 1024;
+        end
+        aw_pct = 50;
+        w_pct = 60;
+        b_pct = 50;
+        ring_base = 32'h8000_0000 + ($urandom_range(15) << 13);
+        start_memory(13, 1'b0, share);
+        run_words((share < 256) ? 1000 : 3000 + $urandom_range(2000));
+        finish_memory();
+        check_ring(exp_stream.size());
+        expect_reg(R_WORDS, 32'(exp_stream.size()), "SNK_WORDS");
+        expect_reg(R_WRPTR, 32'((exp_stream.size() * 8) % 8192), "SNK_WRPTR");
+        check_sync(256);
+        check_share(share);
+      end
+
+      "mem_refill_stall": begin
+        aw_pct = 100;
+        w_pct = 100;
+        start_memory(16, 1'b0, 256);
+        gen_run = 1'b1;
+        for (int k = 0; k < 4; k++) begin
+          wait_cycles(1500 + $urandom_range(500));
+          // stall with a beat raised while the bucket refills to its depth
+          while (!(snk_wvalid && !snk_wready)) begin
+            hold_w = 1'b1;
+            @(posedge clk);
+          end
+          hold_w = 1'b1;
+          wait_cycles(1024 + $urandom_range(1024));
+          hold_w = 1'b0;
+        end
+        stop_source();
+        finish_memory();
+        check_ring(exp_stream.size());
+        check_share(256);
+      end
+
+      "mem_stop_full": begin
+        int consumed;
+        int size_words;
+        aw_pct = 70;
+        w_pct = 80;
+        consumed = 0;
+        size_words = 512;
+        start_memory(12, 1'b1, 1024);
+        gen_run = 1'b1;
+        while (consumed < 6000) begin
+          logic [31:0] wrptr;
+          int avail;
+          wait_cycles($urandom_range(1500, 200));
+          rd(R_WRPTR, wrptr);
+          avail = ((int'(wrptr) / 8) - (consumed % size_words) + size_words) % size_words;
+          for (int j = 0; j < avail; j++) begin
+            longint a;
+            a = longint'(ring_base) / 8 + ((consumed + j) % size_words);
+            if (!mem.exists(a) || mem[a] !== exp_stream[consumed + j]) begin
+              fail($sformatf("consumer word %0d: expected %h, memory %h", consumed + j,
+                             exp_stream[consumed + j], mem.exists(a) ? mem[a] : 64'hx));
+            end
+          end
+          consumed += avail;
+          wr(R_RING_RDPTR, 32'((consumed % size_words) * 8));
+        end
+        $display("consumer: %0d words checked in order", consumed);
+        stop_source();
+      end
+
+      "mem_fn_reset": begin
+        aw_pct = 60;
+        w_pct = 60;
+        b_pct = 40;
+        b_delay = 20;
+        start_memory(16, 1'b0, 512);
+        gen_run = 1'b1;
+        for (int k = 0; k < 5; k++) begin
+          wait_cycles($urandom_range(2000, 300));
+          // hit it while bursts are open
+          while (!(snk_awvalid || snk_wvalid)) @(posedge clk);
+          fn_rst_n <= 1'b0;
+          wait_cycles($urandom_range(30, 2));
+          fn_rst_n <= 1'b1;
+        end
+        stop_source();
+        finish_memory();
+        check_ring(exp_stream.size());
+      end
+
+      "mem_dbg_reset": begin
+        int aw_before;
+        int beats_before;
+        int zero_before;
+        aw_pct = 100;
+        w_pct = 70;
+        b_delay = 10;
+        start_memory(14, 1'b0, 256);
+        gen_run = 1'b1;
+        wait_cycles(600);
+        while (!(snk_wvalid && !snk_wready)) begin
+          hold_w = 1'b1;
+          @(posedge clk);
+        end
+        hold_w = 1'b1;
+        begin
+          logic [63:0] held_data;
+          logic [7:0] held_strb;
+          held_data = snk_wdata;
+          held_strb = snk_wstrb;
+          @(negedge clk);
+          dbg_rst_n = 1'b0;
+          gen_run = 1'b0;
+          aw_before = aw_count + (snk_awvalid ? 1 : 0);
+          zero_before = beats_zero_strb;
+          wait_cycles(30);
+          if (!snk_wvalid || snk_wdata !== held_data || snk_wstrb !== held_strb) begin
+            fail("raised beat not held through the debug reset");
+          end
+          beats_before = w_hs.size();
+          hold_w = 1'b0;
+          wait_cycles(400);
+          if (snk_awvalid || snk_wvalid || aw_count != aw_before) fail("sink not idle in debug reset");
+          if (w_hs.size() != aw_before * 16) begin
+            fail($sformatf("%0d beats for %0d bursts", w_hs.size(), aw_before));
+          end
+          if (wstrb_q.size() != 0 || bursts_done != aw_before) fail("bursts left open");
+          // every beat after the held one carries no strobes
+          if (beats_zero_strb - zero_before != w_hs.size() - beats_before - 1) begin
+            fail($sformatf("%0d of %0d beats after the reset had WSTRB zero",
+                           beats_zero_strb - zero_before, w_hs.size() - beats_before - 1));
+          end
+          if (b_due.size() != 0) fail("responses not collected");
+        end
+        dbg_rst_n <= 1'b1;
+        wait_cycles(50);
+        expect_reg(R_CTRL, 32'h0, "CTRL after the debug reset");
+        if (aw_count != aw_before) fail("AW after the debug reset");
+      end
+
+      "mem_error": begin
+        int size_words;
+        err_burst = $urandom_range(30, 5);
+        aw_pct = 60;
+        w_pct = 70;
+        start_memory(13, 1'b0, 512);
+        size_words = 1024;
+        gen_run = 1'b1;
+        wait_status(S_ERROR, 5000, "error");
+        wait_cycles(300);
+        gen_run = 1'b0;
+        wait_status(S_IDLE, 2000, "idle after error");
+        expect_reg(R_ERR_ADDR, err_addr_seen, "SNK_ERR_ADDR");
+        expect_reg(R_ERR_ADDR, ring_base + 32'((err_burst * 128) % 8192), "SNK_ERR_ADDR offset");
+        expect_reg(R_WRPTR, 32'((err_burst * 128) % 8192), "SNK_WRPTR at the error");
+        if (aw_count > err_burst + 5) fail($sformatf("%0d bursts issued after the error", aw_count));
+        check_ring(err_burst * 16);
+        wait_cycles(500);
+        if (cycle - last_accept_cycle < 400) fail("sink still accepts after the error");
+      end
+
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    $display("RESULT PASS %s seed=%0d", test_name, seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/nd_trace_funnel.v
