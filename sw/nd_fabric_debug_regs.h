@@ -63,6 +63,9 @@
 #define ND_RC_STATUS_IRQ            (1u << 3)
 #define ND_RC_STATUS_TRACE_TRIG     (1u << 4)
 
+#define ND_RC_HALT_ON_STOP(c)       (1u << (c))
+#define ND_RC_HALT_ON_TRIG(c)       (1u << (8 + (c)))
+
 #define ND_RC_IRQ_TRIGGER           (1u << 0)
 #define ND_RC_IRQ_STOP              (1u << 1)
 
@@ -88,6 +91,30 @@
 #define ND_SNK_BUF_DATA_HI          0x042Cu
 #define ND_SNK_WORDS                0x0430u
 
+#define ND_SNK_CTRL_ENABLE          (1u << 0)
+#define ND_SNK_CTRL_MODE_MEMORY     (1u << 1)
+#define ND_SNK_CTRL_STOP            (1u << 2)
+#define ND_SNK_CTRL_CLEAR           (1u << 3)
+#define ND_SNK_CTRL_FLUSH           (1u << 4)
+
+#define ND_SNK_STATUS_FULL          (1u << 0)
+#define ND_SNK_STATUS_TRIGGERED     (1u << 1)
+#define ND_SNK_STATUS_FROZEN        (1u << 2)
+#define ND_SNK_STATUS_ERROR         (1u << 3)
+#define ND_SNK_STATUS_WRAPPED       (1u << 4)
+#define ND_SNK_STATUS_SECURE        (1u << 5)
+#define ND_SNK_STATUS_LOCKED        (1u << 6)
+#define ND_SNK_STATUS_IDLE          (1u << 7)
+
+/* TAP */
+#define ND_TAP_IR_LENGTH            4u
+#define ND_TAP_IR_IDCODE            0x1u
+#define ND_TAP_IR_DBG_ACCESS        0x8u
+#define ND_TAP_IR_BYPASS            0xFu
+#define ND_TAP_IDCODE               0x14E44001u
+#define ND_TAP_DR_LENGTH            50u
+#define ND_TAP_RTI_CYCLES           5u
+
 /* Port registers, offsets from ND_PORT_BASE(p) */
 #define ND_PORT_RC                  0x0000u
 #define ND_PORT_STATUS              0x0004u
@@ -109,8 +136,10 @@
 #define ND_PORT_STATUS_BURST_OPEN   (1u << 7)
 #define ND_PORT_STATUS_WRITES       (1u << 8)
 #define ND_PORT_STATUS_READS        (1u << 9)
-#define ND_PORT_STATUS_COMMIT       (1u << 10)
-#define ND_PORT_STATUS_MON_IDLE     (1u << 11)
+#define ND_PORT_STATUS_COMMIT       (1u << 12)
+#define ND_PORT_STATUS_MON_IDLE     (1u << 13)
+#define ND_PORT_STATUS_EV_IDLE      (1u << 14)
+#define ND_PORT_STATUS_ENC_IDLE     (1u << 15)
 
 #define ND_PORT_TRACE_EN(f)         (1u << (f))
 #define ND_PORT_TRACE_DATA          (1u << 4)

@@ -12,6 +12,7 @@ export SDC_FILE = $(ND_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
 export SYNTH_HIERARCHICAL ?= 1
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2

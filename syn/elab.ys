@@ -1,5 +1,5 @@
 # Elaboration check of the whole design: no latch, loop, undriven or multiply driven net
-read_slang -f rtl/nd_fabric_debug.f --top nd_fabric_debug
+read_slang -f rtl/nd_fabric_debug.f --top nd_fabric_debug --unroll-limit=100000
 hierarchy -check -top nd_fabric_debug
 proc
 opt_clean

@@ -25,31 +25,42 @@ module nd_trace_funnel_checker #(
   end
 
   // a held word stays put
-  a_hold: assert property (@(posedge clk) disable iff (!dbg_rst_n)
-    fn_valid && !snk_ready |=> fn_valid && $stable(fn_data) && $stable(fn_sop) && $stable(fn_eop)
-      && $stable(fn_secure));
+  a_hold :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+    fn_valid && !snk_ready |=> fn_valid && $stable(
+      fn_data
+  ) && $stable(
+      fn_sop
+  ) && $stable(
+      fn_eop
+  ) && $stable(
+      fn_secure
+  ));
 
   // framing: a record starts only between records and continues inside one
-  a_sop_between: assert property (@(posedge clk) disable iff (!dbg_rst_n)
-    fn_valid |-> (fn_sop == !chk_in_rec));
+  a_sop_between :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) fn_valid |-> (fn_sop == !chk_in_rec));
 
   // no gap inside a record
-  a_no_gap: assert property (@(posedge clk) disable iff (!dbg_rst_n)
-    chk_in_rec |-> fn_valid);
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) chk_in_rec |-> fn_valid);
 
   // header length matches the framing
-  a_len: assert property (@(posedge clk) disable iff (!dbg_rst_n)
+  a_len :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
     fn_valid && fn_sop |-> (fn_eop == (fn_data[9:8] == 2'd0)));
 
   // free space never claims more than the FIFO
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_src
-    a_free: assert property (@(posedge clk) disable iff (!dbg_rst_n)
-      fn_free[p*5+:5] <= 5'd16);
-    a_fits: assert property (@(posedge clk) disable iff (!dbg_rst_n)
+    a_free :
+    assert property (@(posedge clk) disable iff (!dbg_rst_n) fn_free[p*5+:5] <= 5'd16);
+    a_fits :
+    assert property (@(posedge clk) disable iff (!dbg_rst_n)
       enc_rec_valid[p] |-> ({3'd0, enc_rec_nwords_m1[p*2+:2]} < fn_free[p*5+:5]));
   end
 
-  a_idle: assert property (@(posedge clk) disable iff (!dbg_rst_n)
+  a_idle :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
     fn_idle |-> !fn_valid && !cur_more_q && !nxt_valid_q);
 
 endmodule

@@ -23,27 +23,39 @@ module nd_trace_sink_checker (
 );
 
   // raised VALIDs are held with their payload
-  a_aw_hold: assert property (@(posedge clk) disable iff (!fn_rst_n)
-    snk_awvalid && !snk_awready |=> snk_awvalid && $stable(snk_awaddr));
-  a_w_hold: assert property (@(posedge clk) disable iff (!fn_rst_n)
-    snk_wvalid && !snk_wready |=> snk_wvalid && $stable(snk_wdata) && $stable(snk_wstrb)
-      && $stable(snk_wlast));
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!fn_rst_n)
+    snk_awvalid && !snk_awready |=> snk_awvalid && $stable(
+      snk_awaddr
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!fn_rst_n)
+    snk_wvalid && !snk_wready |=> snk_wvalid && $stable(
+      snk_wdata
+  ) && $stable(
+      snk_wstrb
+  ) && $stable(
+      snk_wlast
+  ));
 
   // a burst never crosses 4 KiB
-  a_4k: assert property (@(posedge clk) disable iff (!fn_rst_n)
+  a_4k :
+  assert property (@(posedge clk) disable iff (!fn_rst_n)
     snk_awvalid |-> ({1'b0, snk_awaddr[11:0]} + ({5'd0, snk_awlen} + 9'd1) * 13'd8) <= 13'h1000);
 
-  a_outstanding: assert property (@(posedge clk) disable iff (!fn_rst_n)
-    ax_ahead_q <= 3'd4);
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!fn_rst_n) ax_ahead_q <= 3'd4);
 
   // no new burst while the debug reset is applied
-  a_no_aw_dbg: assert property (@(posedge clk) disable iff (!fn_rst_n)
+  a_no_aw_dbg :
+  assert property (@(posedge clk) disable iff (!fn_rst_n)
     !dbg_rst_n && !snk_awvalid |=> !snk_awvalid);
 
   // the beat on the bus still holds its token against the depth
-  a_bucket: assert property (@(posedge clk) disable iff (!fn_rst_n)
-    !reg_unlimited && $stable(reg_depth) |-> ({1'b0, reg_tokens_q} + {6'd0, snk_wvalid})
-      <= {1'b0, reg_depth});
+  a_bucket :
+  assert property (@(posedge clk) disable iff (!fn_rst_n) !reg_unlimited && $stable(
+      reg_depth
+  ) |-> ({1'b0, reg_tokens_q} + {6'd0, snk_wvalid}) <= {1'b0, reg_depth});
 
   // WLAST on every 16th beat
   logic [3:0] chk_beat;
@@ -51,7 +63,8 @@ module nd_trace_sink_checker (
     if (!fn_rst_n) chk_beat <= 4'd0;
     else if (snk_wvalid && snk_wready) chk_beat <= chk_beat + 4'd1;
   end
-  a_wlast: assert property (@(posedge clk) disable iff (!fn_rst_n)
+  a_wlast :
+  assert property (@(posedge clk) disable iff (!fn_rst_n)
     snk_wvalid |-> (snk_wlast == (chk_beat == 4'd15)));
 
 endmodule

@@ -40,7 +40,7 @@ localparam [1:0] ND_GRAN_BEAT = 2'd0;
 localparam [1:0] ND_GRAN_BURST = 2'd1;
 localparam [1:0] ND_GRAN_TXN = 2'd2;
 
-// Shell wait bits (PORT_STATUS[11:4] and sh_wait)
+// Shell wait bits (PORT_STATUS[9:4] and sh_wait)
 localparam integer ND_SH_WAIT_W = 6;
 localparam integer ND_SH_WAIT_AW = 0;
 localparam integer ND_SH_WAIT_W_PEND = 1;
