@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/nd_port_monitor_addr.v
+rtl/nd_port_monitor_range.v
+rtl/nd_port_monitor_filter.v
+rtl/nd_port_monitor_early.v
+rtl/nd_port_monitor.v
+dv/checkers/nd_port_monitor_checker.sv
+dv/tb/tb_monitor.sv

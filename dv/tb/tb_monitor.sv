@@ -1,0 +1,1269 @@
+// Port monitor alone on a random AXI4 port, checked against a reference model
+`timescale 1ns / 1ps
+
+module tb_monitor;
+
+  `include "nd_defs.vh"
+
+  localparam int NUM_OUT = 32;
+  localparam int SPARES = 6;
+  localparam int ENTRIES = NUM_OUT + SPARES;
+  localparam int WAHEAD = 256;
+  localparam int EARLY_SLOTS = 4;
+  localparam int F = ND_NUM_FILTERS;
+  localparam int T = ND_TIME_W;
+  localparam int LAT = 3;
+  localparam int WATCHDOG = 400000;
+
+  // --------------------------------------------------------------------------
+  // Transactions
+
+  class Txn;
+    int uid;
+    bit write;
+    bit [5:0] id;
+    bit [31:0] addr;
+    bit [7:0] len;
+    bit [2:0] size;
+    bit [1:0] burst;
+    bit [2:0] prot;
+    bit [63:0] data[$];
+    bit [1:0] rresp[$];
+    bit [1:0] bresp;
+
+    // stimulus
+    int issue_at;
+    int resp_at;
+    int cmd_cycle;
+    int last_w_cycle;
+    int w_sent;
+    int r_sent;
+
+    // model
+    bit tracked;
+    int done_cycle;
+    bit [F-1:0] matched;
+    int traced_cycle;
+    bit e_stored;
+    bit e_dropped;
+    int e_count;
+    int claim_cycle;
+
+    function new();
+      cmd_cycle = -1;
+      last_w_cycle = -1;
+      done_cycle = -1;
+      traced_cycle = -1;
+      claim_cycle = -1;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // DUT
+
+  logic clk = 1'b0;
+  logic dbg_rst_n = 1'b0;
+  logic fn_rst_n = 1'b0;
+  logic aw_valid = 0, aw_ready = 0;
+  logic [5:0] aw_id = 0;
+  logic [31:0] aw_addr = 0;
+  logic [7:0] aw_len = 0;
+  logic [2:0] aw_size = 0;
+  logic [1:0] aw_burst = 0;
+  logic [2:0] aw_prot = 0;
+  logic w_valid = 0, w_ready = 0, w_last = 0;
+  logic [63:0] w_data = 0;
+  logic b_valid = 0, b_ready = 0;
+  logic [5:0] b_id = 0;
+  logic [1:0] b_resp = 0;
+  logic ar_valid = 0, ar_ready = 0;
+  logic [5:0] ar_id = 0;
+  logic [31:0] ar_addr = 0;
+  logic [7:0] ar_len = 0;
+  logic [2:0] ar_size = 0;
+  logic [1:0] ar_burst = 0;
+  logic [2:0] ar_prot = 0;
+  logic r_valid = 0, r_ready = 0, r_last = 0;
+  logic [5:0] r_id = 0;
+  logic [63:0] r_data = 0;
+  logic [1:0] r_resp = 0;
+  logic [T-1:0] ts_time = 0;
+  logic dbg_en = 0, sec_dbg_en = 0;
+  logic [F*ND_FLT_W-1:0] cfg_filter = '0;
+  wire [F*3-1:0] mon_match_count;
+  wire mon_beat;
+  wire mon_cplw_valid;
+  wire [ND_CPL_W-1:0] mon_cplw;
+  wire mon_cplr_valid;
+  wire [ND_CPL_W-1:0] mon_cplr;
+  wire [1:0] mon_untracked_lost;
+  wire mon_fnrst_lost_valid;
+  wire [6:0] mon_fnrst_lost_count;
+  wire [31:0] mon_untracked_count;
+  wire mon_idle;
+
+  nd_port_monitor #(
+      .NUM_OUTSTANDING(NUM_OUT),
+      .WAHEAD_BEATS   (WAHEAD)
+  ) dut (
+      .clk                 (clk),
+      .dbg_rst_n           (dbg_rst_n),
+      .fn_rst_n            (fn_rst_n),
+      .aw_valid            (aw_valid),
+      .aw_ready            (aw_ready),
+      .aw_id               (aw_id),
+      .aw_addr             (aw_addr),
+      .aw_len              (aw_len),
+      .aw_size             (aw_size),
+      .aw_burst            (aw_burst),
+      .aw_prot             (aw_prot),
+      .w_valid             (w_valid),
+      .w_ready             (w_ready),
+      .w_data              (w_data),
+      .w_last              (w_last),
+      .b_valid             (b_valid),
+      .b_ready             (b_ready),
+      .b_id                (b_id),
+      .b_resp              (b_resp),
+      .ar_valid            (ar_valid),
+      .ar_ready            (ar_ready),
+      .ar_id               (ar_id),
+      .ar_addr             (ar_addr),
+      .ar_len              (ar_len),
+      .ar_size             (ar_size),
+      .ar_burst            (ar_burst),
+      .ar_prot             (ar_prot),
+      .r_valid             (r_valid),
+      .r_ready             (r_ready),
+      .r_id                (r_id),
+      .r_data              (r_data),
+      .r_resp              (r_resp),
+      .r_last              (r_last),
+      .ts_time             (ts_time),
+      .dbg_en              (dbg_en),
+      .sec_dbg_en          (sec_dbg_en),
+      .cfg_filter          (cfg_filter),
+      .mon_match_count     (mon_match_count),
+      .mon_beat            (mon_beat),
+      .mon_cplw_valid      (mon_cplw_valid),
+      .mon_cplw            (mon_cplw),
+      .mon_cplr_valid      (mon_cplr_valid),
+      .mon_cplr            (mon_cplr),
+      .mon_untracked_lost  (mon_untracked_lost),
+      .mon_fnrst_lost_valid(mon_fnrst_lost_valid),
+      .mon_fnrst_lost_count(mon_fnrst_lost_count),
+      .mon_untracked_count (mon_untracked_count),
+      .mon_idle            (mon_idle)
+  );
+
+  always #5 clk = ~clk;
+
+  // --------------------------------------------------------------------------
+  // Test state
+
+  string test_name;
+  int unsigned seed;
+  int cyc = 0;
+  int uid_next = 0;
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  task automatic fail(input string msg);
+    $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cyc, msg);
+    $fatal(1);
+  endtask
+
+  // filter fields, kept unpacked for the model
+  bit f_en[F], f_addr_en[F], f_data_en[F], f_id_en[F], f_dir_en[F], f_prot_en[F], f_dir[F];
+  bit f_trace[F];
+  bit [2:0] f_prot_val[F], f_prot_mask[F];
+  bit [5:0] f_id_val[F], f_id_mask[F];
+  bit [31:0] f_lo[F], f_hi[F];
+  bit [63:0] f_dval[F], f_dmask[F];
+
+  task automatic pack_filters();
+    bit [ND_FLT_W-1:0] v;
+    for (int f = 0; f < F; f++) begin
+      v = '0;
+      v[ND_FLT_EN] = f_en[f];
+      v[ND_FLT_ADDR_EN] = f_addr_en[f];
+      v[ND_FLT_DATA_EN] = f_data_en[f];
+      v[ND_FLT_ID_EN] = f_id_en[f];
+      v[ND_FLT_DIR_EN] = f_dir_en[f];
+      v[ND_FLT_PROT_EN] = f_prot_en[f];
+      v[ND_FLT_DIR] = f_dir[f];
+      v[ND_FLT_PROT_VAL_LSB+:3] = f_prot_val[f];
+      v[ND_FLT_PROT_MASK_LSB+:3] = f_prot_mask[f];
+      v[ND_FLT_ID_VAL_LSB+:6] = f_id_val[f];
+      v[ND_FLT_ID_MASK_LSB+:6] = f_id_mask[f];
+      v[ND_FLT_ADDR_LO_LSB+:32] = f_lo[f];
+      v[ND_FLT_ADDR_HI_LSB+:32] = f_hi[f];
+      v[ND_FLT_DATA_VAL_LSB+:64] = f_dval[f];
+      v[ND_FLT_DATA_MASK_LSB+:64] = f_dmask[f];
+      // action and threshold belong to the event unit, filled with noise
+      v[ND_FLT_ACTION_LSB+:4] = 4'($urandom);
+      v[ND_FLT_THRESH_LSB+:32] = $urandom;
+      v[ND_FLT_TRACE_EN] = f_trace[f];
+      cfg_filter[f*ND_FLT_W+:ND_FLT_W] = v;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stimulus settings
+
+  int p_cmd = 60;  // command handshake when one is ready
+  int p_w = 70;
+  int p_b = 50;
+  int p_r = 60;
+  int p_write = 50;
+  int out_limit = 24;  // transactions open at the master
+  int lead_beats = 0;  // W beats allowed ahead of their AW
+  int lead_bursts = 0;  // W bursts allowed ahead of their AW
+  int resp_delay_max = 8;
+  int max_len = 16;
+  int long_pct = 3;  // bursts up to 256 beats
+  int id_range = 8;
+  int secure_pct = 20;
+  bit gen_on = 1'b0;
+  int gen_until = 0;
+  bit toggle_enables = 1'b0;
+  bit [31:0] addr_base = 32'h1000_0000;
+  int addr_span = 32'h4000;
+
+  Txn aw_q[$];  // writes waiting for AW, in order
+  Txn w_q[$];  // writes still sending W, same order
+  Txn ar_q[$];
+  Txn rd_open[64][$];
+  Txn wr_open[64][$];
+  Txn all_txns[$];
+  int outstanding = 0;
+
+  function automatic Txn new_txn(bit write);
+    Txn t = new();
+    int nbytes;
+    int room;
+    t.uid = uid_next++;
+    t.write = write;
+    t.id = 6'($urandom_range(0, id_range - 1));
+    t.prot = 3'($urandom);
+    t.prot[1] = ($urandom_range(0, 99) < secure_pct) ? 1'b0 : 1'b1;
+    t.size = 3'($urandom_range(0, 3));
+    case ($urandom_range(0, 9))
+      0, 1: t.burst = ND_BURST_FIXED;
+      2, 3, 4: t.burst = ND_BURST_WRAP;
+      default: t.burst = ND_BURST_INCR;
+    endcase
+    t.addr = addr_base + $urandom_range(0, addr_span - 1);
+    nbytes = 1 << t.size;
+    if (t.burst == ND_BURST_WRAP) begin
+      t.len = 8'((2 << $urandom_range(0, 3)) - 1);
+      t.addr = t.addr & ~(nbytes - 1);
+    end else if (t.burst == ND_BURST_FIXED) begin
+      t.len = 8'($urandom_range(0, 15));
+    end else begin
+      if ($urandom_range(0, 99) < long_pct) t.len = 8'($urandom_range(0, 255));
+      else t.len = 8'($urandom_range(0, max_len - 1));
+      // no 4 KiB crossing
+      room = (4096 - (t.addr & 12'hFFF & ~(nbytes - 1))) / nbytes;
+      if (t.len + 1 > room) t.len = 8'(room - 1);
+    end
+    for (int i = 0; i <= t.len; i++) begin
+      t.data.push_back({$urandom, $urandom});
+      t.rresp.push_back(2'($urandom_range(0, 9) == 0 ? $urandom : 0));
+    end
+    t.bresp = 2'($urandom_range(0, 9) == 0 ? $urandom : 0);
+    t.resp_at = 0;
+    t.issue_at = 0;
+    return t;
+  endfunction
+
+  task automatic queue_txn(Txn t);
+    all_txns.push_back(t);
+    if (t.write) begin
+      aw_q.push_back(t);
+      w_q.push_back(t);
+    end else begin
+      ar_q.push_back(t);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reference model
+
+  bit dbg_hist[int];
+  bit sec_hist[int];
+  bit hs_any[int];
+  bit hs_out[int];
+
+  typedef struct {
+    int cnt[F];
+    int lost;
+    bit beat;
+    bit cplw_v;
+    bit [ND_CPL_W-1:0] cplw;
+    bit cplr_v;
+    bit [ND_CPL_W-1:0] cplr;
+    int untr;
+    bit fnrst_v;
+    int fnrst;
+  } exp_t;
+
+  exp_t expect_q[int];
+  Txn held[$];  // tracked, entry not yet reusable
+  Txn early_q[$];  // writes with beats ahead of their AW
+  Txn stored_q[$];  // early bursts holding buffer beats
+  int model_open = 0;
+  int model_untracked = 0;
+  int model_tracked_done = 0;
+  int model_untracked_done = 0;
+  int total_matches[F];
+  int untr_count = 0;
+  int last_hs = -10;
+
+  function automatic void touch(int c);
+    if (!expect_q.exists(c)) begin
+      exp_t e;
+      foreach (e.cnt[f]) e.cnt[f] = 0;
+      e.lost = 0;
+      e.beat = 0;
+      e.cplw_v = 0;
+      e.cplw = '0;
+      e.cplr_v = 0;
+      e.cplr = '0;
+      e.untr = 0;
+      e.fnrst_v = 0;
+      e.fnrst = 0;
+      expect_q[c] = e;
+    end
+  endfunction
+
+  // AXI4 beat address: aligned start plus beat number times size, wrapped at
+  // the wrap boundary
+  function automatic bit [31:0] beat_addr(Txn t, int n);
+    longint nb = 1 << t.size;
+    longint bl = t.len + 1;
+    longint aligned = (t.addr / nb) * nb;
+    longint lower, upper, a;
+    if (t.burst == ND_BURST_FIXED || n == 0) return t.addr;
+    a = aligned + n * nb;
+    if (t.burst == ND_BURST_WRAP) begin
+      lower = (t.addr / (nb * bl)) * (nb * bl);
+      upper = lower + nb * bl;
+      if (a >= upper) a = a - nb * bl;
+    end
+    return 32'(a);
+  endfunction
+
+  function automatic bit attrs_ok(int f, Txn t, int c);
+    bit secure = ~t.prot[1];
+    if (!f_en[f] || !dbg_hist[c]) return 0;
+    if (f_id_en[f] && ((t.id & f_id_mask[f]) != (f_id_val[f] & f_id_mask[f]))) return 0;
+    if (f_dir_en[f] && (f_dir[f] != t.write)) return 0;
+    if (f_prot_en[f] && ((t.prot & f_prot_mask[f]) != (f_prot_val[f] & f_prot_mask[f]))) return 0;
+    if (secure && !sec_hist[c] && (f_addr_en[f] || f_data_en[f])) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit in_range(int f, bit [31:0] a);
+    return (a >= f_lo[f]) && (a <= f_hi[f]);
+  endfunction
+
+  function automatic bit data_ok(int f, bit [63:0] d);
+    return (d & f_dmask[f]) == (f_dval[f] & f_dmask[f]);
+  endfunction
+
+  function automatic bit beat_ok(int f, Txn t, int n);
+    return (!f_addr_en[f] || in_range(f, beat_addr(t, n))) && data_ok(f, t.data[n]);
+  endfunction
+
+  bit debug_on = 1'b0;
+
+  function automatic void note_match(Txn t, int f, int c);
+    if (debug_on) $display("model: cycle %0d txn %0d filter %0d match", c, t.uid, f);
+    if (t.tracked && t.matched[f]) return;
+    touch(c);
+    expect_q[c].cnt[f]++;
+    total_matches[f]++;
+    if (t.tracked) begin
+      t.matched[f] = 1'b1;
+      if (f_trace[f] && t.traced_cycle < 0) t.traced_cycle = c;
+    end
+  endfunction
+
+  function automatic void command_matches(Txn t, int c);
+    bit any;
+    bit lost = 0;
+    for (int f = 0; f < F; f++) begin
+      if (f_data_en[f] || !attrs_ok(f, t, c)) continue;
+      any = !f_addr_en[f];
+      for (int n = 0; n <= t.len && !any; n++) any = in_range(f, beat_addr(t, n));
+      if (any) begin
+        note_match(t, f, c);
+        if (!t.tracked && f_trace[f]) lost = 1;
+      end
+    end
+    if (lost) begin
+      touch(c);
+      expect_q[c].lost++;
+    end
+  endfunction
+
+  function automatic int held_count(int c);
+    int n = 0;
+    foreach (held[i]) if (!(held[i].done_cycle >= 0 && held[i].done_cycle <= c - 2)) n++;
+    return n;
+  endfunction
+
+  function automatic void prune(int c);
+    Txn keep[$];
+    foreach (held[i]) if (!(held[i].done_cycle >= 0 && held[i].done_cycle <= c - 2)) keep.push_back(held[i]);
+    held = keep;
+    keep = {};
+    foreach (stored_q[i])
+    if (!(stored_q[i].claim_cycle >= 0 && stored_q[i].claim_cycle < c)) keep.push_back(stored_q[i]);
+    stored_q = keep;
+  endfunction
+
+  function automatic bit [ND_CPL_W-1:0] bundle(Txn t, int c);
+    bit [ND_CPL_W-1:0] v = '0;
+    v[ND_CPL_TRACKED] = t.tracked;
+    v[ND_CPL_WRITE] = t.write;
+    v[ND_CPL_ID_LSB+:6] = t.id;
+    v[ND_CPL_RESP_LSB+:2] = t.write ? t.bresp : t.rresp[t.len];
+    if (t.tracked) begin
+      v[ND_CPL_SECURE] = ~t.prot[1];
+      v[ND_CPL_DATA_VALID] = 1'b1;
+      v[ND_CPL_MATCH_LSB+:F] = t.matched;
+      v[ND_CPL_LEN_LSB+:8] = t.len;
+      v[ND_CPL_SIZE_LSB+:3] = t.size;
+      v[ND_CPL_BURST_LSB+:2] = t.burst;
+      v[ND_CPL_PROT_LSB+:3] = t.prot;
+      v[ND_CPL_ADDR_LSB+:32] = t.addr;
+      v[ND_CPL_DATA_LSB+:64] = t.data[0];
+      v[ND_CPL_ISSUE_LSB+:T] = T'(t.cmd_cycle);
+      v[ND_CPL_DONE_LSB+:T] = T'(c);
+    end
+    return v;
+  endfunction
+
+  function automatic void complete(Txn t, int c);
+    t.done_cycle = c;
+    model_open--;
+    if (t.tracked) model_tracked_done++;
+    else model_untracked_done++;
+    if (dbg_hist[c]) begin
+      touch(c);
+      if (t.write) begin
+        expect_q[c].cplw_v = 1;
+        expect_q[c].cplw = bundle(t, c);
+      end else begin
+        expect_q[c].cplr_v = 1;
+        expect_q[c].cplr = bundle(t, c);
+      end
+    end
+  endfunction
+
+  // one cycle of handshakes, in the order the rules give: AW before AR for
+  // entries, AW before a W beat of the same cycle
+  function automatic void model_cycle(int c, Txn aw_t, Txn ar_t, Txn w_t, int w_n, Txn b_t,
+                                      Txn r_t, int r_n);
+    if (debug_on)
+      $display("model: cycle %0d aw %0d ar %0d w %0d/%0d b %0d r %0d/%0d", c, aw_t ? aw_t.uid : -1,
+               ar_t ? ar_t.uid : -1, w_t ? w_t.uid : -1, w_n, b_t ? b_t.uid : -1, r_t ? r_t.uid : -1, r_n);
+    prune(c);
+    if (aw_t != null || ar_t != null || w_t != null || b_t != null || r_t != null) begin
+      hs_any[c] = 1;
+      last_hs = c;
+    end
+    if ((w_t != null || r_t != null || b_t != null) && dbg_hist[c]) hs_out[c] = 1;
+    if ((w_t != null || r_t != null) && dbg_hist[c]) begin
+      touch(c);
+      expect_q[c].beat = 1;
+    end
+
+    // responses
+    if (r_t != null) begin
+      if (r_t.tracked)
+        for (int f = 0; f < F; f++)
+        if (f_data_en[f] && attrs_ok(f, r_t, c) && beat_ok(f, r_t, r_n)) note_match(r_t, f, c);
+      if (r_n == r_t.len) complete(r_t, c);
+    end
+    if (b_t != null) complete(b_t, c);
+
+    // AW
+    if (aw_t != null) begin
+      bit ok = 1;
+      bit claimed = 0;
+      model_open++;
+      if (early_q.size() != 0) begin
+        if (early_q[0] != aw_t) $display("MODEL: early order broken");
+        void'(early_q.pop_front());
+        aw_t.claim_cycle = c;
+        claimed = 1;
+        ok = aw_t.e_stored && !aw_t.e_dropped;
+        model_open--;  // counted open since its first early beat
+      end
+      aw_t.tracked = ok && (held_count(c) < ENTRIES);
+      if (aw_t.tracked) held.push_back(aw_t);
+      else begin
+        model_untracked++;
+        touch(c);
+        expect_q[c].untr++;
+      end
+      command_matches(aw_t, c);
+      if (aw_t.tracked && claimed)
+        for (int f = 0; f < F; f++) begin
+          bit hit = 0;
+          if (!f_data_en[f] || !attrs_ok(f, aw_t, c)) continue;
+          for (int n = 0; n < aw_t.e_count; n++) if (beat_ok(f, aw_t, n)) hit = 1;
+          if (hit) note_match(aw_t, f, c);
+        end
+    end
+
+    // AR
+    if (ar_t != null) begin
+      model_open++;
+      ar_t.tracked = (held_count(c) < ENTRIES);
+      if (ar_t.tracked) held.push_back(ar_t);
+      else begin
+        model_untracked++;
+        touch(c);
+        expect_q[c].untr++;
+      end
+      command_matches(ar_t, c);
+    end
+
+    // W beat
+    if (w_t != null) begin
+      if (w_t.cmd_cycle < 0) begin
+        int used = 0;
+        int slots = 0;
+        foreach (stored_q[i]) begin
+          used += stored_q[i].e_count;
+          if (stored_q[i].claim_cycle < 0) slots++;
+        end
+        if (w_n == 0) begin
+          early_q.push_back(w_t);
+          model_open++;
+          if (slots < EARLY_SLOTS && used < WAHEAD) begin
+            w_t.e_stored = 1;
+            w_t.e_count = 1;
+            stored_q.push_back(w_t);
+          end
+        end else if (w_t.e_stored && !w_t.e_dropped) begin
+          if (used < WAHEAD) w_t.e_count++;
+          else w_t.e_dropped = 1;
+        end
+      end else if (w_t.tracked) begin
+        for (int f = 0; f < F; f++)
+        if (f_data_en[f] && attrs_ok(f, w_t, c) && beat_ok(f, w_t, w_n)) note_match(w_t, f, c);
+      end
+    end
+  endfunction
+
+  // functional reset asserted in cycle c: handshakes from c-2 on never leave
+  // the pipeline, and traced open transactions are reported lost
+  function automatic void model_fn_reset(int c);
+    int lost = 0;
+    int keys[$];
+    foreach (all_txns[i]) begin
+      Txn t = all_txns[i];
+      if (t.cmd_cycle < 0 || !t.tracked) continue;
+      if (t.traced_cycle >= 0 && t.traced_cycle <= c - 3 && !(t.done_cycle >= 0 && t.done_cycle <= c - 3))
+        lost++;
+    end
+    foreach (expect_q[k]) if (k >= c - 2) keys.push_back(k);
+    foreach (keys[i]) expect_q.delete(keys[i]);
+    if (lost != 0) begin
+      touch(c - 2);
+      expect_q[c-2].fnrst_v = 1;
+      expect_q[c-2].fnrst = lost;
+    end
+    held = {};
+    early_q = {};
+    stored_q = {};
+    model_open = 0;
+    aw_q = {};
+    w_q = {};
+    ar_q = {};
+    foreach (rd_open[i]) rd_open[i] = {};
+    foreach (wr_open[i]) wr_open[i] = {};
+    all_txns = {};
+    outstanding = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Checks of the outputs visible now, from handshakes three cycles back
+
+  int fnrst_pulses = 0;
+  int fnrst_expected = 0;
+
+  task automatic check_outputs();
+    int h = cyc - 2;
+    exp_t e;
+    bit want_idle;
+    touch(h);
+    e = expect_q[h];
+    if (!dbg_rst_n) begin
+      untr_count = 0;
+      if (mon_match_count !== '0 || mon_beat || mon_cplw_valid || mon_cplr_valid ||
+          mon_untracked_lost != 0 || mon_untracked_count != 0 || mon_fnrst_lost_valid)
+        fail("outputs active during debug reset");
+    end else begin
+      for (int f = 0; f < F; f++)
+      if (mon_match_count[f*3+:3] != 3'(e.cnt[f]))
+        fail($sformatf("filter %0d match count expected %0d seen %0d (handshake cycle %0d)", f,
+                       e.cnt[f], mon_match_count[f*3+:3], h));
+      if (mon_beat != e.beat) fail($sformatf("mon_beat expected %0d seen %0d", e.beat, mon_beat));
+      if (mon_cplw_valid != e.cplw_v)
+        fail($sformatf("write completion valid expected %0d seen %0d", e.cplw_v, mon_cplw_valid));
+      if (e.cplw_v && mon_cplw != e.cplw)
+        fail($sformatf("write completion expected %h seen %h", e.cplw, mon_cplw));
+      if (mon_cplr_valid != e.cplr_v)
+        fail($sformatf("read completion valid expected %0d seen %0d", e.cplr_v, mon_cplr_valid));
+      if (e.cplr_v && mon_cplr != e.cplr)
+        fail($sformatf("read completion expected %h seen %h", e.cplr, mon_cplr));
+      if (mon_untracked_lost != 2'(e.lost))
+        fail($sformatf("untracked lost expected %0d seen %0d", e.lost, mon_untracked_lost));
+      untr_count += e.untr;
+      if (mon_untracked_count != 32'(untr_count))
+        fail($sformatf("untracked count expected %0d seen %0d", untr_count, mon_untracked_count));
+      if (mon_fnrst_lost_valid != e.fnrst_v || (e.fnrst_v && mon_fnrst_lost_count != 7'(e.fnrst)))
+        fail($sformatf("fn reset lost expected %0d/%0d seen %0d/%0d", e.fnrst_v, e.fnrst,
+                       mon_fnrst_lost_valid, mon_fnrst_lost_count));
+      if (mon_fnrst_lost_valid) fnrst_pulses++;
+    end
+
+    // idle: nothing open, no handshake in the last two cycles, no output busy
+    want_idle = (model_open == 0) && (last_hs <= cyc - 2) && !hs_any.exists(cyc) &&
+        !hs_any.exists(cyc - 1) && !(hs_out.exists(h) && dbg_rst_n);
+    foreach (held[i]) if (held[i].done_cycle < 0 || held[i].done_cycle > h) want_idle = 0;
+    if (fn_rst_n && mon_idle != want_idle)
+      fail($sformatf("mon_idle expected %0d seen %0d", want_idle, mon_idle));
+    expect_q.delete(h);
+    hs_any.delete(h - 8);
+    hs_out.delete(h - 8);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Port driver: decides this cycle's handshakes, then drives them
+
+  function automatic bit chance(int pct);
+    return $urandom_range(0, 99) < pct;
+  endfunction
+
+  task automatic drive_cycle(int c);
+    Txn aw_t = null, ar_t = null, w_t = null, b_t = null, r_t = null;
+    int w_n = 0, r_n = 0;
+    int ids[$];
+    int early_beats = 0, early_bursts = 0;
+
+    // commands use the count from before this cycle's responses
+    if (aw_q.size() != 0 && aw_q[0].issue_at <= c && outstanding < out_limit && chance(p_cmd)) begin
+      aw_t = aw_q.pop_front();
+      aw_t.cmd_cycle = c;
+      outstanding++;
+      wr_open[aw_t.id].push_back(aw_t);
+    end
+    if (ar_q.size() != 0 && ar_q[0].issue_at <= c && outstanding < out_limit && chance(p_cmd)) begin
+      ar_t = ar_q.pop_front();
+      ar_t.cmd_cycle = c;
+      outstanding++;
+      rd_open[ar_t.id].push_back(ar_t);
+    end
+
+    // W follows AW order and may lead it within the allowed window
+    foreach (w_q[i]) begin
+      if (w_q[i].cmd_cycle >= 0) continue;
+      early_beats += w_q[i].w_sent;
+      if (w_q[i].w_sent != 0) early_bursts++;
+    end
+    if (w_q.size() != 0 && chance(p_w)) begin
+      Txn t = w_q[0];
+      bit ok = (t.cmd_cycle >= 0);
+      if (!ok) ok = (early_beats < lead_beats) && (t.w_sent != 0 || early_bursts < lead_bursts);
+      if (ok) begin
+        w_t = t;
+        w_n = t.w_sent;
+        t.w_sent++;
+        if (w_n == t.len) begin
+          t.last_w_cycle = c;
+          void'(w_q.pop_front());
+        end
+      end
+    end
+
+    // B for the oldest write of an ID once its data is complete
+    for (int i = 0; i < 64; i++)
+    if (wr_open[i].size() != 0 && wr_open[i][0].cmd_cycle >= 0 && wr_open[i][0].cmd_cycle < c &&
+        wr_open[i][0].last_w_cycle >= 0 && wr_open[i][0].last_w_cycle < c && wr_open[i][0].resp_at <= c)
+      ids.push_back(i);
+    if (ids.size() != 0 && chance(p_b)) begin
+      b_t = wr_open[ids[$urandom_range(0, ids.size()-1)]].pop_front();
+    end
+
+    // R beats interleave across IDs, in order within one
+    ids = {};
+    for (int i = 0; i < 64; i++)
+    if (rd_open[i].size() != 0 && rd_open[i][0].cmd_cycle < c && rd_open[i][0].resp_at <= c)
+      ids.push_back(i);
+    if (ids.size() != 0 && chance(p_r)) begin
+      int k = ids[$urandom_range(0, ids.size()-1)];
+      r_t = rd_open[k][0];
+      r_n = r_t.r_sent;
+      r_t.r_sent++;
+      if (r_n == r_t.len) void'(rd_open[k].pop_front());
+    end
+    if (b_t != null) outstanding--;
+    if (r_t != null && r_n == r_t.len) outstanding--;
+
+    // pins: a handshake, or VALID and READY not both high
+    {aw_valid, aw_ready} = (aw_t != null) ? 2'b11 : 2'($urandom_range(0, 2));
+    aw_id = (aw_t != null) ? aw_t.id : 6'($urandom);
+    aw_addr = (aw_t != null) ? aw_t.addr : $urandom;
+    aw_len = (aw_t != null) ? aw_t.len : 8'($urandom);
+    aw_size = (aw_t != null) ? aw_t.size : 3'($urandom);
+    aw_burst = (aw_t != null) ? aw_t.burst : 2'($urandom);
+    aw_prot = (aw_t != null) ? aw_t.prot : 3'($urandom);
+    {ar_valid, ar_ready} = (ar_t != null) ? 2'b11 : 2'($urandom_range(0, 2));
+    ar_id = (ar_t != null) ? ar_t.id : 6'($urandom);
+    ar_addr = (ar_t != null) ? ar_t.addr : $urandom;
+    ar_len = (ar_t != null) ? ar_t.len : 8'($urandom);
+    ar_size = (ar_t != null) ? ar_t.size : 3'($urandom);
+    ar_burst = (ar_t != null) ? ar_t.burst : 2'($urandom);
+    ar_prot = (ar_t != null) ? ar_t.prot : 3'($urandom);
+    {w_valid, w_ready} = (w_t != null) ? 2'b11 : 2'($urandom_range(0, 2));
+    w_data = (w_t != null) ? w_t.data[w_n] : {$urandom, $urandom};
+    w_last = (w_t != null) ? (w_n == w_t.len) : 1'($urandom);
+    {b_valid, b_ready} = (b_t != null) ? 2'b11 : 2'($urandom_range(0, 2));
+    b_id = (b_t != null) ? b_t.id : 6'($urandom);
+    b_resp = (b_t != null) ? b_t.bresp : 2'($urandom);
+    {r_valid, r_ready} = (r_t != null) ? 2'b11 : 2'($urandom_range(0, 2));
+    r_id = (r_t != null) ? r_t.id : 6'($urandom);
+    r_data = (r_t != null) ? r_t.data[r_n] : {$urandom, $urandom};
+    r_resp = (r_t != null) ? r_t.rresp[r_n] : 2'($urandom);
+    r_last = (r_t != null) ? (r_n == r_t.len) : 1'($urandom);
+
+    model_cycle(c, aw_t, ar_t, w_t, w_n, b_t, r_t, r_n);
+  endtask
+
+  task automatic drive_idle();
+    {aw_valid, aw_ready} = 2'b00;
+    {w_valid, w_ready} = 2'b00;
+    {b_valid, b_ready} = 2'b00;
+    {ar_valid, ar_ready} = 2'b00;
+    {r_valid, r_ready} = 2'b00;
+  endtask
+
+  // random traffic generation, a few transactions ahead
+  task automatic gen_traffic(int c);
+    if (!gen_on || c > gen_until) return;
+    while (aw_q.size() + ar_q.size() < 6) begin
+      Txn t = new_txn(chance(p_write));
+      t.resp_at = c + $urandom_range(0, resp_delay_max);
+      queue_txn(t);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main loop
+
+  bit run_on = 1'b0;
+  bit fn_low_now = 1'b0;
+
+  always @(negedge clk) begin
+    if (run_on) begin
+      int c;
+      c = cyc + 1;  // cycle whose handshakes are driven now
+      check_outputs();
+      ts_time <= T'(c);
+      // enables of cycle c
+      if (toggle_enables && chance(2)) dbg_en = ~dbg_en;
+      if (toggle_enables && chance(2)) sec_dbg_en = ~sec_dbg_en;
+      dbg_hist[c] = dbg_en;
+      sec_hist[c] = sec_dbg_en;
+      dbg_hist.delete(c - 400000);
+      if (fn_low_now) begin
+        drive_idle();
+        prune(c);
+      end else begin
+        gen_traffic(c);
+        drive_cycle(c);
+      end
+    end
+  end
+
+  task automatic random_filters(bit broad);
+    for (int f = 0; f < F; f++) begin
+      bit [31:0] a = addr_base + $urandom_range(0, addr_span - 1);
+      f_en[f] = broad ? 1 : chance(90);
+      f_addr_en[f] = chance(60);
+      f_data_en[f] = chance(50);
+      f_id_en[f] = chance(30);
+      f_dir_en[f] = chance(30);
+      f_prot_en[f] = chance(25);
+      f_dir[f] = 1'($urandom);
+      f_trace[f] = broad ? 1 : chance(60);
+      f_prot_val[f] = 3'($urandom);
+      f_prot_mask[f] = 3'($urandom);
+      f_id_val[f] = 6'($urandom);
+      f_id_mask[f] = 6'($urandom) & 6'h03;
+      f_lo[f] = a;
+      f_hi[f] = a + $urandom_range(0, chance(50) ? 64 : 4096);
+      if (chance(5)) f_hi[f] = a - 1;  // empty range
+      if (chance(10)) begin
+        f_lo[f] = 0;
+        f_hi[f] = 32'hFFFF_FFFF;
+      end
+      f_dval[f] = {$urandom, $urandom};
+      f_dmask[f] = 64'(1) << $urandom_range(0, 63);
+      if (chance(50)) f_dmask[f] |= 64'(1) << $urandom_range(0, 63);
+      if (chance(10)) f_dmask[f] = 0;
+    end
+    pack_filters();
+  endtask
+
+  // run until the generator stops and everything has drained
+  task automatic run_until_drained(int traffic_cycles);
+    gen_on = 1;
+    gen_until = cyc + traffic_cycles;
+    while (cyc < gen_until) @(posedge clk);
+    while (model_open != 0 || aw_q.size() != 0 || ar_q.size() != 0 || w_q.size() != 0) begin
+      @(posedge clk);
+      if (cyc > WATCHDOG) fail("watchdog: traffic did not drain");
+    end
+    repeat (12) @(posedge clk);
+    if (!mon_idle) fail("monitor not idle after the port drained");
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed helpers
+
+  function automatic Txn make(bit write, bit [5:0] id, bit [31:0] addr, int len, int size,
+                              bit [1:0] burst, int issue_at, int resp_at);
+    Txn t = new();
+    t.uid = uid_next++;
+    t.write = write;
+    t.id = id;
+    t.addr = addr;
+    t.len = 8'(len);
+    t.size = 3'(size);
+    t.burst = burst;
+    t.prot = 3'b010;
+    for (int i = 0; i <= len; i++) begin
+      t.data.push_back({$urandom, $urandom});
+      t.rresp.push_back(2'b00);
+    end
+    t.bresp = 2'b00;
+    t.issue_at = issue_at;
+    t.resp_at = resp_at;
+    return t;
+  endfunction
+
+  task automatic clear_filters();
+    for (int f = 0; f < F; f++) begin
+      f_en[f] = 0;
+      f_addr_en[f] = 0;
+      f_data_en[f] = 0;
+      f_id_en[f] = 0;
+      f_dir_en[f] = 0;
+      f_prot_en[f] = 0;
+      f_dir[f] = 0;
+      f_trace[f] = 0;
+      f_prot_val[f] = 0;
+      f_prot_mask[f] = 0;
+      f_id_val[f] = 0;
+      f_id_mask[f] = 0;
+      f_lo[f] = 0;
+      f_hi[f] = 0;
+      f_dval[f] = 0;
+      f_dmask[f] = 0;
+    end
+  endtask
+
+  task automatic expect_true(bit cond, string msg);
+    if (!cond) fail(msg);
+  endtask
+
+  task automatic wait_drained();
+    while (model_open != 0 || aw_q.size() != 0 || ar_q.size() != 0 || w_q.size() != 0) begin
+      @(posedge clk);
+      if (cyc > WATCHDOG) fail("watchdog: traffic did not drain");
+    end
+    repeat (12) @(posedge clk);
+    if (!mon_idle) fail("monitor not idle after the port drained");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_b2b();
+    Txn tw, tr;
+    clear_filters();
+    // data filter on a constant pattern
+    f_en[0] = 1;
+    f_data_en[0] = 1;
+    f_dval[0] = 64'hA5A5_0000_0000_5A5A;
+    f_dmask[0] = 64'hFFFF_0000_0000_FFFF;
+    // address filter with data, middle beats only
+    f_en[1] = 1;
+    f_data_en[1] = 1;
+    f_addr_en[1] = 1;
+    f_lo[1] = 32'h1000_0108;
+    f_hi[1] = 32'h1000_0110;
+    f_dmask[1] = 0;
+    pack_filters();
+    p_cmd = 100;
+    p_w = 100;
+    p_r = 100;
+    p_b = 100;
+    out_limit = 8;
+    for (int k = 0; k < 6; k++) begin
+      tw = make(1, 6'(k), 32'h1000_0100, 7, 3, ND_BURST_INCR, 0, 0);
+      tr = make(0, 6'(k), 32'h1000_0100, 7, 3, ND_BURST_INCR, 0, 0);
+      foreach (tw.data[i]) tw.data[i] = 64'hA5A5_1234_5678_5A5A;
+      foreach (tr.data[i]) tr.data[i] = 64'hA5A5_8765_4321_5A5A;
+      queue_txn(tw);
+      queue_txn(tr);
+    end
+    wait_drained();
+    expect_true(total_matches[0] == 12, $sformatf("filter 0 expected 12 matches, model has %0d", total_matches[0]));
+    expect_true(total_matches[1] == 12, $sformatf("filter 1 expected 12 matches, model has %0d", total_matches[1]));
+  endtask
+
+  task automatic test_single_read();
+    Txn t;
+    clear_filters();
+    f_en[0] = 1;
+    f_data_en[0] = 1;
+    f_dval[0] = 64'h0000_0000_CAFE_F00D;
+    f_dmask[0] = 64'h0000_0000_FFFF_FFFF;
+    f_trace[0] = 1;
+    pack_filters();
+    p_cmd = 100;
+    p_r = 100;
+    p_b = 100;
+    p_w = 100;
+    for (int k = 0; k < 20; k++) begin
+      t = make(0, 6'(k % 3), 32'h1000_0200 + 8 * k, 0, 3, ND_BURST_INCR, 0, 0);
+      t.data[0] = (k % 2 == 0) ? 64'h1111_2222_CAFE_F00D : 64'h1111_2222_0BAD_F00D;
+      queue_txn(t);
+    end
+    wait_drained();
+    expect_true(total_matches[0] == 10, $sformatf("expected 10 single-beat matches, model has %0d", total_matches[0]));
+  endtask
+
+  task automatic test_reuse();
+    Txn t;
+    clear_filters();
+    f_en[0] = 1;
+    f_data_en[0] = 1;
+    f_dmask[0] = 64'h1;
+    f_dval[0] = 64'h1;
+    f_en[1] = 1;
+    f_addr_en[1] = 1;
+    f_lo[1] = 32'h1000_0000;
+    f_hi[1] = 32'h1000_0FFF;
+    pack_filters();
+    p_cmd = 100;
+    p_r = 100;
+    p_b = 100;
+    p_w = 100;
+    out_limit = 1;
+    for (int k = 0; k < 40; k++) begin
+      t = make(k % 2, 6'(k % 4), 32'h1000_0000 + 16 * k, k % 3, 3, ND_BURST_INCR, 0, 0);
+      foreach (t.data[i]) t.data[i] = {63'($urandom), 1'(k % 4 == 1)};
+      queue_txn(t);
+    end
+    wait_drained();
+    expect_true(total_matches[1] == 40, "address filter should match every transaction");
+  endtask
+
+  task automatic test_full32();
+    p_cmd = 100;
+    p_r = 80;
+    p_b = 80;
+    p_w = 100;
+    out_limit = 32;
+    resp_delay_max = 2;
+    max_len = 2;
+    long_pct = 0;
+    id_range = 64;
+    random_filters(1);
+    run_until_drained(4000);
+    expect_true(model_untracked == 0, "model saw untracked commands at 32 outstanding");
+    expect_true(model_tracked_done > 1000, "too few transactions");
+  endtask
+
+  task automatic test_overflow();
+    p_cmd = 100;
+    p_r = 40;
+    p_b = 40;
+    out_limit = 70;
+    resp_delay_max = 60;
+    id_range = 4;
+    random_filters(1);
+    run_until_drained(6000);
+    expect_true(model_untracked > 50, "no overflow happened");
+    expect_true(model_tracked_done > 200, "tracking did not resume");
+  endtask
+
+  task automatic test_id_reuse();
+    Txn a, b, cc, aw, bw, cw;
+    Txn fill[$];
+    clear_filters();
+    f_en[0] = 1;
+    f_trace[0] = 1;
+    f_id_en[0] = 1;
+    f_id_val[0] = 6'd5;
+    f_id_mask[0] = 6'h3F;
+    pack_filters();
+    p_cmd = 100;
+    p_r = 100;
+    p_b = 100;
+    p_w = 100;
+    out_limit = 100;
+    // reads: A tracked, 37 fillers fill the table, B untracked, one filler
+    // frees an entry, C tracked; A, B and C answer in order
+    a = make(0, 6'd5, 32'h1000_0000, 1, 3, ND_BURST_INCR, 10, 200);
+    queue_txn(a);
+    for (int k = 0; k < ENTRIES - 1; k++) begin
+      Txn t = make(0, 6'(10 + k), 32'h1000_1000 + 64 * k, 0, 3, ND_BURST_INCR, 11, (k == 0) ? 120 : 400);
+      fill.push_back(t);
+      queue_txn(t);
+    end
+    b = make(0, 6'd5, 32'h1000_2000, 2, 3, ND_BURST_INCR, 100, 200);
+    queue_txn(b);
+    cc = make(0, 6'd5, 32'h1000_3000, 0, 3, ND_BURST_INCR, 140, 200);
+    queue_txn(cc);
+    wait_drained();
+    // writes: the same with AW and W order, W data after all three AWs
+    p_w = 0;
+    aw = make(1, 6'd5, 32'h1000_0400, 1, 3, ND_BURST_INCR, 0, cyc + 200);
+    queue_txn(aw);
+    for (int k = 0; k < ENTRIES - 1; k++) begin
+      Txn t = make(0, 6'(10 + k), 32'h1000_1000 + 64 * k, 0, 3, ND_BURST_INCR, 0,
+                   (k == 0) ? cyc + 80 : cyc + 300);
+      queue_txn(t);
+    end
+    bw = make(1, 6'd5, 32'h1000_2400, 2, 3, ND_BURST_INCR, cyc + 60, cyc + 200);
+    cw = make(1, 6'd5, 32'h1000_3400, 0, 3, ND_BURST_INCR, cyc + 120, cyc + 200);
+    queue_txn(bw);
+    queue_txn(cw);
+    wait_cycles(130);
+    p_w = 100;
+    wait_drained();
+    expect_true(a.tracked && !b.tracked && cc.tracked, "read scenario A tracked, B untracked, C tracked not reached");
+    expect_true(aw.tracked && !bw.tracked && cw.tracked, "write scenario A tracked, B untracked, C tracked not reached");
+  endtask
+
+  task automatic test_wlead256();
+    Txn t, r;
+    clear_filters();
+    // data filter hitting beat 200 only, inside the address range
+    f_en[0] = 1;
+    f_data_en[0] = 1;
+    f_addr_en[0] = 1;
+    f_lo[0] = 32'h1000_0000 + 8 * 190;
+    f_hi[0] = 32'h1000_0000 + 8 * 210;
+    f_dval[0] = 64'hDEAD_BEEF_0000_0000;
+    f_dmask[0] = 64'hFFFF_FFFF_0000_0000;
+    f_trace[0] = 1;
+    // same data, address range that excludes beat 200
+    f_en[1] = 1;
+    f_data_en[1] = 1;
+    f_addr_en[1] = 1;
+    f_lo[1] = 32'h1000_0000;
+    f_hi[1] = 32'h1000_0000 + 8 * 199;
+    f_dval[1] = f_dval[0];
+    f_dmask[1] = f_dmask[0];
+    // address only
+    f_en[2] = 1;
+    f_addr_en[2] = 1;
+    f_lo[2] = 32'h1000_07F8;
+    f_hi[2] = 32'h1000_07F8;
+    pack_filters();
+    p_cmd = 100;
+    p_w = 100;
+    p_b = 100;
+    p_r = 100;
+    lead_beats = 256;
+    lead_bursts = 1;
+    t = make(1, 6'd1, 32'h1000_0000, 255, 3, ND_BURST_INCR, 300, 0);
+    foreach (t.data[i]) t.data[i] = 64'h0123_4567_89AB_CDEF;
+    t.data[200] = 64'hDEAD_BEEF_1234_5678;
+    queue_txn(t);
+    r = make(0, 6'd1, 32'h1000_0000, 255, 3, ND_BURST_INCR, 0, 0);
+    foreach (r.data[i]) r.data[i] = 64'h0123_4567_89AB_CDEF;
+    r.data[200] = 64'hDEAD_BEEF_1234_5678;
+    queue_txn(r);
+    wait_drained();
+    expect_true(t.e_count == 256 && t.tracked, "write data did not fully lead its address");
+    expect_true(total_matches[0] == 2 && total_matches[1] == 0 && total_matches[2] == 2,
+                $sformatf("unexpected model matches %0d %0d %0d", total_matches[0], total_matches[1],
+                          total_matches[2]));
+  endtask
+
+  task automatic test_fnrst();
+    int k;
+    p_cmd = 80;
+    out_limit = 30;
+    resp_delay_max = 40;
+    id_range = 16;
+    random_filters(1);
+    for (int f = 0; f < F; f++) begin
+      f_data_en[f] = (f == 3);
+      f_dmask[f] = 0;
+      f_addr_en[f] = 0;
+      f_id_en[f] = 0;
+      f_dir_en[f] = 0;
+      f_prot_en[f] = 0;
+    end
+    pack_filters();
+    gen_on = 1;
+    gen_until = 1000000;
+    wait_cycles(400);
+    // functional reset in mid-traffic, as the shell would show it
+    // just after the negedge checks and drive, so the order is fixed
+    @(negedge clk);
+    #1;
+    k = cyc + 1;
+    fn_low_now = 1;
+    fn_rst_n = 0;
+    model_fn_reset(k);
+    fnrst_expected = expect_q.exists(k - 2) ? expect_q[k-2].fnrst : 0;
+    wait_cycles(6);
+    @(negedge clk);
+    #1;
+    fn_rst_n = 1;
+    fn_low_now = 0;
+    wait_cycles(400);
+    gen_until = cyc;
+    wait_drained();
+    expect_true(fnrst_expected > 0, "no traced transaction was open at the reset");
+    expect_true(fnrst_pulses == 1, $sformatf("lost count reported %0d times", fnrst_pulses));
+  endtask
+
+  task automatic test_dbgrst();
+    int done_before;
+    p_cmd = 80;
+    out_limit = 40;
+    resp_delay_max = 30;
+    id_range = 8;
+    lead_beats = 20;
+    lead_bursts = 2;
+    random_filters(1);
+    gen_on = 1;
+    gen_until = 1000000;
+    wait_cycles(500);
+    @(negedge clk);
+    #1;
+    dbg_rst_n = 0;
+    wait_cycles(10);
+    @(negedge clk);
+    #1;
+    dbg_rst_n = 1;
+    done_before = model_tracked_done;
+    wait_cycles(800);
+    gen_until = cyc;
+    wait_drained();
+    expect_true(model_tracked_done > done_before + 100, "too little traffic after the debug reset");
+  endtask
+
+  task automatic test_random();
+    p_cmd = $urandom_range(30, 100);
+    p_w = $urandom_range(30, 100);
+    p_b = $urandom_range(20, 100);
+    p_r = $urandom_range(20, 100);
+    out_limit = $urandom_range(4, 36);
+    lead_beats = $urandom_range(0, 64);
+    lead_bursts = $urandom_range(0, 3);
+    resp_delay_max = $urandom_range(0, 30);
+    id_range = $urandom_range(1, 64);
+    random_filters(0);
+    run_until_drained(8000);
+  endtask
+
+  task automatic test_random_lead();
+    p_cmd = $urandom_range(20, 60);
+    p_w = 100;
+    out_limit = 36;
+    lead_beats = $urandom_range(200, 700);
+    lead_bursts = $urandom_range(3, 8);
+    max_len = 64;
+    long_pct = 10;
+    resp_delay_max = 20;
+    random_filters(0);
+    run_until_drained(8000);
+  endtask
+
+  task automatic test_random_overflow();
+    p_cmd = 100;
+    p_w = 90;
+    p_b = $urandom_range(20, 60);
+    p_r = $urandom_range(20, 60);
+    out_limit = $urandom_range(40, 120);
+    lead_beats = $urandom_range(0, 300);
+    lead_bursts = $urandom_range(0, 6);
+    resp_delay_max = $urandom_range(20, 100);
+    id_range = $urandom_range(1, 8);
+    random_filters(1);
+    run_until_drained(8000);
+    expect_true(model_untracked > 0, "no overflow happened");
+  endtask
+
+  task automatic test_random_enables();
+    toggle_enables = 1;
+    secure_pct = 50;
+    out_limit = 30;
+    lead_beats = 32;
+    lead_bursts = 2;
+    random_filters(1);
+    run_until_drained(8000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug_on = $test$plusargs("debug");
+    void'($urandom(seed));
+    process::self().srandom(seed);
+    clear_filters();
+    pack_filters();
+    dbg_en = 1;
+    sec_dbg_en = 1;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    #1;
+    fn_rst_n = 1;
+    dbg_rst_n = 1;
+    run_on = 1;
+    @(posedge clk);
+    case (test_name)
+      "b2b_beats": test_b2b();
+      "single_read": test_single_read();
+      "reuse": test_reuse();
+      "full32": test_full32();
+      "overflow": test_overflow();
+      "id_reuse": test_id_reuse();
+      "wlead256": test_wlead256();
+      "fnrst": test_fnrst();
+      "dbgrst": test_dbgrst();
+      "random": test_random();
+      "random_lead": test_random_lead();
+      "random_overflow": test_random_overflow();
+      "random_enables": test_random_enables();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    $display("RESULT PASS %s seed=%0d", test_name, seed);
+    $finish;
+  end
+
+  // cycle watchdog
+  always @(posedge clk) if (cyc > WATCHDOG) fail("watchdog");
+
+endmodule

@@ -1,0 +1,989 @@
+// Port monitor front end. Every handshake is registered in cycle 0, looked up
+// in the outstanding table with its beat address in cycle 1 and compared
+// against the four filters in cycle 2, so every match and completion leaves
+// three cycles after its handshake. Tracking lives in the functional domain
+// and runs with debug disabled or in reset, and commands that find no room are
+// counted per ID and in the W order so later responses still find their owner.
+
+module nd_port_monitor #(
+    parameter integer NUM_OUTSTANDING = 32,
+    parameter integer WAHEAD_BEATS = 256
+) (
+    clk,
+    dbg_rst_n,
+    fn_rst_n,
+    aw_valid,
+    aw_ready,
+    aw_id,
+    aw_addr,
+    aw_len,
+    aw_size,
+    aw_burst,
+    aw_prot,
+    w_valid,
+    w_ready,
+    w_data,
+    w_last,
+    b_valid,
+    b_ready,
+    b_id,
+    b_resp,
+    ar_valid,
+    ar_ready,
+    ar_id,
+    ar_addr,
+    ar_len,
+    ar_size,
+    ar_burst,
+    ar_prot,
+    r_valid,
+    r_ready,
+    r_id,
+    r_data,
+    r_resp,
+    r_last,
+    ts_time,
+    dbg_en,
+    sec_dbg_en,
+    cfg_filter,
+    mon_match_count,
+    mon_beat,
+    mon_cplw_valid,
+    mon_cplw,
+    mon_cplr_valid,
+    mon_cplr,
+    mon_untracked_lost,
+    mon_fnrst_lost_valid,
+    mon_fnrst_lost_count,
+    mon_untracked_count,
+    mon_idle
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared include defines the whole block's constants, most unused here
+  `include "nd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer F = ND_NUM_FILTERS;
+  localparam integer T = ND_TIME_W;
+  localparam integer COUNT_MATCH_W = 3;
+  localparam integer LOST_W = 7;
+
+  // A completion keeps its entry for two cycles after its handshake, and up to
+  // one read and one write complete per cycle, so six spares keep a port with
+  // NUM_OUTSTANDING open transactions fully tracked.
+  localparam integer SPARE_ENTRIES = 6;
+  localparam integer ENTRIES = NUM_OUTSTANDING + SPARE_ENTRIES;
+  localparam integer IDX_W = $clog2(ENTRIES);
+  localparam integer NUM_IDS = 1 << ND_ID_W;
+
+  // untracked commands per ID or in the W order, far above any legal backlog
+  localparam integer UNTR_W = 10;
+  localparam integer OPEN_W = 12;
+  localparam integer EARLY_BURSTS = 4;
+  localparam integer POS_W = $clog2(WAHEAD_BEATS);
+  localparam integer CNT_W = POS_W + 1;
+
+  // owner of a W beat
+  localparam [1:0] W_NONE = 2'd0;
+  localparam [1:0] W_ENTRY = 2'd1;
+  localparam [1:0] W_EARLY = 2'd2;
+
+  input wire clk;
+  input wire dbg_rst_n;
+  // The functional reset also clears the debug-domain lost count at a clock
+  // edge, so it is used both as an asynchronous reset and as data.
+  /* verilator lint_off SYNCASYNCNET */
+  input wire fn_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+
+  // port, after the shell
+  input wire aw_valid;
+  input wire aw_ready;
+  input wire [ND_ID_W-1:0] aw_id;
+  input wire [ND_ADDR_W-1:0] aw_addr;
+  input wire [ND_LEN_W-1:0] aw_len;
+  input wire [ND_SIZE_W-1:0] aw_size;
+  input wire [ND_BURST_W-1:0] aw_burst;
+  input wire [ND_PROT_W-1:0] aw_prot;
+  input wire w_valid;
+  input wire w_ready;
+  input wire [ND_DATA_W-1:0] w_data;
+  input wire w_last;
+  input wire b_valid;
+  input wire b_ready;
+  input wire [ND_ID_W-1:0] b_id;
+  input wire [ND_RESP_W-1:0] b_resp;
+  input wire ar_valid;
+  input wire ar_ready;
+  input wire [ND_ID_W-1:0] ar_id;
+  input wire [ND_ADDR_W-1:0] ar_addr;
+  input wire [ND_LEN_W-1:0] ar_len;
+  input wire [ND_SIZE_W-1:0] ar_size;
+  input wire [ND_BURST_W-1:0] ar_burst;
+  input wire [ND_PROT_W-1:0] ar_prot;
+  input wire r_valid;
+  input wire r_ready;
+  input wire [ND_ID_W-1:0] r_id;
+  input wire [ND_DATA_W-1:0] r_data;
+  input wire [ND_RESP_W-1:0] r_resp;
+  input wire r_last;
+  input wire [T-1:0] ts_time;
+
+  // configuration
+  input wire dbg_en;
+  input wire sec_dbg_en;
+  input wire [F*ND_FLT_W-1:0] cfg_filter;
+
+  // events, three cycles after the handshake
+  output reg [F*COUNT_MATCH_W-1:0] mon_match_count;
+  output reg mon_beat;
+  output reg mon_cplw_valid;
+  output reg [ND_CPL_W-1:0] mon_cplw;
+  output reg mon_cplr_valid;
+  output reg [ND_CPL_W-1:0] mon_cplr;
+
+  // accounting
+  output reg [1:0] mon_untracked_lost;
+  output reg mon_fnrst_lost_valid;
+  output reg [LOST_W-1:0] mon_fnrst_lost_count;
+  output reg [31:0] mon_untracked_count;
+  output wire mon_idle;
+
+  integer i;
+  integer f;
+
+  // --------------------------------------------------------------------------
+  // Cycle 0 capture
+
+  reg aw_valid_s1;
+  reg w_valid_s1;
+  reg b_valid_s1;
+  reg ar_valid_s1;
+  reg r_valid_s1;
+  reg dbg_en_s1;
+  reg sec_en_s1;
+  reg [ND_ID_W-1:0] aw_id_s1;
+  reg [ND_ADDR_W-1:0] aw_addr_s1;
+  reg [ND_LEN_W-1:0] aw_len_s1;
+  reg [ND_SIZE_W-1:0] aw_size_s1;
+  reg [ND_BURST_W-1:0] aw_burst_s1;
+  reg [ND_PROT_W-1:0] aw_prot_s1;
+  reg [ND_DATA_W-1:0] w_data_s1;
+  reg w_last_s1;
+  reg [ND_ID_W-1:0] b_id_s1;
+  reg [ND_RESP_W-1:0] b_resp_s1;
+  reg [ND_ID_W-1:0] ar_id_s1;
+  reg [ND_ADDR_W-1:0] ar_addr_s1;
+  reg [ND_LEN_W-1:0] ar_len_s1;
+  reg [ND_SIZE_W-1:0] ar_size_s1;
+  reg [ND_BURST_W-1:0] ar_burst_s1;
+  reg [ND_PROT_W-1:0] ar_prot_s1;
+  reg [ND_ID_W-1:0] r_id_s1;
+  reg [ND_DATA_W-1:0] r_data_s1;
+  reg [ND_RESP_W-1:0] r_resp_s1;
+  reg r_last_s1;
+  reg [T-1:0] time_s1;
+
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
+      aw_valid_s1 <= 1'b0;
+      w_valid_s1  <= 1'b0;
+      b_valid_s1  <= 1'b0;
+      ar_valid_s1 <= 1'b0;
+      r_valid_s1  <= 1'b0;
+      dbg_en_s1   <= 1'b0;
+      sec_en_s1   <= 1'b0;
+      w_last_s1   <= 1'b0;
+      r_last_s1   <= 1'b0;
+    end else begin
+      aw_valid_s1 <= aw_valid & aw_ready;
+      w_valid_s1  <= w_valid & w_ready;
+      b_valid_s1  <= b_valid & b_ready;
+      ar_valid_s1 <= ar_valid & ar_ready;
+      r_valid_s1  <= r_valid & r_ready;
+      dbg_en_s1   <= dbg_en;
+      sec_en_s1   <= sec_dbg_en;
+      w_last_s1   <= w_last;
+      r_last_s1   <= r_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    aw_id_s1 <= aw_id;
+    aw_addr_s1 <= aw_addr;
+    aw_len_s1 <= aw_len;
+    aw_size_s1 <= aw_size;
+    aw_burst_s1 <= aw_burst;
+    aw_prot_s1 <= aw_prot;
+    w_data_s1 <= w_data;
+    b_id_s1 <= b_id;
+    b_resp_s1 <= b_resp;
+    ar_id_s1 <= ar_id;
+    ar_addr_s1 <= ar_addr;
+    ar_len_s1 <= ar_len;
+    ar_size_s1 <= ar_size;
+    ar_burst_s1 <= ar_burst;
+    ar_prot_s1 <= ar_prot;
+    r_id_s1 <= r_id;
+    r_data_s1 <= r_data;
+    r_resp_s1 <= r_resp;
+    time_s1 <= ts_time;
+  end
+
+  // --------------------------------------------------------------------------
+  // Outstanding table
+
+  // entry fields
+  reg [ENTRIES-1:0] busy_q;
+  reg [ND_ADDR_W-1:0] ent_addr_q[0:ENTRIES-1];
+  reg [ND_LEN_W-1:0] ent_len_q[0:ENTRIES-1];
+  reg [ND_SIZE_W-1:0] ent_size_q[0:ENTRIES-1];
+  reg [ND_BURST_W-1:0] ent_burst_q[0:ENTRIES-1];
+  reg [ND_PROT_W-1:0] ent_prot_q[0:ENTRIES-1];
+  reg [ND_ID_W-1:0] ent_id_q[0:ENTRIES-1];
+  reg [T-1:0] ent_issue_q[0:ENTRIES-1];
+  reg [ND_DATA_W-1:0] ent_data_q[0:ENTRIES-1];
+  reg [F-1:0] ent_match_q[0:ENTRIES-1];
+  reg [ND_LEN_W-1:0] ent_beat_q[0:ENTRIES-1];
+
+  // same-ID order: per-ID lists of reads and of writes
+  reg [IDX_W-1:0] ent_next_id_q[0:ENTRIES-1];
+  reg [UNTR_W-1:0] ent_ahead_id_q[0:ENTRIES-1];
+  reg [NUM_IDS-1:0] rd_busy_q;
+  reg [IDX_W-1:0] rd_head_q[0:NUM_IDS-1];
+  reg [IDX_W-1:0] rd_tail_q[0:NUM_IDS-1];
+  reg [UNTR_W-1:0] rd_untr_q[0:NUM_IDS-1];
+  reg [NUM_IDS-1:0] wr_busy_q;
+  reg [IDX_W-1:0] wr_head_q[0:NUM_IDS-1];
+  reg [IDX_W-1:0] wr_tail_q[0:NUM_IDS-1];
+  reg [UNTR_W-1:0] wr_untr_q[0:NUM_IDS-1];
+
+  // W order: list of writes still owed data
+  reg [IDX_W-1:0] ent_next_w_q[0:ENTRIES-1];
+  reg [UNTR_W-1:0] ent_ahead_w_q[0:ENTRIES-1];
+  reg wo_busy_q;
+  reg [IDX_W-1:0] wo_head_q;
+  reg [IDX_W-1:0] wo_tail_q;
+  reg [UNTR_W-1:0] wo_untr_q;
+
+  reg [OPEN_W-1:0] untr_open_q;
+
+  // free entries, AW from the bottom and AR from the top
+  reg aw_free;
+  reg [IDX_W-1:0] aw_free_idx;
+  reg ar_free;
+  reg [IDX_W-1:0] ar_free_idx;
+
+  always @* begin
+    aw_free = 1'b0;
+    aw_free_idx = {IDX_W{1'b0}};
+    ar_free = 1'b0;
+    ar_free_idx = {IDX_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (!busy_q[i]) begin
+        aw_free = 1'b1;
+        aw_free_idx = i[IDX_W-1:0];
+      end
+    end
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (!busy_q[i]) begin
+        ar_free = 1'b1;
+        ar_free_idx = i[IDX_W-1:0];
+      end
+    end
+  end
+
+  // early-write buffer, stage 1 side
+  wire early_pending;
+  wire early_claim_drop;
+  wire early_claim_open;
+  wire [CNT_W-1:0] early_head_count;
+  wire [POS_W-1:0] early_head_start;
+  wire [ND_DATA_W-1:0] early_head_first;
+  wire early_beat_stored;
+  wire [POS_W-1:0] early_beat_pos;
+  wire early_idle;
+
+  // ---- AW: claim early data, allocate, W order
+  wire aw_claim = aw_valid_s1 & early_pending;
+  wire aw_alloc = aw_valid_s1 & aw_free & ~(aw_claim & early_claim_drop);
+  wire aw_untracked = aw_valid_s1 & ~aw_alloc;
+  wire aw_owes_data = ~aw_claim | early_claim_open;
+  wire aw_wo_add = aw_alloc & aw_owes_data;
+  wire aw_wo_untr = aw_untracked & aw_owes_data;
+  wire [ND_LEN_W-1:0] aw_first_beat = aw_claim ? early_head_count[ND_LEN_W-1:0] : {ND_LEN_W{1'b0}};
+  wire aw_early = aw_alloc & aw_claim & (early_head_count != {CNT_W{1'b0}});
+  wire [IDX_W-1:0] aw_idx = aw_free_idx;
+
+  // ---- AR: allocate
+  wire ar_alloc = ar_valid_s1 & ar_free & ~(aw_alloc & (ar_free_idx == aw_free_idx));
+  wire ar_untracked = ar_valid_s1 & ~ar_alloc;
+  wire [IDX_W-1:0] ar_idx = ar_free_idx;
+
+  // ---- W order after this cycle's AW
+  wire wo_busy_a = wo_busy_q | aw_wo_add;
+  wire head_is_new = ~wo_busy_q;
+  wire [IDX_W-1:0] wo_head_a = wo_busy_q ? wo_head_q : aw_idx;
+  wire [IDX_W-1:0] wo_tail_a = aw_wo_add ? aw_idx : wo_tail_q;
+  wire [UNTR_W-1:0] aw_ahead_w = aw_claim ? {UNTR_W{1'b0}} : wo_untr_q;
+  wire [UNTR_W-1:0] wo_untr_a = aw_wo_add ? {UNTR_W{1'b0}} : wo_untr_q + {{(UNTR_W - 1) {1'b0}}, aw_wo_untr};
+  wire [UNTR_W-1:0] head_ahead_w = head_is_new ? aw_ahead_w : ent_ahead_w_q[wo_head_q];
+  // the head's next pointer may be written by this cycle's AW
+  wire [IDX_W-1:0] head_next_w = (aw_wo_add && wo_busy_q && (wo_head_q == wo_tail_q)) ? aw_idx : ent_next_w_q[wo_head_q];
+
+  // ---- W: owner
+  wire w_entry = w_valid_s1 & wo_busy_a & (head_ahead_w == {UNTR_W{1'b0}});
+  wire w_untr_head = w_valid_s1 & wo_busy_a & (head_ahead_w != {UNTR_W{1'b0}});
+  wire w_untr_tail = w_valid_s1 & ~wo_busy_a & (wo_untr_a != {UNTR_W{1'b0}});
+  wire w_early = w_valid_s1 & ~wo_busy_a & (wo_untr_a == {UNTR_W{1'b0}});
+  wire [IDX_W-1:0] w_idx = wo_head_a;
+  wire w_from_aw = head_is_new;
+  wire [ND_LEN_W-1:0] w_beat = w_from_aw ? aw_first_beat : ent_beat_q[w_idx];
+  wire w_pop = w_entry & w_last_s1;
+
+  wire [ND_ADDR_W-1:0] w_cmd_addr = w_from_aw ? aw_addr_s1 : ent_addr_q[w_idx];
+  wire [ND_LEN_W-1:0] w_cmd_len = w_from_aw ? aw_len_s1 : ent_len_q[w_idx];
+  wire [ND_SIZE_W-1:0] w_cmd_size = w_from_aw ? aw_size_s1 : ent_size_q[w_idx];
+  wire [ND_BURST_W-1:0] w_cmd_burst = w_from_aw ? aw_burst_s1 : ent_burst_q[w_idx];
+  wire [ND_PROT_W-1:0] w_cmd_prot = w_from_aw ? aw_prot_s1 : ent_prot_q[w_idx];
+  wire [ND_ID_W-1:0] w_cmd_id = w_from_aw ? aw_id_s1 : ent_id_q[w_idx];
+
+  // ---- R: oldest read of this ID, untracked ones ahead of it first
+  wire r_list = rd_busy_q[r_id_s1];
+  wire [IDX_W-1:0] r_idx = rd_head_q[r_id_s1];
+  wire [UNTR_W-1:0] r_ahead = ent_ahead_id_q[r_idx];
+  wire [UNTR_W-1:0] r_untr = rd_untr_q[r_id_s1];
+  wire r_entry = r_valid_s1 & r_list & (r_ahead == {UNTR_W{1'b0}});
+  wire r_untr_head = r_valid_s1 & r_list & (r_ahead != {UNTR_W{1'b0}});
+  wire r_untr_tail = r_valid_s1 & ~r_list & (r_untr != {UNTR_W{1'b0}});
+  wire r_pop = r_entry & r_last_s1;
+  wire [ND_LEN_W-1:0] r_beat = ent_beat_q[r_idx];
+
+  // ---- B: oldest write of this ID
+  wire b_list = wr_busy_q[b_id_s1];
+  wire [IDX_W-1:0] b_idx = wr_head_q[b_id_s1];
+  wire [UNTR_W-1:0] b_ahead = ent_ahead_id_q[b_idx];
+  wire [UNTR_W-1:0] b_untr = wr_untr_q[b_id_s1];
+  wire b_entry = b_valid_s1 & b_list & (b_ahead == {UNTR_W{1'b0}});
+  wire b_untr_head = b_valid_s1 & b_list & (b_ahead != {UNTR_W{1'b0}});
+  wire b_untr_tail = b_valid_s1 & ~b_list & (b_untr != {UNTR_W{1'b0}});
+
+  // per-ID lists after this cycle's response, before this cycle's command
+  wire rd_same = r_valid_s1 & (r_id_s1 == ar_id_s1);
+  wire rd_busy_r = r_pop ? (r_idx != rd_tail_q[r_id_s1]) : r_list;
+  wire [IDX_W-1:0] rd_head_r = r_pop ? ent_next_id_q[r_idx] : r_idx;
+  wire [UNTR_W-1:0] rd_untr_r = r_untr - {{(UNTR_W - 1) {1'b0}}, r_untr_tail & r_last_s1};
+  wire ar_list = rd_same ? rd_busy_r : rd_busy_q[ar_id_s1];
+  wire [IDX_W-1:0] ar_head = rd_same ? rd_head_r : rd_head_q[ar_id_s1];
+  wire [IDX_W-1:0] ar_tail = rd_tail_q[ar_id_s1];
+  wire [UNTR_W-1:0] ar_untr = rd_same ? rd_untr_r : rd_untr_q[ar_id_s1];
+
+  wire wr_same = b_valid_s1 & (b_id_s1 == aw_id_s1);
+  wire wr_busy_b = b_entry ? (b_idx != wr_tail_q[b_id_s1]) : b_list;
+  wire [IDX_W-1:0] wr_head_b = b_entry ? ent_next_id_q[b_idx] : b_idx;
+  wire [UNTR_W-1:0] wr_untr_b = b_untr - {{(UNTR_W - 1) {1'b0}}, b_untr_tail};
+  wire aw_list = wr_same ? wr_busy_b : wr_busy_q[aw_id_s1];
+  wire [IDX_W-1:0] aw_head = wr_same ? wr_head_b : wr_head_q[aw_id_s1];
+  wire [IDX_W-1:0] aw_tail = wr_tail_q[aw_id_s1];
+  wire [UNTR_W-1:0] aw_untr = wr_same ? wr_untr_b : wr_untr_q[aw_id_s1];
+
+  // ---- beat addresses
+  wire [ND_ADDR_W-1:0] w_beat_addr;
+  wire [ND_ADDR_W-1:0] r_beat_addr;
+
+  nd_port_monitor_addr u_w_addr (
+      .cmd_addr  (w_cmd_addr),
+      .cmd_len   (w_cmd_len),
+      .cmd_size  (w_cmd_size),
+      .cmd_burst (w_cmd_burst),
+      .beat_index(w_beat),
+      .beat_addr (w_beat_addr)
+  );
+
+  nd_port_monitor_addr u_r_addr (
+      .cmd_addr  (ent_addr_q[r_idx]),
+      .cmd_len   (ent_len_q[r_idx]),
+      .cmd_size  (ent_size_q[r_idx]),
+      .cmd_burst (ent_burst_q[r_idx]),
+      .beat_index(r_beat),
+      .beat_addr (r_beat_addr)
+  );
+
+  // ---- per-filter beat ranges of both commands
+  wire [F-1:0] aw_range_any;
+  wire [F-1:0] aw_first_valid;
+  wire [F*ND_LEN_W-1:0] aw_first_lo;
+  wire [F*ND_LEN_W-1:0] aw_first_hi;
+  wire [F-1:0] aw_second_valid;
+  wire [F*ND_LEN_W-1:0] aw_second_lo;
+  wire [F*ND_LEN_W-1:0] aw_second_hi;
+  wire [F-1:0] ar_range_any;
+
+  genvar g;
+  generate
+    for (g = 0; g < F; g = g + 1) begin : g_range
+      /* verilator lint_off UNUSEDSIGNAL */
+      // a read needs only the summary, its intervals go unused
+      wire ar_first_valid;
+      wire [ND_LEN_W-1:0] ar_first_lo;
+      wire [ND_LEN_W-1:0] ar_first_hi;
+      wire ar_second_valid;
+      wire [ND_LEN_W-1:0] ar_second_lo;
+      wire [ND_LEN_W-1:0] ar_second_hi;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      nd_port_monitor_range u_aw_range (
+          .cmd_addr    (aw_addr_s1),
+          .cmd_len     (aw_len_s1),
+          .cmd_size    (aw_size_s1),
+          .cmd_burst   (aw_burst_s1),
+          .range_lo    (cfg_filter[g*ND_FLT_W+ND_FLT_ADDR_LO_LSB+:ND_ADDR_W]),
+          .range_hi    (cfg_filter[g*ND_FLT_W+ND_FLT_ADDR_HI_LSB+:ND_ADDR_W]),
+          .range_any   (aw_range_any[g]),
+          .first_valid (aw_first_valid[g]),
+          .first_lo    (aw_first_lo[g*ND_LEN_W+:ND_LEN_W]),
+          .first_hi    (aw_first_hi[g*ND_LEN_W+:ND_LEN_W]),
+          .second_valid(aw_second_valid[g]),
+          .second_lo   (aw_second_lo[g*ND_LEN_W+:ND_LEN_W]),
+          .second_hi   (aw_second_hi[g*ND_LEN_W+:ND_LEN_W])
+      );
+
+      nd_port_monitor_range u_ar_range (
+          .cmd_addr    (ar_addr_s1),
+          .cmd_len     (ar_len_s1),
+          .cmd_size    (ar_size_s1),
+          .cmd_burst   (ar_burst_s1),
+          .range_lo    (cfg_filter[g*ND_FLT_W+ND_FLT_ADDR_LO_LSB+:ND_ADDR_W]),
+          .range_hi    (cfg_filter[g*ND_FLT_W+ND_FLT_ADDR_HI_LSB+:ND_ADDR_W]),
+          .range_any   (ar_range_any[g]),
+          .first_valid (ar_first_valid),
+          .first_lo    (ar_first_lo),
+          .first_hi    (ar_first_hi),
+          .second_valid(ar_second_valid),
+          .second_lo   (ar_second_lo),
+          .second_hi   (ar_second_hi)
+      );
+    end
+  endgenerate
+
+  // early beats of a filter without an address condition are all in range
+  reg [F-1:0] aw_early_first_valid;
+  reg [F*ND_LEN_W-1:0] aw_early_first_lo;
+  reg [F*ND_LEN_W-1:0] aw_early_first_hi;
+  reg [F-1:0] aw_early_second_valid;
+
+  always @* begin
+    aw_early_first_valid = aw_first_valid;
+    aw_early_first_lo = aw_first_lo;
+    aw_early_first_hi = aw_first_hi;
+    aw_early_second_valid = aw_second_valid;
+    for (f = 0; f < F; f = f + 1) begin
+      if (!cfg_filter[f*ND_FLT_W+ND_FLT_ADDR_EN]) begin
+        aw_early_first_valid[f] = 1'b1;
+        aw_early_first_lo[f*ND_LEN_W+:ND_LEN_W] = {ND_LEN_W{1'b0}};
+        aw_early_first_hi[f*ND_LEN_W+:ND_LEN_W] = aw_len_s1;
+        aw_early_second_valid[f] = 1'b0;
+      end
+    end
+  end
+
+  // ---- table state update
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
+      rd_busy_q <= {NUM_IDS{1'b0}};
+      wr_busy_q <= {NUM_IDS{1'b0}};
+      for (i = 0; i < NUM_IDS; i = i + 1) begin
+        rd_head_q[i] <= {IDX_W{1'b0}};
+        rd_tail_q[i] <= {IDX_W{1'b0}};
+        rd_untr_q[i] <= {UNTR_W{1'b0}};
+        wr_head_q[i] <= {IDX_W{1'b0}};
+        wr_tail_q[i] <= {IDX_W{1'b0}};
+        wr_untr_q[i] <= {UNTR_W{1'b0}};
+      end
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        ent_next_id_q[i] <= {IDX_W{1'b0}};
+        ent_ahead_id_q[i] <= {UNTR_W{1'b0}};
+        ent_next_w_q[i] <= {IDX_W{1'b0}};
+        ent_ahead_w_q[i] <= {UNTR_W{1'b0}};
+        ent_beat_q[i] <= {ND_LEN_W{1'b0}};
+      end
+      wo_busy_q   <= 1'b0;
+      wo_head_q   <= {IDX_W{1'b0}};
+      wo_tail_q   <= {IDX_W{1'b0}};
+      wo_untr_q   <= {UNTR_W{1'b0}};
+      untr_open_q <= {OPEN_W{1'b0}};
+    end else begin
+      // reads: response first, then the new command
+      if (r_valid_s1) begin
+        rd_busy_q[r_id_s1] <= rd_busy_r;
+        rd_head_q[r_id_s1] <= rd_head_r;
+        rd_untr_q[r_id_s1] <= rd_untr_r;
+      end
+      if (r_untr_head && r_last_s1) begin
+        ent_ahead_id_q[r_idx] <= r_ahead - 1'b1;
+      end
+      if (r_entry) begin
+        ent_beat_q[r_idx] <= r_beat + 1'b1;
+      end
+      if (ar_alloc) begin
+        ent_ahead_id_q[ar_idx] <= ar_untr;
+        ent_beat_q[ar_idx] <= {ND_LEN_W{1'b0}};
+        rd_busy_q[ar_id_s1] <= 1'b1;
+        rd_untr_q[ar_id_s1] <= {UNTR_W{1'b0}};
+        rd_tail_q[ar_id_s1] <= ar_idx;
+        if (ar_list) begin
+          rd_head_q[ar_id_s1] <= ar_head;
+          ent_next_id_q[ar_tail] <= ar_idx;
+        end else begin
+          rd_head_q[ar_id_s1] <= ar_idx;
+        end
+      end else if (ar_untracked) begin
+        rd_untr_q[ar_id_s1] <= ar_untr + 1'b1;
+      end
+
+      // writes: response first, then the new command
+      if (b_valid_s1) begin
+        wr_busy_q[b_id_s1] <= wr_busy_b;
+        wr_head_q[b_id_s1] <= wr_head_b;
+        wr_untr_q[b_id_s1] <= wr_untr_b;
+      end
+      if (b_untr_head) begin
+        ent_ahead_id_q[b_idx] <= b_ahead - 1'b1;
+      end
+      if (aw_alloc) begin
+        ent_ahead_id_q[aw_idx] <= aw_untr;
+        ent_ahead_w_q[aw_idx] <= aw_ahead_w;
+        ent_beat_q[aw_idx] <= aw_first_beat;
+        wr_busy_q[aw_id_s1] <= 1'b1;
+        wr_untr_q[aw_id_s1] <= {UNTR_W{1'b0}};
+        wr_tail_q[aw_id_s1] <= aw_idx;
+        if (aw_list) begin
+          wr_head_q[aw_id_s1] <= aw_head;
+          ent_next_id_q[aw_tail] <= aw_idx;
+        end else begin
+          wr_head_q[aw_id_s1] <= aw_idx;
+        end
+      end else if (aw_untracked) begin
+        wr_untr_q[aw_id_s1] <= aw_untr + 1'b1;
+      end
+
+      // W order: the AW joins first, then the beat takes the head
+      if (aw_wo_add && wo_busy_q) begin
+        ent_next_w_q[wo_tail_q] <= aw_idx;
+      end
+      wo_busy_q <= w_pop ? (wo_head_a != wo_tail_a) : wo_busy_a;
+      wo_head_q <= (w_pop && !head_is_new) ? head_next_w : wo_head_a;
+      wo_tail_q <= wo_tail_a;
+      wo_untr_q <= wo_untr_a - {{(UNTR_W - 1) {1'b0}}, w_untr_tail & w_last_s1};
+      if (w_untr_head && w_last_s1) begin
+        ent_ahead_w_q[w_idx] <= head_ahead_w - 1'b1;
+      end
+      if (w_entry) begin
+        ent_beat_q[w_idx] <= w_beat + 1'b1;
+      end
+
+      // untracked transactions still open
+      untr_open_q <= untr_open_q
+          + {{(OPEN_W - 1) {1'b0}}, aw_untracked} + {{(OPEN_W - 1) {1'b0}}, ar_untracked}
+          - {{(OPEN_W - 1) {1'b0}}, b_untr_head | b_untr_tail}
+          - {{(OPEN_W - 1) {1'b0}}, (r_untr_head | r_untr_tail) & r_last_s1};
+    end
+  end
+
+  // command fields and first data beat
+  always @(posedge clk) begin
+    if (aw_alloc) begin
+      ent_addr_q[aw_idx] <= aw_addr_s1;
+      ent_len_q[aw_idx] <= aw_len_s1;
+      ent_size_q[aw_idx] <= aw_size_s1;
+      ent_burst_q[aw_idx] <= aw_burst_s1;
+      ent_prot_q[aw_idx] <= aw_prot_s1;
+      ent_id_q[aw_idx] <= aw_id_s1;
+      ent_issue_q[aw_idx] <= time_s1;
+      if (aw_early) begin
+        ent_data_q[aw_idx] <= early_head_first;
+      end
+    end
+    if (ar_alloc) begin
+      ent_addr_q[ar_idx] <= ar_addr_s1;
+      ent_len_q[ar_idx] <= ar_len_s1;
+      ent_size_q[ar_idx] <= ar_size_s1;
+      ent_burst_q[ar_idx] <= ar_burst_s1;
+      ent_prot_q[ar_idx] <= ar_prot_s1;
+      ent_id_q[ar_idx] <= ar_id_s1;
+      ent_issue_q[ar_idx] <= time_s1;
+    end
+    if (w_entry && (w_beat == {ND_LEN_W{1'b0}})) begin
+      ent_data_q[w_idx] <= w_data_s1;
+    end
+    if (r_entry && (r_beat == {ND_LEN_W{1'b0}})) begin
+      ent_data_q[r_idx] <= r_data_s1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Cycle 1 to cycle 2
+
+  reg aw_valid_s2;
+  reg aw_tracked_s2;
+  reg [IDX_W-1:0] aw_idx_s2;
+  reg [ND_ID_W-1:0] aw_id_s2;
+  reg [ND_PROT_W-1:0] aw_prot_s2;
+  reg [F-1:0] aw_range_any_s2;
+  reg aw_early_s2;
+  reg [POS_W-1:0] aw_early_start_s2;
+  reg [CNT_W-1:0] aw_early_count_s2;
+  reg [F-1:0] aw_first_valid_s2;
+  reg [F*ND_LEN_W-1:0] aw_first_lo_s2;
+  reg [F*ND_LEN_W-1:0] aw_first_hi_s2;
+  reg [F-1:0] aw_second_valid_s2;
+  reg [F*ND_LEN_W-1:0] aw_second_lo_s2;
+  reg [F*ND_LEN_W-1:0] aw_second_hi_s2;
+  reg ar_valid_s2;
+  reg ar_tracked_s2;
+  reg [IDX_W-1:0] ar_idx_s2;
+  reg [ND_ID_W-1:0] ar_id_s2;
+  reg [ND_PROT_W-1:0] ar_prot_s2;
+  reg [F-1:0] ar_range_any_s2;
+  reg [1:0] w_owner_s2;
+  reg [IDX_W-1:0] w_idx_s2;
+  reg [ND_ADDR_W-1:0] w_addr_s2;
+  reg [ND_DATA_W-1:0] w_data_s2;
+  reg [ND_ID_W-1:0] w_id_s2;
+  reg [ND_PROT_W-1:0] w_prot_s2;
+  reg [POS_W-1:0] w_pos_s2;
+  reg w_any_s2;
+  reg b_valid_s2;
+  reg b_tracked_s2;
+  reg [IDX_W-1:0] b_idx_s2;
+  reg [ND_ID_W-1:0] b_id_s2;
+  reg [ND_RESP_W-1:0] b_resp_s2;
+  reg r_any_s2;
+  reg r_entry_s2;
+  reg r_done_s2;
+  reg [IDX_W-1:0] r_idx_s2;
+  reg [ND_ADDR_W-1:0] r_addr_s2;
+  reg [ND_DATA_W-1:0] r_data_s2;
+  reg [ND_ID_W-1:0] r_id_s2;
+  reg [ND_PROT_W-1:0] r_prot_s2;
+  reg [ND_RESP_W-1:0] r_resp_s2;
+  reg [ND_LEN_W-1:0] r_beat_s2;
+  reg dbg_en_s2;
+  reg sec_en_s2;
+  reg [T-1:0] time_s2;
+
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
+      aw_valid_s2 <= 1'b0;
+      aw_tracked_s2 <= 1'b0;
+      aw_early_s2 <= 1'b0;
+      ar_valid_s2 <= 1'b0;
+      ar_tracked_s2 <= 1'b0;
+      w_owner_s2 <= W_NONE;
+      w_any_s2 <= 1'b0;
+      b_valid_s2 <= 1'b0;
+      b_tracked_s2 <= 1'b0;
+      r_any_s2 <= 1'b0;
+      r_entry_s2 <= 1'b0;
+      r_done_s2 <= 1'b0;
+      dbg_en_s2 <= 1'b0;
+      sec_en_s2 <= 1'b0;
+      busy_q <= {ENTRIES{1'b0}};
+    end else begin
+      aw_valid_s2 <= aw_valid_s1;
+      aw_tracked_s2 <= aw_alloc;
+      aw_early_s2 <= aw_early;
+      ar_valid_s2 <= ar_valid_s1;
+      ar_tracked_s2 <= ar_alloc;
+      w_owner_s2 <= w_entry ? W_ENTRY : ((w_early && early_beat_stored) ? W_EARLY : W_NONE);
+      w_any_s2 <= w_valid_s1;
+      b_valid_s2 <= b_valid_s1;
+      b_tracked_s2 <= b_entry;
+      r_any_s2 <= r_valid_s1;
+      r_entry_s2 <= r_entry;
+      r_done_s2 <= r_valid_s1 & r_last_s1;
+      dbg_en_s2 <= dbg_en_s1;
+      sec_en_s2 <= sec_en_s1;
+
+      // an entry frees once its completion has left the compare stage
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
+          busy_q[i] <= 1'b1;
+        end else if ((b_tracked_s2 && (b_idx_s2 == i[IDX_W-1:0]))
+                     || (r_entry_s2 && r_done_s2 && (r_idx_s2 == i[IDX_W-1:0]))) begin
+          busy_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    aw_idx_s2 <= aw_idx;
+    aw_id_s2 <= aw_id_s1;
+    aw_prot_s2 <= aw_prot_s1;
+    aw_range_any_s2 <= aw_range_any;
+    aw_early_start_s2 <= early_head_start;
+    aw_early_count_s2 <= early_head_count;
+    aw_first_valid_s2 <= aw_early_first_valid;
+    aw_first_lo_s2 <= aw_early_first_lo;
+    aw_first_hi_s2 <= aw_early_first_hi;
+    aw_second_valid_s2 <= aw_early_second_valid;
+    aw_second_lo_s2 <= aw_second_lo;
+    aw_second_hi_s2 <= aw_second_hi;
+    ar_idx_s2 <= ar_idx;
+    ar_id_s2 <= ar_id_s1;
+    ar_prot_s2 <= ar_prot_s1;
+    ar_range_any_s2 <= ar_range_any;
+    w_idx_s2 <= w_idx;
+    w_addr_s2 <= w_beat_addr;
+    w_data_s2 <= w_data_s1;
+    w_id_s2 <= w_cmd_id;
+    w_prot_s2 <= w_cmd_prot;
+    w_pos_s2 <= early_beat_pos;
+    b_idx_s2 <= b_idx;
+    b_id_s2 <= b_id_s1;
+    b_resp_s2 <= b_resp_s1;
+    r_idx_s2 <= r_idx;
+    r_addr_s2 <= r_beat_addr;
+    r_data_s2 <= r_data_s1;
+    r_id_s2 <= r_id_s1;
+    r_prot_s2 <= ent_prot_q[r_idx];
+    r_resp_s2 <= r_resp_s1;
+    r_beat_s2 <= r_beat;
+    time_s2 <= time_s1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Cycle 2: filter compares
+
+  wire [F-1:0] early_hit;
+  wire [F-1:0] aw_match;
+  wire [F-1:0] ar_match;
+  wire [F-1:0] w_match_raw;
+  wire [F-1:0] w_data_match;
+  wire [F-1:0] r_match_raw;
+
+  generate
+    for (g = 0; g < F; g = g + 1) begin : g_filter
+      nd_port_monitor_filter u_filter (
+          .cfg         (cfg_filter[g*ND_FLT_W+:ND_FLT_W]),
+          .dbg_en      (dbg_en_s2),
+          .sec_dbg_en  (sec_en_s2),
+          .aw_valid    (aw_valid_s2),
+          .aw_range_any(aw_range_any_s2[g]),
+          .aw_early_hit(early_hit[g] & aw_early_s2),
+          .aw_id       (aw_id_s2),
+          .aw_prot     (aw_prot_s2),
+          .aw_match    (aw_match[g]),
+          .ar_valid    (ar_valid_s2),
+          .ar_range_any(ar_range_any_s2[g]),
+          .ar_id       (ar_id_s2),
+          .ar_prot     (ar_prot_s2),
+          .ar_match    (ar_match[g]),
+          .w_valid     (w_owner_s2 == W_ENTRY),
+          .w_addr      (w_addr_s2),
+          .w_data      (w_data_s2),
+          .w_id        (w_id_s2),
+          .w_prot      (w_prot_s2),
+          .w_match     (w_match_raw[g]),
+          .w_data_match(w_data_match[g]),
+          .r_valid     (r_entry_s2),
+          .r_addr      (r_addr_s2),
+          .r_data      (r_data_s2),
+          .r_id        (r_id_s2),
+          .r_prot      (r_prot_s2),
+          .r_match     (r_match_raw[g])
+      );
+    end
+  endgenerate
+
+  nd_port_monitor_early #(
+      .WAHEAD_BEATS(WAHEAD_BEATS),
+      .NUM_BURSTS  (EARLY_BURSTS),
+      .COUNT_W     (UNTR_W)
+  ) u_early (
+      .clk              (clk),
+      .fn_rst_n         (fn_rst_n),
+      .claim            (aw_claim),
+      .beat_valid       (w_early),
+      .beat_data        (w_data_s1),
+      .beat_last        (w_last_s1),
+      .early_pending    (early_pending),
+      .claim_drop       (early_claim_drop),
+      .claim_open       (early_claim_open),
+      .head_count       (early_head_count),
+      .head_start       (early_head_start),
+      .head_first       (early_head_first),
+      .beat_stored      (early_beat_stored),
+      .beat_pos         (early_beat_pos),
+      .match_valid      (w_owner_s2 == W_EARLY),
+      .match_pos        (w_pos_s2),
+      .match_bits       (w_data_match),
+      .eval_start       (aw_early_start_s2),
+      .eval_count       (aw_early_count_s2),
+      .eval_first_valid (aw_first_valid_s2),
+      .eval_first_lo    (aw_first_lo_s2),
+      .eval_first_hi    (aw_first_hi_s2),
+      .eval_second_valid(aw_second_valid_s2),
+      .eval_second_lo   (aw_second_lo_s2),
+      .eval_second_hi   (aw_second_hi_s2),
+      .eval_hit         (early_hit),
+      .early_idle       (early_idle)
+  );
+
+  // Match flags are read and written in this stage only, so back-to-back
+  // beats of one entry always see each other's result.
+  wire w_shares_aw = aw_tracked_s2 & (w_owner_s2 == W_ENTRY) & (w_idx_s2 == aw_idx_s2);
+  wire [F-1:0] w_flags = w_shares_aw ? {F{1'b0}} : ent_match_q[w_idx_s2];
+  wire [F-1:0] r_flags = ent_match_q[r_idx_s2];
+  wire [F-1:0] b_flags = ent_match_q[b_idx_s2];
+  wire [F-1:0] w_match = w_match_raw & ~(w_shares_aw ? aw_match : {F{1'b0}});
+  wire [F-1:0] w_new = w_match & ~w_flags;
+  wire [F-1:0] r_new = r_match_raw & ~r_flags;
+  wire [F-1:0] r_final = r_flags | r_match_raw;
+
+  always @(posedge clk) begin
+    if (aw_tracked_s2) begin
+      ent_match_q[aw_idx_s2] <= aw_match | (w_shares_aw ? w_match_raw : {F{1'b0}});
+    end
+    if ((w_owner_s2 == W_ENTRY) && !w_shares_aw) begin
+      ent_match_q[w_idx_s2] <= w_flags | w_match_raw;
+    end
+    if (ar_tracked_s2) begin
+      ent_match_q[ar_idx_s2] <= ar_match;
+    end
+    if (r_entry_s2) begin
+      ent_match_q[r_idx_s2] <= r_final;
+    end
+  end
+
+  // new matches per filter
+  reg [F*COUNT_MATCH_W-1:0] match_count;
+
+  always @* begin
+    for (f = 0; f < F; f = f + 1) begin
+      match_count[f*COUNT_MATCH_W+:COUNT_MATCH_W] =
+          {{(COUNT_MATCH_W - 1) {1'b0}}, aw_match[f]} + {{(COUNT_MATCH_W - 1) {1'b0}}, ar_match[f]}
+          + {{(COUNT_MATCH_W - 1) {1'b0}}, w_new[f]} + {{(COUNT_MATCH_W - 1) {1'b0}}, r_new[f]};
+    end
+  end
+
+  // traced transactions: opened, closed and untracked
+  reg [F-1:0] trace_en;
+
+  always @* begin
+    for (f = 0; f < F; f = f + 1) begin
+      trace_en[f] = cfg_filter[f*ND_FLT_W+ND_FLT_TRACE_EN];
+    end
+  end
+
+  wire aw_traced = aw_tracked_s2 & (|((aw_match | (w_shares_aw ? w_match_raw : {F{1'b0}})) & trace_en));
+  wire w_traced = (w_owner_s2 == W_ENTRY) & ~w_shares_aw & (|(w_match_raw & trace_en)) & ~(|(w_flags & trace_en));
+  wire ar_traced = ar_tracked_s2 & (|(ar_match & trace_en));
+  wire r_traced = r_entry_s2 & (|(r_match_raw & trace_en)) & ~(|(r_flags & trace_en));
+  wire b_closed = b_tracked_s2 & (|(b_flags & trace_en));
+  wire r_closed = r_entry_s2 & r_done_s2 & (|(r_final & trace_en));
+  wire aw_lost = aw_valid_s2 & ~aw_tracked_s2 & (|(aw_match & trace_en));
+  wire ar_lost = ar_valid_s2 & ~ar_tracked_s2 & (|(ar_match & trace_en));
+
+  // completion bundles
+  reg [ND_CPL_W-1:0] cplw;
+  reg [ND_CPL_W-1:0] cplr;
+
+  always @* begin
+    cplw = {ND_CPL_W{1'b0}};
+    cplw[ND_CPL_TRACKED] = b_tracked_s2;
+    cplw[ND_CPL_WRITE] = 1'b1;
+    cplw[ND_CPL_ID_LSB+:ND_ID_W] = b_id_s2;
+    cplw[ND_CPL_RESP_LSB+:ND_RESP_W] = b_resp_s2;
+    if (b_tracked_s2) begin
+      cplw[ND_CPL_SECURE] = ~ent_prot_q[b_idx_s2][ND_PROT_NONSECURE_BIT];
+      cplw[ND_CPL_DATA_VALID] = 1'b1;
+      cplw[ND_CPL_MATCH_LSB+:F] = b_flags;
+      cplw[ND_CPL_LEN_LSB+:ND_LEN_W] = ent_len_q[b_idx_s2];
+      cplw[ND_CPL_SIZE_LSB+:ND_SIZE_W] = ent_size_q[b_idx_s2];
+      cplw[ND_CPL_BURST_LSB+:ND_BURST_W] = ent_burst_q[b_idx_s2];
+      cplw[ND_CPL_PROT_LSB+:ND_PROT_W] = ent_prot_q[b_idx_s2];
+      cplw[ND_CPL_ADDR_LSB+:ND_ADDR_W] = ent_addr_q[b_idx_s2];
+      cplw[ND_CPL_DATA_LSB+:ND_DATA_W] = ent_data_q[b_idx_s2];
+      cplw[ND_CPL_ISSUE_LSB+:T] = ent_issue_q[b_idx_s2];
+      cplw[ND_CPL_DONE_LSB+:T] = time_s2;
+    end
+
+    cplr = {ND_CPL_W{1'b0}};
+    cplr[ND_CPL_TRACKED] = r_entry_s2;
+    cplr[ND_CPL_ID_LSB+:ND_ID_W] = r_id_s2;
+    cplr[ND_CPL_RESP_LSB+:ND_RESP_W] = r_resp_s2;
+    if (r_entry_s2) begin
+      cplr[ND_CPL_SECURE] = ~r_prot_s2[ND_PROT_NONSECURE_BIT];
+      cplr[ND_CPL_DATA_VALID] = 1'b1;
+      cplr[ND_CPL_MATCH_LSB+:F] = r_final;
+      cplr[ND_CPL_LEN_LSB+:ND_LEN_W] = ent_len_q[r_idx_s2];
+      cplr[ND_CPL_SIZE_LSB+:ND_SIZE_W] = ent_size_q[r_idx_s2];
+      cplr[ND_CPL_BURST_LSB+:ND_BURST_W] = ent_burst_q[r_idx_s2];
+      cplr[ND_CPL_PROT_LSB+:ND_PROT_W] = r_prot_s2;
+      cplr[ND_CPL_ADDR_LSB+:ND_ADDR_W] = ent_addr_q[r_idx_s2];
+      cplr[ND_CPL_DATA_LSB+:ND_DATA_W] = (r_beat_s2 == {ND_LEN_W{1'b0}}) ? r_data_s2 : ent_data_q[r_idx_s2];
+      cplr[ND_CPL_ISSUE_LSB+:T] = ent_issue_q[r_idx_s2];
+      cplr[ND_CPL_DONE_LSB+:T] = time_s2;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs, debug domain
+
+  wire [1:0] untracked_now = {1'b0, aw_valid_s2 & ~aw_tracked_s2} + {1'b0, ar_valid_s2 & ~ar_tracked_s2};
+  reg [LOST_W-1:0] lost_open_q;
+  wire [LOST_W-1:0] lost_inc = {{(LOST_W - 1) {1'b0}}, aw_traced} + {{(LOST_W - 1) {1'b0}}, w_traced}
+      + {{(LOST_W - 1) {1'b0}}, ar_traced} + {{(LOST_W - 1) {1'b0}}, r_traced};
+  wire [LOST_W-1:0] lost_dec = {{(LOST_W - 1) {1'b0}}, b_closed} + {{(LOST_W - 1) {1'b0}}, r_closed};
+  wire [LOST_W-1:0] lost_sum = lost_open_q + lost_inc;
+  wire [32:0] untracked_sum = {1'b0, mon_untracked_count} + {31'd0, untracked_now};
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      mon_match_count <= {(F * COUNT_MATCH_W) {1'b0}};
+      mon_beat <= 1'b0;
+      mon_cplw_valid <= 1'b0;
+      mon_cplw <= {ND_CPL_W{1'b0}};
+      mon_cplr_valid <= 1'b0;
+      mon_cplr <= {ND_CPL_W{1'b0}};
+      mon_untracked_lost <= 2'd0;
+      mon_fnrst_lost_valid <= 1'b0;
+      mon_fnrst_lost_count <= {LOST_W{1'b0}};
+      mon_untracked_count <= 32'd0;
+      lost_open_q <= {LOST_W{1'b0}};
+    end else begin
+      mon_match_count <= match_count;
+      mon_beat <= dbg_en_s2 & (w_any_s2 | r_any_s2);
+      mon_cplw_valid <= dbg_en_s2 & b_valid_s2;
+      mon_cplw <= cplw;
+      mon_cplr_valid <= dbg_en_s2 & r_any_s2 & r_done_s2;
+      mon_cplr <= cplr;
+      mon_untracked_lost <= {1'b0, aw_lost} + {1'b0, ar_lost};
+      mon_untracked_count <= untracked_sum[32] ? 32'hFFFF_FFFF : untracked_sum[31:0];
+
+      // A functional reset ends every open transaction without a completion,
+      // so the traced ones are reported once as lost and the count restarts.
+      mon_fnrst_lost_valid <= 1'b0;
+      if (!fn_rst_n) begin
+        if (lost_open_q != {LOST_W{1'b0}}) begin
+          mon_fnrst_lost_valid <= 1'b1;
+          mon_fnrst_lost_count <= lost_open_q;
+        end
+        lost_open_q <= {LOST_W{1'b0}};
+      end else begin
+        lost_open_q <= (lost_sum > lost_dec) ? lost_sum - lost_dec : {LOST_W{1'b0}};
+      end
+    end
+  end
+
+  // idle: nothing open, nothing in flight
+  assign mon_idle = ~(|busy_q) & (untr_open_q == {OPEN_W{1'b0}}) & early_idle
+      & (wo_untr_q == {UNTR_W{1'b0}})
+      & ~(aw_valid_s1 | w_valid_s1 | b_valid_s1 | ar_valid_s1 | r_valid_s1)
+      & ~(aw_valid_s2 | w_any_s2 | b_valid_s2 | ar_valid_s2 | r_any_s2)
+      & ~(mon_cplw_valid | mon_cplr_valid | mon_beat);
+
+endmodule
