@@ -1,0 +1,93 @@
+// Assertions on nd_trace_encoder, bound into every instance
+module nd_trace_encoder_checker #(
+    parameter int PORT_INDEX = 0
+) (
+    input logic clk,
+    input logic dbg_rst_n,
+    input logic sec_dbg_en,
+    input logic [4:0] fn_free,
+    input logic enc_rec_valid,
+    input logic [255:0] enc_rec_data,
+    input logic [1:0] enc_rec_nwords_m1,
+    input logic enc_rec_secure,
+    input logic enc_idle,
+    input logic queue_drops,
+    input logic queue_takes,
+    input logic need_full,
+    input logic [28:0] loss_count
+);
+  logic [63:0] header;
+  logic [ 3:0] rtype;
+  assign header = enc_rec_data[63:0];
+  assign rtype  = header[3:0];
+
+  // header agrees with the port signals
+  a_nwords :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid |-> header[9:8] == enc_rec_nwords_m1 && header[7:4] == 4'(PORT_INDEX) &&
+      header[10] == enc_rec_secure);
+  a_type :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid |-> rtype == 4'd1 || rtype == 4'd2 || rtype == 4'd3);
+  a_loss_shape :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid && rtype == 4'd3 |-> enc_rec_nwords_m1 == 2'd1 && header[63:35] != 0 &&
+      header[34:10] == 0);
+  a_tail_words_zero :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid |-> (enc_rec_data >> (64 * (int'(enc_rec_nwords_m1) + 1))) == 256'd0);
+
+  // a record fits the space seen when it was built, after the one before it
+  a_fits :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid |-> int'(enc_rec_nwords_m1) + 1 +
+      ($past(
+      enc_rec_valid
+  ) ? int'($past(
+      enc_rec_nwords_m1
+  )) + 1 : 0) <= int'($past(
+      fn_free
+  )));
+
+  // secure content only while secure debug was enabled at build
+  a_secure :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid && enc_rec_secure |-> $past(
+      sec_dbg_en
+  ));
+
+  // a compact record never follows a loss that no full record has carried yet
+  a_compact_after_loss :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid && rtype == 4'd1 |-> !$past(
+      need_full
+  ) && $past(
+      loss_count
+  ) == 0);
+
+  // queue losses always sit behind an entry taken in the same cycle
+  a_queue_marker :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) queue_drops |-> queue_takes);
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) enc_idle |-> !enc_rec_valid);
+
+endmodule
+
+bind nd_trace_encoder nd_trace_encoder_checker #(
+    .PORT_INDEX(PORT_INDEX)
+) u_trace_encoder_checker (
+    .clk(clk),
+    .dbg_rst_n(dbg_rst_n),
+    .sec_dbg_en(sec_dbg_en),
+    .fn_free(fn_free),
+    .enc_rec_valid(enc_rec_valid),
+    .enc_rec_data(enc_rec_data),
+    .enc_rec_nwords_m1(enc_rec_nwords_m1),
+    .enc_rec_secure(enc_rec_secure),
+    .enc_idle(enc_idle),
+    .queue_drops(u_queue.enc_drops != 2'd0),
+    .queue_takes(u_queue.enc_takes != 3'd0),
+    .need_full(enc_need_full_q),
+    .loss_count(enc_loss_q)
+);

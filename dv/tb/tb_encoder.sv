@@ -1,0 +1,734 @@
+// Unit testbench of nd_trace_encoder with a funnel FIFO model and an independent record decoder
+module tb_encoder;
+  `include "nd_defs.vh"
+
+  localparam int PortIndex = 5;
+  localparam int F = ND_NUM_FILTERS;
+  localparam longint unsigned Max32 = 64'hFFFF_FFFF;
+  localparam longint unsigned Mask48 = 64'hFFFF_FFFF_FFFF;
+  localparam int FifoWords = ND_FIFO_WORDS;
+  localparam int Watchdog = 400000;
+
+  // DUT signals
+  logic clk = 1'b0;
+  logic dbg_rst_n = 1'b0;
+  logic fn_rst_n = 1'b0;
+  logic dbg_en = 1'b0;
+  logic sec_dbg_en = 1'b0;
+  logic [F*ND_FLT_W-1:0] cfg_filter = '0;
+  logic cfg_trace_data = 1'b0;
+  logic mon_cplw_valid = 1'b0;
+  logic [ND_CPL_W-1:0] mon_cplw = '0;
+  logic mon_cplr_valid = 1'b0;
+  logic [ND_CPL_W-1:0] mon_cplr = '0;
+  logic [1:0] mon_untracked_lost = '0;
+  logic mon_fnrst_lost_valid = 1'b0;
+  logic [6:0] mon_fnrst_lost_count = '0;
+  logic [ND_TIME_W-1:0] ts_time = '0;
+  logic snk_sync_req = 1'b0;
+  logic [ND_FIFO_FREE_W-1:0] fn_free;
+  logic [ND_LOSS_INC_W-1:0] fn_drop;
+  wire enc_rec_valid;
+  wire [ND_REC_BUS_W-1:0] enc_rec_data;
+  wire [1:0] enc_rec_nwords_m1;
+  wire enc_rec_secure;
+  wire [ND_LOSS_INC_W-1:0] enc_loss_inc;
+  wire enc_idle;
+
+  nd_trace_encoder #(
+      .PORT_INDEX(PortIndex)
+  ) dut (
+      .clk(clk),
+      .dbg_rst_n(dbg_rst_n),
+      .fn_rst_n(fn_rst_n),
+      .dbg_en(dbg_en),
+      .sec_dbg_en(sec_dbg_en),
+      .cfg_filter(cfg_filter),
+      .cfg_trace_data(cfg_trace_data),
+      .mon_cplw_valid(mon_cplw_valid),
+      .mon_cplw(mon_cplw),
+      .mon_cplr_valid(mon_cplr_valid),
+      .mon_cplr(mon_cplr),
+      .mon_untracked_lost(mon_untracked_lost),
+      .mon_fnrst_lost_valid(mon_fnrst_lost_valid),
+      .mon_fnrst_lost_count(mon_fnrst_lost_count),
+      .ts_time(ts_time),
+      .snk_sync_req(snk_sync_req),
+      .fn_free(fn_free),
+      .fn_drop(fn_drop),
+      .enc_rec_valid(enc_rec_valid),
+      .enc_rec_data(enc_rec_data),
+      .enc_rec_nwords_m1(enc_rec_nwords_m1),
+      .enc_rec_secure(enc_rec_secure),
+      .enc_loss_inc(enc_loss_inc),
+      .enc_idle(enc_idle)
+  );
+
+  always #5 clk = ~clk;
+
+  // test knobs
+  string test_name;
+  int unsigned seed;
+  int p_cpl;  // percent per direction and cycle
+  int p_traced;  // percent of tracked completions that hit a traced filter
+  int p_secure;
+  int p_pop;  // percent of cycles in which the funnel takes a word
+  int p_flush;  // per mille, random funnel flush
+  int p_untracked;  // per mille
+  int p_fnrst_lost;  // per mille
+  int p_sync;  // per mille
+  int p_sec_flip;  // per mille
+  int p_dbg_off;  // per mille
+  int p_fn_reset;  // per mille
+  int p_jump;  // per mille, time jump past the compact range
+  int p_data_flip;  // per mille
+  int done_jitter;  // DONE up to this many cycles before the current time
+  int run_cycles;
+  int pop_words;  // funnel words out per cycle at most
+  bit drop_late;  // fn_drop one cycle after the flush
+  bit lossless;
+
+  // traced completions in order, write first within a cycle
+  typedef struct {
+    bit write;
+    bit secure;
+    bit sec_entry;
+    bit data_valid;
+    logic [5:0] id;
+    logic [7:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic [1:0] resp;
+    logic [31:0] addr;
+    logic [63:0] data;
+    longint unsigned done;
+    longint unsigned lat;
+  } cpl_t;
+  cpl_t expect_q[$];
+
+  // encoder-side model, advanced one cycle behind the DUT outputs
+  longint unsigned m_time_base;
+  logic [31:0] m_addr_base;
+  bit m_base_secure;
+  bit m_addr_known;
+  bit m_first;
+  bit m_need_full;
+  bit m_sync;
+  int m_run;
+  int m_since_full;  // records since the last full one, for the period test
+
+  // inputs of the previous cycle, which is the build cycle of a record seen now
+  bit prev_dbg_en;
+  bit prev_sec;
+  bit prev2_sec;
+  bit prev_trace_data;
+  bit prev_sync;
+  longint unsigned prev_time;
+  int prev_fn_drop;
+  int prev_input_lost;
+
+  // accounting
+  longint traced_total = 0;
+  longint records_txn = 0;
+  longint records_loss = 0;
+  longint records_full = 0;
+  longint skips = 0;
+  longint input_lost_total = 0;  // untracked and functional-reset losses given to the DUT
+  longint fn_drop_total = 0;
+  longint known_losses = 0;  // every loss the encoder must have counted by now
+  longint reported = 0;  // sum of TAIL over full and loss records
+  longint loss_inc_total = 0;
+  longint delivered = 0;
+  longint window_txn = 0;
+  int cyc = 0;
+  bit started = 0;
+  bit draining = 0;
+  int quiet = 0;
+  int dbg_off_left = 0;
+  int fn_reset_left = 0;
+  longint unsigned now_time;
+
+  // funnel FIFO model
+  typedef struct {
+    logic [63:0] words[4];
+    int nwords;
+    int popped;
+    bit has_cpl;
+    cpl_t cpl;
+  } frec_t;
+  frec_t fifo[$];
+  int fifo_count = 0;
+  bit flush_now = 0;
+  int fifo_whole;  // records not yet started by the sink side
+
+  // downstream decoder
+  longint unsigned d_time_base;
+  logic [31:0] d_addr_base;
+
+  // Funnel outputs change only through nonblocking copies, so the DUT samples them race-free.
+  // Drops are reported in the cycle of the flush, or in the next one like a registered count.
+  int late_drop = 0;
+  logic [ND_FIFO_FREE_W-1:0] free_r = ND_FIFO_FREE_W'(FifoWords);
+  bit flush_r = 0;
+  int whole_r = 0;
+  int late_drop_r = 0;
+  assign fn_free = free_r;
+  assign fn_drop = drop_late ? ND_LOSS_INC_W'(late_drop_r) :
+      flush_r ? ND_LOSS_INC_W'(whole_r + int'(enc_rec_valid)) : '0;
+
+  task automatic fail(input string msg);
+    $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cyc, msg);
+    $fatal(1);
+  endtask
+
+  function automatic int whole_records();
+    int n = 0;
+    foreach (fifo[i]) if (fifo[i].popped == 0) n++;
+    return n;
+  endfunction
+
+  // random completion bundle
+  function automatic logic [ND_CPL_W-1:0] make_cpl(bit write);
+    logic [ND_CPL_W-1:0] c = '0;
+    longint unsigned lat;
+    longint unsigned done;
+    c[ND_CPL_WRITE] = write;
+    c[ND_CPL_ID_LSB+:6] = $urandom;
+    c[ND_CPL_RESP_LSB+:2] = $urandom;
+    if ($urandom_range(99) < 8) return c;
+    c[ND_CPL_TRACKED] = 1'b1;
+    c[ND_CPL_SECURE] = ($urandom_range(99) < p_secure);
+    c[ND_CPL_DATA_VALID] = ($urandom_range(99) < 85);
+    if ($urandom_range(99) < p_traced) c[ND_CPL_MATCH_LSB+:4] = 4'b0001 << $urandom_range(1);
+    else c[ND_CPL_MATCH_LSB+:4] = ($urandom_range(1) ? 4'b0100 : 4'b0000) | 4'($urandom_range(1) << 3);
+    c[ND_CPL_LEN_LSB+:8] = $urandom;
+    c[ND_CPL_SIZE_LSB+:3] = $urandom;
+    c[ND_CPL_BURST_LSB+:2] = $urandom;
+    c[ND_CPL_PROT_LSB+:3] = {1'b0, ~c[ND_CPL_SECURE], 1'b0};
+    c[ND_CPL_ADDR_LSB+:32] = $urandom;
+    c[ND_CPL_DATA_LSB+:64] = {$urandom, $urandom};
+    if ($urandom_range(99) < 3) lat = {$urandom_range(3), $urandom};
+    else lat = $urandom_range(2000);
+    done = now_time - $urandom_range(done_jitter);
+    c[ND_CPL_DONE_LSB+:48] = done[47:0];
+    c[ND_CPL_ISSUE_LSB+:48] = 48'(done - lat);
+    return c;
+  endfunction
+
+  function automatic bit is_traced(logic valid, logic [ND_CPL_W-1:0] c);
+    logic [3:0] mask;
+    for (int f = 0; f < F; f++) mask[f] = cfg_filter[f*ND_FLT_W+ND_FLT_TRACE_EN];
+    return valid && c[ND_CPL_TRACKED] && dbg_en && ((c[ND_CPL_MATCH_LSB+:4] & mask) != 0);
+  endfunction
+
+  function automatic cpl_t to_cpl(logic [ND_CPL_W-1:0] c);
+    cpl_t e;
+    longint unsigned l;
+    e.write = c[ND_CPL_WRITE];
+    e.secure = c[ND_CPL_SECURE];
+    e.sec_entry = sec_dbg_en;
+    e.data_valid = c[ND_CPL_DATA_VALID];
+    e.id = c[ND_CPL_ID_LSB+:6];
+    e.len = c[ND_CPL_LEN_LSB+:8];
+    e.size = c[ND_CPL_SIZE_LSB+:3];
+    e.burst = c[ND_CPL_BURST_LSB+:2];
+    e.resp = c[ND_CPL_RESP_LSB+:2];
+    e.addr = c[ND_CPL_ADDR_LSB+:32];
+    e.data = c[ND_CPL_DATA_LSB+:64];
+    e.done = longint'(c[ND_CPL_DONE_LSB+:48]);
+    l = (e.done - longint'(c[ND_CPL_ISSUE_LSB+:48])) & Mask48;
+    e.lat = (l > Max32) ? Max32 : l;
+    return e;
+  endfunction
+
+  // key fields of a transaction record against a traced completion
+  function automatic bit same_txn(logic [63:0] h, longint unsigned done, longint unsigned lat,
+                                  cpl_t e);
+    return h[ND_REC_WRITE] == e.write && h[ND_REC_ID_LSB+:6] == e.id &&
+        h[ND_REC_LEN_LSB+:8] == e.len && h[ND_REC_SIZE_LSB+:3] == e.size &&
+        h[ND_REC_BURST_LSB+:2] == e.burst && h[ND_REC_RESP_LSB+:2] == e.resp &&
+        done == e.done && lat == e.lat;
+  endfunction
+
+  // Check a record pushed in this cycle, built in the previous one.
+  task automatic check_record();
+    logic [63:0] w[4];
+    logic [63:0] h;
+    int nwords;
+    int rtype;
+    for (int i = 0; i < 4; i++) w[i] = enc_rec_data[i*64+:64];
+    h = w[0];
+    nwords = int'(enc_rec_nwords_m1) + 1;
+    rtype = int'(h[3:0]);
+    if (h[ND_REC_NWORDS_LSB+:2] != enc_rec_nwords_m1) fail("NWORDS field differs from the port");
+    if (h[ND_REC_PORT_LSB+:4] != 4'(PortIndex)) fail($sformatf("PORT field %0d", h[7:4]));
+    if (h[ND_REC_SECURE] != enc_rec_secure) fail("SECURE field differs from the tag");
+    for (int i = nwords; i < 4; i++) if (w[i] != 0) fail("word past the record is not zero");
+    if (nwords > FifoWords - fifo_count)
+      fail($sformatf("record of %0d words pushed with %0d free", nwords, FifoWords - fifo_count));
+
+    if (rtype == ND_REC_LOSS) begin
+      longint unsigned tail = longint'(h[ND_REC_TAIL_LSB+:ND_REC_TAIL_W]);
+      if (nwords != 2 || h[34:10] != 0) fail($sformatf("bad loss record header %h", h));
+      if (tail == 0) fail("loss record with a zero count");
+      if (w[1] != {16'd0, prev_time[47:0]})
+        fail($sformatf("loss record time %h expected %h", w[1], prev_time));
+      reported += tail;
+      records_loss++;
+      m_time_base = prev_time;
+    end else if (rtype == ND_REC_COMPACT || rtype == ND_REC_FULL) begin
+      bit full = (rtype == ND_REC_FULL);
+      longint unsigned done;
+      longint unsigned lat;
+      int pos = -1;
+      cpl_t e;
+      bit redacted;
+      bit has_data;
+      bit exp_full;
+      bit fits;
+      int exp_words;
+      logic [31:0] exp_addr_field;
+      if (full) begin
+        done = w[1][47:0];
+        lat = w[2][63:32];
+      end else begin
+        done = (m_time_base + longint'(h[ND_REC_TAIL_LSB+:ND_REC_TAIL_W])) & Mask48;
+        lat = w[1][63:32];
+      end
+      foreach (expect_q[i]) begin
+        if (same_txn(h, done, lat, expect_q[i])) begin
+          pos = i;
+          break;
+        end
+      end
+      if (pos < 0) fail($sformatf("record %h %h matches no traced completion", w[0], w[1]));
+      if (pos > 0) begin
+        // earlier completions were lost
+        skips += pos;
+        known_losses += pos;
+        m_need_full = 1;
+        m_addr_known = 0;
+      end
+      for (int i = 0; i < pos; i++) void'(expect_q.pop_front());
+      e = expect_q.pop_front();
+
+      // record type
+      redacted = e.secure && (!e.sec_entry || !prev_sec);
+      has_data = prev_trace_data && e.data_valid;
+      fits = ((e.done - m_time_base) & Mask48) < (64'd1 << ND_REC_TAIL_W);
+      exp_full = m_first || m_run == 255 || m_need_full || prev_fn_drop != 0 || m_sync ||
+          prev_sync || (prev2_sec && !prev_sec) || !fits ||
+          (!redacted && !(m_addr_known && !(m_base_secure && !e.secure)));
+      if (full != exp_full)
+        fail($sformatf(
+            "record type %0d expected %s (first=%0d run=%0d need=%0d drop=%0d sync=%0d/%0d fits=%0d known=%0d)",
+            rtype,
+            exp_full ? "full" : "compact",
+            m_first,
+            m_run,
+            m_need_full,
+            prev_fn_drop,
+            m_sync,
+            prev_sync,
+            fits,
+            m_addr_known
+        ));
+      exp_words = (full ? 3 : 2) + int'(has_data);
+      if (nwords != exp_words) fail($sformatf("record of %0d words, expected %0d", nwords, exp_words));
+      if (h[ND_REC_DATA] != has_data || h[ND_REC_REDACTED] != redacted ||
+          h[ND_REC_SECURE] != (e.secure && !redacted))
+        fail($sformatf("flags data/redacted/secure %b%b%b expected %b%b%b", h[ND_REC_DATA],
+                       h[ND_REC_REDACTED], h[ND_REC_SECURE], has_data, redacted,
+                       e.secure && !redacted));
+      if (full) begin
+        exp_addr_field = redacted ? 32'd0 : e.addr;
+        if (w[2][31:0] != exp_addr_field || w[1][63:48] != 0)
+          fail($sformatf("full record address %h expected %h", w[2][31:0], exp_addr_field));
+      end else begin
+        exp_addr_field = redacted ? 32'd0 : e.addr - m_addr_base;
+        if (w[1][31:0] != exp_addr_field)
+          fail($sformatf("compact address delta %h expected %h", w[1][31:0], exp_addr_field));
+      end
+      if (has_data && w[nwords-1] != (redacted ? 64'd0 : e.data))
+        fail($sformatf("data word %h expected %h", w[nwords-1], redacted ? 64'd0 : e.data));
+
+      // loss count: all losses so far must be reported once this record is in
+      if (full) reported += longint'(h[ND_REC_TAIL_LSB+:ND_REC_TAIL_W]);
+      if (reported != known_losses)
+        fail($sformatf("losses reported %0d, known %0d", reported, known_losses));
+
+      if (test_name == "period" && full != (m_since_full == 0 || m_since_full == 256))
+        fail($sformatf("full record after %0d compact ones", m_since_full - 1));
+
+      // bases move with the record
+      m_time_base = e.done;
+      if (!redacted) begin
+        m_addr_base = e.addr;
+        m_base_secure = e.secure;
+      end
+      if (full) begin
+        m_run = 0;
+        m_need_full = 0;
+        m_first = 0;
+        m_sync = 0;
+        m_addr_known = !redacted;
+        records_full++;
+        m_since_full = 1;
+      end else begin
+        m_run++;
+        m_since_full++;
+      end
+      records_txn++;
+      window_txn++;
+      begin
+        frec_t r;
+        r.nwords = nwords;
+        r.popped = 0;
+        r.has_cpl = 1;
+        r.cpl = e;
+        for (int i = 0; i < 4; i++) r.words[i] = w[i];
+        fifo.push_back(r);
+      end
+      fifo_count += nwords;
+      return;
+    end else begin
+      fail($sformatf("record type %0d", rtype));
+    end
+    begin
+      frec_t r;
+      r.nwords = nwords;
+      r.popped = 0;
+      r.has_cpl = 0;
+      for (int i = 0; i < 4; i++) r.words[i] = w[i];
+      fifo.push_back(r);
+    end
+    fifo_count += nwords;
+  endtask
+
+  // Decode one record as a reader of the trace would, from its words alone.
+  task automatic decode(frec_t r);
+    logic [63:0] h = r.words[0];
+    int rtype = int'(h[3:0]);
+    longint unsigned t;
+    logic [31:0] a;
+    if (rtype == ND_REC_LOSS) begin
+      d_time_base = r.words[1][47:0];
+      return;
+    end
+    if (rtype == ND_REC_FULL) begin
+      t = r.words[1][47:0];
+      a = r.words[2][31:0];
+    end else begin
+      t = (d_time_base + longint'(h[ND_REC_TAIL_LSB+:ND_REC_TAIL_W])) & Mask48;
+      a = d_addr_base + r.words[1][31:0];
+    end
+    if (t != r.cpl.done) fail($sformatf("decoded time %h expected %h", t, r.cpl.done));
+    d_time_base = t;
+    if (!h[ND_REC_REDACTED]) begin
+      if (a != r.cpl.addr) fail($sformatf("decoded address %h expected %h", a, r.cpl.addr));
+      d_addr_base = a;
+    end
+    delivered++;
+  endtask
+
+  // funnel FIFO: push, flush, one word out
+  task automatic funnel_edge(bit pop);
+    if (flush_now) begin
+      int keep = 0;
+      if (fifo.size() != 0 && fifo[0].popped != 0) keep = 1;
+      while (fifo.size() > keep) begin
+        fifo_count -= fifo[fifo.size()-1].nwords;
+        void'(fifo.pop_back());
+      end
+    end else if (pop && fifo.size() != 0) begin
+      fifo[0].popped++;
+      fifo_count--;
+      if (fifo[0].popped == fifo[0].nwords) begin
+        frec_t r = fifo.pop_front();
+        decode(r);
+      end
+    end
+  endtask
+
+  // main cycle process
+  always @(posedge clk) begin
+    if (started) begin
+      int input_lost;
+      int drop_now;
+      bit pushed_full;
+      bit next_sec;
+      if (cyc >= Watchdog) fail("watchdog");
+
+      // outputs of the ending cycle
+      if (enc_idle && enc_rec_valid) fail("idle with a record on the port");
+      loss_inc_total += enc_loss_inc;
+      drop_now = int'(fn_drop);
+      pushed_full = 0;
+      if (enc_rec_valid) begin
+        check_record();
+        pushed_full = (enc_rec_data[3:0] == ND_REC_FULL);
+      end
+
+      // events of the build cycle, after its record
+      if (!prev_dbg_en) begin
+        m_addr_base = 0;
+        m_base_secure = 0;
+        m_addr_known = 0;
+        m_first = 1;
+        m_since_full = 0;
+      end else if (prev_input_lost + prev_fn_drop != 0) begin
+        m_addr_known = 0;
+      end
+      if (prev_input_lost + prev_fn_drop != 0) m_need_full = 1;
+      if (prev_sync || (prev2_sec && !prev_sec)) m_sync = !pushed_full || m_sync;
+      known_losses += prev_input_lost + prev_fn_drop;
+      fn_drop_total += prev_fn_drop;
+
+      // traced completions of the ending cycle
+      if (is_traced(mon_cplw_valid, mon_cplw)) begin
+        expect_q.push_back(to_cpl(mon_cplw));
+        traced_total++;
+      end
+      if (is_traced(mon_cplr_valid, mon_cplr)) begin
+        expect_q.push_back(to_cpl(mon_cplr));
+        traced_total++;
+      end
+
+      // remember this cycle's inputs for the record built in it
+      input_lost = int'(mon_untracked_lost) + (mon_fnrst_lost_valid ? int'(mon_fnrst_lost_count) : 0);
+      input_lost_total += input_lost;
+      prev_input_lost = input_lost;
+      prev_fn_drop = drop_now;
+      prev_dbg_en = dbg_en;
+      prev2_sec = prev_sec;
+      prev_sec = sec_dbg_en;
+      prev_trace_data = cfg_trace_data;
+      prev_sync = snk_sync_req;
+      prev_time = ts_time;
+
+      // funnel for the ending cycle, then its state for the next one
+      late_drop = flush_now ? fifo_whole + int'(enc_rec_valid) : 0;
+      for (int i = 0; i < pop_words; i++) funnel_edge(!flush_now && (draining || $urandom_range(99) < p_pop));
+      if (test_name == "saturate" && cyc % 2000 == 1999) begin
+        if (window_txn == 0) fail("no transaction record entered in 2000 cycles");
+        window_txn = 0;
+      end
+
+      // next inputs
+      now_time = now_time + 1;
+      if (!draining && $urandom_range(999) < p_jump) now_time = now_time + (64'd1 << 29) + $urandom_range(1000);
+      ts_time <= now_time[47:0];
+      if (quiet > 0) quiet--;
+      if (dbg_off_left > 0) dbg_off_left--;
+      else if (!draining && $urandom_range(999) < p_dbg_off) dbg_off_left = $urandom_range(30, 3);
+      dbg_en <= (dbg_off_left == 0);
+      if (fn_reset_left > 0) begin
+        fn_reset_left--;
+        if (fn_reset_left == 0) fn_rst_n <= 1'b1;
+      end else if (!draining && $urandom_range(999) < p_fn_reset) begin
+        fn_reset_left = $urandom_range(6, 1);
+        quiet = fn_reset_left + 2;
+      end
+      next_sec = sec_dbg_en;
+      if (!draining && $urandom_range(999) < p_sec_flip) next_sec = ~next_sec;
+      sec_dbg_en <= next_sec;
+      if (!draining && $urandom_range(999) < p_data_flip) cfg_trace_data <= ~cfg_trace_data;
+      snk_sync_req <= !draining && ($urandom_range(999) < p_sync);
+      mon_untracked_lost <= (!draining && $urandom_range(999) < p_untracked) ? 2'($urandom_range(2, 1)) : 2'd0;
+      if (!draining && $urandom_range(999) < p_fnrst_lost) begin
+        mon_fnrst_lost_valid <= 1'b1;
+        mon_fnrst_lost_count <= $urandom;
+      end else begin
+        mon_fnrst_lost_valid <= 1'b0;
+        mon_fnrst_lost_count <= $urandom;
+      end
+      if (!draining && quiet == 0 && fn_reset_left == 0 && $urandom_range(99) < p_cpl) begin
+        mon_cplw_valid <= 1'b1;
+        mon_cplw <= make_cpl(1'b1);
+      end else begin
+        mon_cplw_valid <= 1'b0;
+        mon_cplw <= $urandom_range(1) ? make_cpl(1'b1) : '0;
+      end
+      if (!draining && quiet == 0 && fn_reset_left == 0 && $urandom_range(99) < p_cpl) begin
+        mon_cplr_valid <= 1'b1;
+        mon_cplr <= make_cpl(1'b0);
+      end else begin
+        mon_cplr_valid <= 1'b0;
+        mon_cplr <= '0;
+      end
+      fifo_whole = whole_records();
+      // the funnel flushes in the first cycle without secure debug
+      flush_now = !draining && (($urandom_range(999) < p_flush) || (sec_dbg_en && !next_sec));
+      free_r <= ND_FIFO_FREE_W'(FifoWords - fifo_count);
+      flush_r <= flush_now;
+      whole_r <= fifo_whole;
+      late_drop_r <= late_drop;
+    end
+    cyc++;
+  end
+
+  // functional reset is asserted between edges, like a reset synchronizer output
+  always @(negedge clk) begin
+    if (started && fn_reset_left > 0 && fn_rst_n) fn_rst_n = 1'b0;
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    p_cpl = 25;
+    p_traced = 70;
+    p_secure = 20;
+    p_pop = 100;
+    p_flush = 2;
+    p_untracked = 5;
+    p_fnrst_lost = 1;
+    p_sync = 2;
+    p_sec_flip = 2;
+    p_dbg_off = 1;
+    p_fn_reset = 0;
+    p_jump = 1;
+    p_data_flip = 3;
+    done_jitter = 2;
+    run_cycles = 100000;
+    pop_words = 1;
+    drop_late = 0;
+    lossless = 0;
+    case (test_name)
+      "random": ;
+      "basic": begin
+        p_cpl = 12;
+        p_flush = 0;
+        p_untracked = 0;
+        p_fnrst_lost = 0;
+        p_sync = 0;
+        p_dbg_off = 0;
+        p_sec_flip = 0;
+        p_jump = 0;
+        pop_words = 4;
+        lossless = 1;
+      end
+      "period": begin
+        p_cpl = 12;
+        p_secure = 0;
+        p_flush = 0;
+        p_untracked = 0;
+        p_fnrst_lost = 0;
+        p_sync = 0;
+        p_dbg_off = 0;
+        p_sec_flip = 0;
+        p_jump = 0;
+        p_data_flip = 0;
+        done_jitter = 0;
+        run_cycles = 100000;
+        pop_words = 4;
+        lossless = 1;
+      end
+      "saturate": begin
+        p_cpl = 60;
+        p_pop = 25;
+        p_flush = 0;
+        run_cycles = 100000;
+      end
+      "loss": begin
+        p_cpl = 40;
+        p_pop = 60;
+        p_flush = 10;
+        p_untracked = 30;
+        p_fnrst_lost = 5;
+      end
+      "secure": begin
+        p_secure = 60;
+        p_sec_flip = 20;
+        p_pop = 70;
+      end
+      "securelate": begin
+        p_secure = 60;
+        p_sec_flip = 20;
+        p_pop = 70;
+        p_flush = 0;
+        drop_late = 1;
+      end
+      "sync": begin
+        p_sync = 50;
+        p_pop = 80;
+      end
+      "timejump": begin
+        p_jump = 20;
+        done_jitter = 4;
+      end
+      "fnreset": begin
+        p_fn_reset = 5;
+        p_cpl = 50;
+        p_pop = 70;
+      end
+      "enable": begin
+        p_dbg_off = 15;
+        p_cpl = 40;
+      end
+      default: begin
+        $display("RESULT FAIL %s seed=%0d cycle=0 unknown test", test_name, seed);
+        $fatal(1);
+      end
+    endcase
+    for (int f = 0; f < F; f++) cfg_filter[f*ND_FLT_W+ND_FLT_TRACE_EN] = (f < 2);
+    cfg_trace_data = $urandom_range(1);
+    sec_dbg_en = $urandom_range(1);
+    now_time = {16'h0042, $urandom};
+    ts_time = now_time[47:0];
+    m_time_base = 0;
+    m_addr_base = 0;
+    m_base_secure = 0;
+    m_addr_known = 0;
+    m_first = 1;
+    m_need_full = 0;
+    m_sync = 0;
+    m_run = 0;
+    m_since_full = 0;
+    prev_dbg_en = 0;
+    prev_sec = sec_dbg_en;
+    prev2_sec = sec_dbg_en;
+    prev_trace_data = cfg_trace_data;
+    prev_sync = 0;
+    prev_time = 0;
+    prev_fn_drop = 0;
+    prev_input_lost = 0;
+    d_time_base = 0;
+    d_addr_base = 0;
+    fifo_whole = 0;
+    repeat (3) @(posedge clk);
+    dbg_rst_n <= 1'b1;
+    fn_rst_n <= 1'b1;
+    @(posedge clk);
+    started = 1;
+    wait (cyc >= run_cycles);
+    @(posedge clk);
+    draining = 1;
+    wait (cyc >= run_cycles + 200);
+    @(posedge clk);
+
+    // every traced completion is a record or a counted loss
+    skips += expect_q.size();
+    known_losses += expect_q.size();
+    if (!enc_idle) fail("encoder not idle after draining");
+    if (fifo.size() != 0) fail("funnel model not empty after draining");
+    if (records_txn + skips != traced_total)
+      fail($sformatf("records %0d + skipped %0d != traced %0d", records_txn, skips, traced_total));
+    if (loss_inc_total != skips + input_lost_total)
+      fail($sformatf("enc_loss_inc total %0d != lost %0d + input losses %0d", loss_inc_total, skips,
+                     input_lost_total));
+    if (reported != known_losses)
+      fail($sformatf("TAIL total %0d != losses %0d", reported, known_losses));
+    if (lossless && (skips != 0 || records_loss != 0)) fail($sformatf("%0d losses in a lossless run", skips));
+    if (records_txn < 100) fail($sformatf("only %0d transaction records", records_txn));
+    if (test_name == "period" && records_txn < 600) fail("too few records for the period check");
+    if ((test_name == "saturate" || test_name == "loss") && (skips == 0 || records_loss == 0 && test_name == "loss"))
+      fail("no losses in a lossy test");
+    $display("traced=%0d records=%0d full=%0d loss_records=%0d skipped=%0d input_lost=%0d fn_drop=%0d delivered=%0d",
+             traced_total, records_txn, records_full, records_loss, skips, input_lost_total,
+             fn_drop_total, delivered);
+    $display("RESULT PASS %s seed=%0d", test_name, seed);
+    $finish;
+  end
+
+endmodule

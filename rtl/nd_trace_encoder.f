@@ -1,0 +1,2 @@
+rtl/nd_trace_encoder_queue.v
+rtl/nd_trace_encoder.v
