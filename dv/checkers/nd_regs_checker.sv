@@ -1,0 +1,77 @@
+// APB4 and register bus protocol of nd_config_regs
+module nd_regs_checker (
+    input        clk,
+    input        dbg_rst_n,
+    input        psel,
+    input        penable,
+    input        pwrite,
+    input [15:0] paddr,
+    input [31:0] pwdata,
+    input [ 3:0] pstrb,
+    input [ 2:0] pprot,
+    input        pready,
+    input        pslverr,
+    input        tap_req_valid,
+    input        tap_rsp_valid,
+    input        rb_valid,
+    input        apb_active,
+    input        tap_active
+);
+
+  // Slave side
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !dbg_rst_n |-> !pready && !tap_rsp_valid);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) pslverr |-> pready);
+
+  a_ready_in_transfer :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) pready |-> psel && penable && apb_active);
+
+  a_ready_single :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) pready |=> !pready);
+
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) $rose(apb_active) |-> ##3 pready);
+
+  // Master side, checked so that a bench bug cannot pass as a slave bug
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) psel && !penable |=> psel && penable);
+
+  a_hold_until_ready :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+                   psel && penable && !pready |=> psel && penable && $stable(
+      {pwrite, paddr, pwdata, pstrb, pprot}
+  ));
+
+  // Register bus, one access in flight
+  a_bus_one_access :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) rb_valid |=> !rb_valid [* 3]);
+
+  // TAP window
+  a_tap_response_requested :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) tap_rsp_valid |-> tap_req_valid && tap_active);
+
+  a_tap_fixed_latency :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) $rose(tap_active) |-> ##3 tap_rsp_valid);
+
+endmodule
+
+bind nd_config_regs nd_regs_checker u_regs_checker (
+    .clk          (clk),
+    .dbg_rst_n    (dbg_rst_n),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr),
+    .pwdata       (pwdata),
+    .pstrb        (pstrb),
+    .pprot        (pprot),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .tap_req_valid(tap_req_valid),
+    .tap_rsp_valid(tap_rsp_valid),
+    .rb_valid     (rb_valid),
+    .apb_active   (cfg_apb_active_q),
+    .tap_active   (cfg_tap_active_q)
+);

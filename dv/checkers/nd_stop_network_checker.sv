@@ -1,0 +1,65 @@
+// Delivery rules of nd_stop_network
+module nd_stop_network_checker #(
+    parameter integer NUM_PORTS = 16
+) (
+    input                 clk,
+    input                 dbg_rst_n,
+    input                 dbg_en,
+    input [NUM_PORTS-1:0] ev_trig_stop,
+    input                 trig_src_en,
+    input [NUM_PORTS-1:0] rc_stop,
+    input [NUM_PORTS-1:0] rc_continue,
+    input [NUM_PORTS-1:0] rc_step,
+    input [NUM_PORTS-1:0] rc_port_en
+);
+
+  // Nothing leaves with debug disabled
+  a_quiet_when_disabled :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) !$past(
+      dbg_en
+  ) |-> (rc_stop | rc_continue | rc_step) == '0);
+
+  // Stop beats continue and step
+  a_stop_alone :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+                   |rc_stop |-> (rc_continue | rc_step) == '0);
+
+  a_continue_not_step :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) |rc_continue |-> rc_step == '0);
+
+  // One cut across every enabled shell
+  a_stop_all_enabled :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) |rc_stop |-> rc_stop == $past(
+      rc_port_en
+  ));
+
+  a_continue_all_enabled :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) |rc_continue |-> rc_continue == $past(
+      rc_port_en
+  ));
+
+  a_step_enabled_only :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) (rc_step & ~$past(rc_port_en)) == '0);
+
+  // Trigger flop to shell flop in exactly two cycles
+  a_trigger_latency :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+                   (|ev_trig_stop) && trig_src_en && dbg_en ##1 dbg_en |=> rc_stop == $past(
+      rc_port_en
+  ));
+
+endmodule
+
+bind nd_stop_network nd_stop_network_checker #(
+    .NUM_PORTS(NUM_PORTS)
+) u_stop_network_checker (
+    .clk         (clk),
+    .dbg_rst_n   (dbg_rst_n),
+    .dbg_en      (dbg_en),
+    .ev_trig_stop(ev_trig_stop),
+    .trig_src_en (rc_src_en_q[0]),
+    .rc_stop     (rc_stop),
+    .rc_continue (rc_continue),
+    .rc_step     (rc_step),
+    .rc_port_en  (rc_port_en)
+);

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/nd_sync.v
+rtl/nd_rst_sync.v
+rtl/nd_config_regs.v
+rtl/nd_port_regs.v
+dv/checkers/nd_regs_checker.sv
+dv/tb/tb_regs.sv

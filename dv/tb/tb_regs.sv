@@ -1,0 +1,953 @@
+// Bench for nd_config_regs with two nd_port_regs, an APB master and TAP-window requests
+`timescale 1ns / 1ps
+
+module tb_regs;
+
+  `include "nd_defs.vh"
+
+  localparam int NP = 2;
+  localparam int NT = NP + 3;
+  localparam int NF = ND_NUM_FILTERS;
+  localparam int FW = ND_FLT_W;
+  localparam int WATCHDOG = 200000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  always #5.208 clk = ~clk;
+
+  logic dbg_rst_raw_n;
+  wire  dbg_rst_n;
+
+  nd_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (dbg_rst_raw_n),
+      .rst_n_out(dbg_rst_n)
+  );
+
+  // APB
+  logic psel, penable, pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  wire  [31:0] prdata;
+  wire pready, pslverr;
+
+  // TAP window
+  logic tap_req_valid, tap_req_write;
+  logic [15:0] tap_req_addr;
+  logic [31:0] tap_req_wdata;
+  wire tap_rsp_valid, tap_rsp_err;
+  wire [31:0] tap_rsp_rdata;
+
+  // Pins and port inputs
+  logic dbgen, spiden, fn_rst_active;
+  wire dbg_en, sec_dbg_en, fn_rst_req;
+  wire [NP-1:0] commit, commit_pending;
+  logic [NP-1:0] mon_idle, ev_idle, enc_idle;
+  logic [NP-1:0] sh_stopped, sh_settled, sh_quiescent, sh_step_pending;
+  logic [ND_SH_WAIT_W-1:0] sh_wait[NP];
+  logic [31:0] untracked[NP];
+
+  wire rb_valid, rb_write, rb_secure;
+  wire [15:0] rb_addr;
+  wire [31:0] rb_wdata;
+  wire [3:0] rb_wstrb;
+  wire [NT-1:0] rb_hit_all;
+  wire [NT*32-1:0] rb_rdata_all;
+
+  wire [1:0] cfg_gran[NP];
+  wire [NF*FW-1:0] cfg_filter[NP];
+  wire cfg_trace_data[NP], cfg_stat_filt_en[NP];
+  wire [1:0] cfg_stat_filt_sel[NP];
+  wire [15:0] cfg_hist_base[NP];
+  wire [3:0] cfg_hist_shift[NP];
+
+  nd_config_regs #(
+      .NUM_PORTS(NP)
+  ) u_dut (
+      .clk           (clk),
+      .dbg_rst_n     (dbg_rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .tap_req_valid (tap_req_valid),
+      .tap_req_write (tap_req_write),
+      .tap_req_addr  (tap_req_addr),
+      .tap_req_wdata (tap_req_wdata),
+      .tap_rsp_valid (tap_rsp_valid),
+      .tap_rsp_rdata (tap_rsp_rdata),
+      .tap_rsp_err   (tap_rsp_err),
+      .dbgen         (dbgen),
+      .spiden        (spiden),
+      .fn_rst_active (fn_rst_active),
+      .dbg_en        (dbg_en),
+      .sec_dbg_en    (sec_dbg_en),
+      .fn_rst_req    (fn_rst_req),
+      .commit        (commit),
+      .commit_pending(commit_pending),
+      .rb_valid      (rb_valid),
+      .rb_write      (rb_write),
+      .rb_addr       (rb_addr),
+      .rb_wdata      (rb_wdata),
+      .rb_wstrb      (rb_wstrb),
+      .rb_secure     (rb_secure),
+      .rb_hit_all    (rb_hit_all),
+      .rb_rdata_all  (rb_rdata_all)
+  );
+
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    nd_port_regs #(
+        .PORT_INDEX(p)
+    ) u_port_regs (
+        .clk                (clk),
+        .dbg_rst_n          (dbg_rst_n),
+        .rb_valid           (rb_valid),
+        .rb_write           (rb_write),
+        .rb_addr            (rb_addr),
+        .rb_wdata           (rb_wdata),
+        .rb_wstrb           (rb_wstrb),
+        .rb_secure          (rb_secure),
+        .rb_hit             (rb_hit_all[p]),
+        .rb_rdata           (rb_rdata_all[p*32+:32]),
+        .commit             (commit[p]),
+        .mon_idle           (mon_idle[p]),
+        .ev_idle            (ev_idle[p]),
+        .enc_idle           (enc_idle[p]),
+        .sh_stopped         (sh_stopped[p]),
+        .sh_settled         (sh_settled[p]),
+        .sh_quiescent       (sh_quiescent[p]),
+        .sh_step_pending    (sh_step_pending[p]),
+        .sh_wait            (sh_wait[p]),
+        .mon_untracked_count(untracked[p]),
+        .cfg_gran           (cfg_gran[p]),
+        .cfg_filter         (cfg_filter[p]),
+        .cfg_trace_data     (cfg_trace_data[p]),
+        .cfg_stat_filt_en   (cfg_stat_filt_en[p]),
+        .cfg_stat_filt_sel  (cfg_stat_filt_sel[p]),
+        .cfg_hist_base      (cfg_hist_base[p]),
+        .cfg_hist_shift     (cfg_hist_shift[p]),
+        .commit_pending     (commit_pending[p])
+    );
+  end
+
+  // Other targets: run control, funnel, sink regions
+  tb_regs_stub #(
+      .REGION_FIRST(8'h01),
+      .REGION_LAST (8'h01)
+  ) u_stub_rc (
+      .clk      (clk),
+      .dbg_rst_n(dbg_rst_n),
+      .rb_valid (rb_valid),
+      .rb_write (rb_write),
+      .rb_addr  (rb_addr),
+      .rb_wdata (rb_wdata),
+      .rb_wstrb (rb_wstrb),
+      .rb_hit   (rb_hit_all[NP]),
+      .rb_rdata (rb_rdata_all[NP*32+:32])
+  );
+
+  tb_regs_stub #(
+      .REGION_FIRST(8'h02),
+      .REGION_LAST (8'h03)
+  ) u_stub_funnel (
+      .clk      (clk),
+      .dbg_rst_n(dbg_rst_n),
+      .rb_valid (rb_valid),
+      .rb_write (rb_write),
+      .rb_addr  (rb_addr),
+      .rb_wdata (rb_wdata),
+      .rb_wstrb (rb_wstrb),
+      .rb_hit   (rb_hit_all[NP+1]),
+      .rb_rdata (rb_rdata_all[(NP+1)*32+:32])
+  );
+
+  tb_regs_stub #(
+      .REGION_FIRST(8'h04),
+      .REGION_LAST (8'h04)
+  ) u_stub_sink (
+      .clk      (clk),
+      .dbg_rst_n(dbg_rst_n),
+      .rb_valid (rb_valid),
+      .rb_write (rb_write),
+      .rb_addr  (rb_addr),
+      .rb_wdata (rb_wdata),
+      .rb_wstrb (rb_wstrb),
+      .rb_hit   (rb_hit_all[NP+2]),
+      .rb_rdata (rb_rdata_all[(NP+2)*32+:32])
+  );
+
+  // ---------------------------------------------------------------------
+  // Run bookkeeping
+  string test_name;
+  int unsigned seed;
+  int cycle;
+
+  task automatic fail(string msg);
+    $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cycle, msg);
+    $fatal(1);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Reference model
+  localparam logic [31:0] FLT_CTRL_MASK = 32'h3F3F_777F;
+  localparam logic [31:0] PARAMS_EXPECT = 32'h0030_4402;
+
+  typedef struct {
+    bit        tap;
+    bit        write;
+    bit [15:0] addr;
+    bit [31:0] wdata;
+    bit [3:0]  wstrb;
+    bit        secure;
+    bit [31:0] rdata;
+    bit        err;
+  } access_t;
+
+  access_t expect_q[$];
+
+  bit [31:0] m_stub[int];
+  bit m_ctrl_dbg, m_ctrl_sec, m_ctrl_fn;
+  bit [31:0] m_rc[NP], m_trace[NP], m_hist[NP];
+  bit [31:0] m_flt[NP][NF][9];
+  bit [NP-1:0] m_pending, m_pulse;
+  bit [NF*FW-1:0] m_act_filter[NP];
+  bit [31:0] m_act_trace[NP], m_act_hist[NP];
+  bit m_dbg_at[int], m_sec_at[int], m_dbgen_at[int], m_spiden_at[int], m_fnact_at[int];
+  int last_owner_tap;
+  int completions;
+  bit fill_port_read;
+
+  function automatic bit [31:0] lanes(bit [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic bit [31:0] merge(bit [31:0] old_value, bit [31:0] value, bit [3:0] strb,
+                                      bit [31:0] mask);
+    bit [31:0] m = lanes(strb) & mask;
+    return (old_value & ~m) | (value & m);
+  endfunction
+
+  function automatic void model_reset();
+    m_stub.delete();
+    m_ctrl_dbg = 0;
+    m_ctrl_sec = 0;
+    m_ctrl_fn = 0;
+    m_pending = '0;
+    m_pulse = '0;
+    for (int p = 0; p < NP; p++) begin
+      m_rc[p] = 0;
+      m_trace[p] = 0;
+      m_hist[p] = 0;
+      m_act_filter[p] = '0;
+      m_act_trace[p] = 0;
+      m_act_hist[p] = 0;
+      for (int f = 0; f < NF; f++) for (int r = 0; r < 9; r++) m_flt[p][f][r] = 0;
+    end
+  endfunction
+
+  function automatic bit [FW-1:0] model_bundle(int p, int f);
+    bit [FW-1:0] b = '0;
+    bit [  31:0] c = m_flt[p][f][0];
+    b[ND_FLT_EN] = c[0];
+    b[ND_FLT_ADDR_EN] = c[1];
+    b[ND_FLT_DATA_EN] = c[2];
+    b[ND_FLT_ID_EN] = c[3];
+    b[ND_FLT_DIR_EN] = c[4];
+    b[ND_FLT_PROT_EN] = c[5];
+    b[ND_FLT_DIR] = c[6];
+    b[ND_FLT_PROT_VAL_LSB+:3] = c[10:8];
+    b[ND_FLT_PROT_MASK_LSB+:3] = c[14:12];
+    b[ND_FLT_ID_VAL_LSB+:6] = c[21:16];
+    b[ND_FLT_ID_MASK_LSB+:6] = c[29:24];
+    b[ND_FLT_ADDR_LO_LSB+:32] = m_flt[p][f][1];
+    b[ND_FLT_ADDR_HI_LSB+:32] = m_flt[p][f][2];
+    b[ND_FLT_DATA_VAL_LSB+:64] = {m_flt[p][f][4], m_flt[p][f][3]};
+    b[ND_FLT_DATA_MASK_LSB+:64] = {m_flt[p][f][6], m_flt[p][f][5]};
+    b[ND_FLT_THRESH_LSB+:32] = m_flt[p][f][7];
+    b[ND_FLT_ACTION_LSB+:4] = m_flt[p][f][8][3:0];
+    b[ND_FLT_TRACE_EN] = m_trace[p][f];
+    return b;
+  endfunction
+
+  // Port block decode: returns port or -1, and the offset
+  function automatic int port_of(bit [15:0] a, output bit [7:0] off);
+    off = a[7:0];
+    if (a < 16'h1000) return -1;
+    if (((a - 16'h1000) >> 9) >= NP) return -1;
+    if (a[8]) return -1;
+    return (a - 16'h1000) >> 9;
+  endfunction
+
+  function automatic int filter_reg(bit [7:0] off, output int f);
+    int rel;
+    f = -1;
+    if (off < 8'h40) return -1;
+    f   = (off - 8'h40) / 8'h30;
+    rel = (off - 8'h40) % 8'h30;
+    if (f >= NF || rel > 8'h20) begin
+      f = -1;
+      return -1;
+    end
+    return rel / 4;
+  endfunction
+
+  function automatic void model_read(bit [15:0] a, int c, output bit hit, output bit [31:0] d);
+    bit [7:0] off;
+    int p, f, r;
+    hit = 0;
+    d = 0;
+    a[1:0] = 0;
+    if (a[15:8] == 8'h00) begin
+      hit = 1;
+      case (a[7:0])
+        8'h00: d = ND_ID_VALUE;
+        8'h04: d = PARAMS_EXPECT;
+        8'h08: d = {29'd0, m_ctrl_fn, m_ctrl_sec, m_ctrl_dbg};
+        8'h0C:
+        d = {27'd0, m_fnact_at[c-2], m_sec_at[c], m_dbg_at[c], m_spiden_at[c-2], m_dbgen_at[c-2]};
+        8'h14: d = {{(32 - NP) {1'b0}}, m_pending};
+        default: d = 0;
+      endcase
+    end else if (a[15:8] >= 8'h01 && a[15:8] <= 8'h04) begin
+      hit = 1;
+      d   = m_stub.exists(a) ? m_stub[a] : 0;
+    end else begin
+      p = port_of(a, off);
+      if (p >= 0) begin
+        hit = 1;
+        r   = filter_reg(off, f);
+        if (off == 8'h00) d = m_rc[p];
+        else if (off == 8'h04)
+          d = {
+            16'd0,
+            enc_idle[p],
+            ev_idle[p],
+            mon_idle[p],
+            m_pending[p],
+            2'd0,
+            sh_wait[p],
+            sh_step_pending[p],
+            sh_quiescent[p],
+            sh_settled[p],
+            sh_stopped[p]
+          };
+        else if (off == 8'h08) d = m_trace[p];
+        else if (off == 8'h0C) d = m_hist[p];
+        else if (off == 8'h10) d = untracked[p];
+        else if (f >= 0 && r >= 0 && off[1:0] == 0) d = m_flt[p][f][r];
+      end
+    end
+  endfunction
+
+  function automatic void model_write(bit [15:0] a, bit [31:0] wd, bit [3:0] ws, bit sec);
+    bit [7:0] off;
+    int p, f, r;
+    a[1:0] = 0;
+    if (a[15:8] == 8'h00) begin
+      if (a[7:0] == 8'h08 && ws[0]) begin
+        m_ctrl_dbg = wd[0];
+        m_ctrl_fn  = wd[2];
+        if (sec) m_ctrl_sec = wd[1];
+      end
+      if (a[7:0] == 8'h10) m_pulse = wd[NP-1:0] & lanes(ws);
+    end else if (a[15:8] >= 8'h01 && a[15:8] <= 8'h04) begin
+      m_stub[a] = merge(m_stub.exists(a) ? m_stub[a] : 0, wd, ws, 32'hFFFF_FFFF);
+    end else begin
+      p = port_of(a, off);
+      if (p >= 0) begin
+        r = filter_reg(off, f);
+        if (off == 8'h00) m_rc[p] = merge(m_rc[p], wd, ws, 32'h3);
+        else if (off == 8'h08) m_trace[p] = merge(m_trace[p], wd, ws, 32'hFF);
+        else if (off == 8'h0C) m_hist[p] = merge(m_hist[p], wd, ws, 32'hF_FFFF);
+        else if (f >= 0 && r >= 0)
+          m_flt[p][f][r] = merge(
+              m_flt[p][f][r], wd, ws, (r == 0) ? FLT_CTRL_MASK : (r == 8) ? 32'hF : 32'hFFFF_FFFF
+          );
+      end
+    end
+  endfunction
+
+  always @(posedge clk)
+    if ($test$plusargs("trace") && cycle < 60)
+      $display(
+          "c%0d psel=%b pen=%b prdy=%b rbv=%b act=%b tact=%b free=%b",
+          cycle,
+          psel,
+          penable,
+          pready,
+          rb_valid,
+          u_dut.cfg_apb_active_q,
+          u_dut.cfg_tap_active_q,
+          u_dut.cfg_bus_free
+      );
+
+  // Cycle model and per-cycle output checks
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) fail("watchdog");
+    m_dbgen_at[cycle]  = dbg_rst_n ? dbgen : 1'b0;
+    m_spiden_at[cycle] = dbg_rst_n ? spiden : 1'b0;
+    m_fnact_at[cycle]  = dbg_rst_n ? fn_rst_active : 1'b0;
+    if (!dbg_rst_n) begin
+      model_reset();
+      expect_q.delete();
+      last_owner_tap = 0;
+      fill_port_read = 0;
+      m_dbg_at[cycle] = 0;
+      m_sec_at[cycle] = 0;
+      m_dbg_at[cycle+1] = 0;
+      m_sec_at[cycle+1] = 0;
+    end else begin
+      // Outputs of this cycle
+      if (commit !== m_pulse) fail($sformatf("commit %b expected %b", commit, m_pulse));
+      if (commit_pending !== m_pending)
+        fail($sformatf("commit_pending %b expected %b", commit_pending, m_pending));
+      if (dbg_en !== m_dbg_at[cycle])
+        fail($sformatf("dbg_en %b expected %b", dbg_en, m_dbg_at[cycle]));
+      if (sec_dbg_en !== m_sec_at[cycle])
+        fail($sformatf("sec_dbg_en %b expected %b", sec_dbg_en, m_sec_at[cycle]));
+      if (fn_rst_req !== m_ctrl_fn) fail("fn_rst_req");
+      for (int p = 0; p < NP; p++) begin
+        if (cfg_gran[p] !== m_rc[p][1:0]) fail($sformatf("cfg_gran[%0d]", p));
+        if (cfg_filter[p] !== m_act_filter[p]) fail($sformatf("cfg_filter[%0d] differs", p));
+        if (cfg_trace_data[p] !== m_act_trace[p][4]) fail($sformatf("cfg_trace_data[%0d]", p));
+        if (cfg_stat_filt_en[p] !== m_act_trace[p][5]) fail($sformatf("cfg_stat_filt_en[%0d]", p));
+        if (cfg_stat_filt_sel[p] !== m_act_trace[p][7:6])
+          fail($sformatf("cfg_stat_filt_sel[%0d]", p));
+        if (cfg_hist_base[p] !== m_act_hist[p][15:0]) fail($sformatf("cfg_hist_base[%0d]", p));
+        if (cfg_hist_shift[p] !== m_act_hist[p][19:16]) fail($sformatf("cfg_hist_shift[%0d]", p));
+      end
+
+      // Port registers sample their status inputs one cycle into the access
+      if (fill_port_read) begin
+        bit hit;
+        bit [31:0] d;
+        model_read(expect_q[$].addr, cycle, hit, d);
+        expect_q[$].rdata = d;
+        fill_port_read = 0;
+      end
+
+      // Commit copies the shadow as it stands in the copy cycle
+      for (int p = 0; p < NP; p++) begin
+        if (m_pending[p] && mon_idle[p] && ev_idle[p] && enc_idle[p]) begin
+          for (int f = 0; f < NF; f++) m_act_filter[p][f*FW+:FW] = model_bundle(p, f);
+          m_act_trace[p] = m_trace[p];
+          m_act_hist[p]  = m_hist[p];
+          m_pending[p]   = 1'b0;
+        end
+        if (m_pulse[p]) m_pending[p] = 1'b1;
+      end
+      m_pulse = '0;
+
+      // Bus request of this cycle
+      if (rb_valid) begin
+        access_t e;
+        bit hit;
+        bit [31:0] d;
+        e.write  = rb_write;
+        e.addr   = rb_addr;
+        e.wdata  = rb_wdata;
+        e.wstrb  = rb_wstrb;
+        e.secure = rb_secure;
+        model_read(rb_addr, cycle, hit, d);
+        e.rdata = d;
+        e.err   = !hit;
+        expect_q.push_back(e);
+        fill_port_read = !rb_write && rb_addr >= 16'h1000;
+        if (rb_write) model_write(rb_addr, rb_wdata, rb_wstrb, rb_secure);
+      end
+
+      // Enables after the pin synchronizer and the output flop
+      m_dbg_at[cycle+1] = m_ctrl_dbg_prev & m_dbgen_at[cycle-2];
+      m_sec_at[cycle+1] = m_ctrl_dbg_prev & m_dbgen_at[cycle-2] & m_ctrl_sec_prev & m_spiden_at[cycle-2];
+    end
+    m_ctrl_dbg_prev = m_ctrl_dbg;
+    m_ctrl_sec_prev = m_ctrl_sec;
+  end
+
+  bit m_ctrl_dbg_prev, m_ctrl_sec_prev;
+
+  // Completion check against the access recorded at the bus
+  task automatic check_completion(bit tap, bit write, bit [15:0] addr, bit [31:0] wdata,
+                                  bit [3:0] strb, bit secure, bit [31:0] rdata, bit err);
+    access_t e;
+    if (expect_q.size() == 0) fail("completion without a bus access");
+    e = expect_q.pop_front();
+    if (e.addr !== {addr[15:2], 2'b00} || e.write !== write)
+      fail($sformatf(
+           "bus carried %s %h, master asked %s %h",
+           e.write ? "W" : "R",
+           e.addr,
+           write ? "W" : "R",
+           addr
+           ));
+    if (write && (e.wdata !== wdata || e.wstrb !== strb))
+      fail($sformatf("write data %h/%b expected %h/%b", e.wdata, e.wstrb, wdata, strb));
+    if (!write && e.wstrb !== 4'b0) fail("read with strobes");
+    if (e.secure !== secure) fail($sformatf("rb_secure %b expected %b", e.secure, secure));
+    if (err !== e.err)
+      fail($sformatf("%s %h error %b expected %b", tap ? "TAP" : "APB", addr, err, e.err));
+    if (!write && rdata !== e.rdata)
+      fail($sformatf("%s read %h = %h expected %h", tap ? "TAP" : "APB", addr, rdata, e.rdata));
+    last_owner_tap = tap;
+    completions++;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Masters. Each task is entered just after a rising edge.
+  int apb_done_cycle, tap_done_cycle;
+
+  // Edge number from simulation time, free of process order at the edge
+  function automatic int edge_count();
+    return int'($floor(($realtime - 5.208) / 10.416 + 0.01));
+  endfunction
+
+  task automatic apb_access(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
+                            bit [2:0] prot, output bit [31:0] rdata, output bit err);
+    // Inputs change 1 ps after the edge, outputs are sampled at the edge.
+    #1ps;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'b0;
+    pprot   = prot;
+    @(posedge clk);
+    #1ps;
+    penable = 1'b1;
+    do @(posedge clk); while (!(pready && dbg_rst_n));
+    rdata = prdata;
+    err   = pslverr;
+    #1ps;
+    psel    = 1'b0;
+    penable = 1'b0;
+    apb_done_cycle = edge_count();
+    if ($test$plusargs("verbose"))
+      $display(
+          "%0d APB %s %h %h err=%b", cycle, write ? "W" : "R", addr, write ? wdata : rdata, err
+      );
+    check_completion(0, write, addr, wdata, write ? strb : 4'b0, ~prot[1], rdata, err);
+  endtask
+
+  task automatic tap_access(bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                            output bit err);
+    #1ps;
+    tap_req_valid = 1'b1;
+    tap_req_write = write;
+    tap_req_addr  = addr;
+    tap_req_wdata = wdata;
+    do @(posedge clk); while (!(tap_rsp_valid && dbg_rst_n));
+    rdata = tap_rsp_rdata;
+    err   = tap_rsp_err;
+    #1ps;
+    tap_req_valid  = 1'b0;
+    tap_done_cycle = edge_count();
+    check_completion(1, write, addr, wdata, write ? 4'hF : 4'h0, 1'b0, rdata, err);
+  endtask
+
+  // Checked accesses with the expected outcome given by the test
+  task automatic apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, bit secure = 1);
+    bit [31:0] rdata;
+    bit err;
+    apb_access(1, addr, data, strb, {1'b0, ~secure, 1'b0}, rdata, err);
+  endtask
+
+  task automatic apb_read(bit [15:0] addr, output bit [31:0] rdata, input bit secure = 1);
+    bit err;
+    apb_access(0, addr, 0, 0, {1'b0, ~secure, 1'b0}, rdata, err);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Address pool for random traffic
+  bit [15:0] pool[$];
+
+  function automatic void build_pool();
+    for (int a = 0; a < 8'h20; a += 4) pool.push_back(a);
+    pool.push_back(16'h00FC);
+    pool.push_back(16'h0100);
+    pool.push_back(16'h0104);
+    pool.push_back(16'h0200);
+    pool.push_back(16'h03FC);
+    pool.push_back(16'h0400);
+    pool.push_back(16'h0500);
+    pool.push_back(16'h0800);
+    pool.push_back(16'h0FFC);
+    pool.push_back(16'h1100);
+    pool.push_back(16'h1300);
+    pool.push_back(16'h1400);
+    pool.push_back(16'hFFFC);
+    for (int p = 0; p < NP; p++) begin
+      for (int off = 0; off < 'h14; off += 4) pool.push_back(16'h1000 + p * 16'h200 + off);
+      for (int off = 'h40; off < 'h100; off += 4) pool.push_back(16'h1000 + p * 16'h200 + off);
+    end
+  endfunction
+
+  function automatic bit [31:0] rand_data();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return 32'hFFFF_FFFF;
+      1: return 32'h0;
+      default: return $urandom;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Tests
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic test_apb_basic();
+    bit [31:0] d;
+    bit err;
+    int start;
+    apb_read(ND_REG_ID, d);
+    if (d !== ND_ID_VALUE) fail("ID");
+    apb_read(ND_REG_PARAMS, d);
+    // Bus free: setup plus exactly four access cycles
+    start = edge_count();
+    apb_access(1, 16'h0400, 32'hA5A5_0F0F, 4'hF, 3'b000, d, err);
+    if (apb_done_cycle - start != 5)
+      fail($sformatf("transfer took %0d cycles", apb_done_cycle - start));
+    // Back-to-back transfers
+    for (int i = 0; i < 20; i++) begin
+      apb_access($urandom_range(0, 1), pool[$urandom_range(0, pool.size()-1)], rand_data(),
+                 4'($urandom), 3'($urandom), d, err);
+      if ($urandom_range(0, 1)) wait_cycles($urandom_range(1, 3));
+    end
+    // Unmapped addresses
+    foreach (pool[i]) begin
+      apb_access(0, pool[i], 0, 0, 3'b000, d, err);
+    end
+    apb_access(1, 16'h0800, 32'h1, 4'hF, 3'b000, d, err);
+    if (!err) fail("unmapped write without PSLVERR");
+    apb_access(0, 16'h1100, 0, 0, 3'b000, d, err);
+    if (!err) fail("event unit region without a target gave no PSLVERR");
+  endtask
+
+  task automatic test_random(int count);
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          bit [31:0] d;
+          bit err;
+          apb_access($urandom_range(0, 1), pool[$urandom_range(0, pool.size()-1
+                     )] | 16'($urandom_range(0, 3)), rand_data(), 4'($urandom), 3'($urandom), d,
+                     err);
+          if ($urandom_range(0, 2) == 0) wait_cycles($urandom_range(1, 6));
+        end
+      end
+      begin
+        for (int i = 0; i < count / 2; i++) begin
+          bit [31:0] d;
+          bit err;
+          tap_access($urandom_range(0, 1), pool[$urandom_range(0, pool.size()-1)], rand_data(), d,
+                     err);
+          wait_cycles($urandom_range(0, 10));
+        end
+      end
+      begin
+        for (int i = 0; i < count / 8; i++) begin
+          wait_cycles($urandom_range(5, 60));
+          dbgen <= $urandom_range(0, 3) != 0;
+          spiden <= $urandom_range(0, 1);
+          fn_rst_active <= $urandom_range(0, 1);
+          for (int p = 0; p < NP; p++) begin
+            sh_stopped[p] <= $urandom;
+            sh_settled[p] <= $urandom;
+            sh_quiescent[p] <= $urandom;
+            sh_step_pending[p] <= $urandom;
+            sh_wait[p] <= $urandom;
+            untracked[p] <= $urandom;
+          end
+        end
+      end
+    join
+  endtask
+
+  task automatic test_secure();
+    bit [31:0] d;
+    for (int combo = 0; combo < 16; combo++) begin
+      @(posedge clk);
+      dbgen  <= combo[0];
+      spiden <= combo[1];
+      wait_cycles(4);
+      // Non-secure write tries to set everything, then a secure one
+      apb_write(ND_REG_DBG_CTRL, 32'h3, 4'hF, combo[2]);
+      apb_read(ND_REG_DBG_CTRL, d);
+      apb_read(ND_REG_DBG_STATUS, d);
+      if (d[2] !== combo[0]) fail("effective dbg_en");
+      if (d[3] !== (combo[0] & combo[1] & combo[2])) fail("effective sec_dbg_en");
+      begin
+        bit [31:0] rd;
+        bit err;
+        tap_access(1, ND_REG_DBG_CTRL, combo[3] ? 32'h1 : 32'h0, rd, err);
+      end
+      apb_read(ND_REG_DBG_CTRL, d);
+      if (d[1] !== combo[2]) fail("TAP write changed SEC_EN");
+      // Non-secure write of zero leaves SEC_EN
+      apb_write(ND_REG_DBG_CTRL, 32'h1, 4'hF, 0);
+      apb_read(ND_REG_DBG_STATUS, d);
+      apb_write(ND_REG_DBG_CTRL, 32'h0, 4'hF, 1);
+      // PSTRB without lane 0 changes nothing
+      apb_write(ND_REG_DBG_CTRL, 32'h7, 4'hE, 1);
+      apb_read(ND_REG_DBG_CTRL, d);
+      if (d !== 0) fail("write without lane 0 changed DBG_CTRL");
+    end
+  endtask
+
+  // Filter shadow writes, commits and idle inputs
+  task automatic test_commit();
+    bit [31:0] d;
+    mon_idle <= '0;
+    ev_idle  <= '0;
+    enc_idle <= '0;
+    for (int round = 0; round < 12; round++) begin
+      int p = $urandom_range(0, NP - 1);
+      for (int i = 0; i < 12; i++) begin
+        bit [7:0] off = 8'h40 + 8'($urandom_range(
+            0, NF - 1
+        )) * 8'h30 + 8'($urandom_range(
+            0, 8
+        )) * 4;
+        if (i == 0) off = 8'h08;
+        if (i == 1) off = 8'h0C;
+        apb_write(16'h1000 + p * 16'h200 + off, rand_data(), 4'($urandom));
+      end
+      apb_write(ND_REG_COMMIT, 32'h1 << p);
+      apb_read(ND_REG_COMMIT_PENDING, d);
+      if (d[p] !== 1'b1) fail("commit not pending while busy");
+      // A shadow write while pending is part of the later copy
+      apb_write(16'h1000 + p * 16'h200 + 8'h40, rand_data());
+      // Raise the idle inputs one by one at random times
+      wait_cycles($urandom_range(0, 5));
+      mon_idle[p] <= 1'b1;
+      wait_cycles($urandom_range(0, 5));
+      enc_idle[p] <= 1'b1;
+      wait_cycles($urandom_range(0, 5));
+      if (round % 3 == 2) begin
+        // Copy in the very cycle a shadow write lands, which stays in the shadow
+        fork
+          apb_write(16'h1000 + p * 16'h200 + 8'h44, rand_data());
+          begin
+            while (!(rb_valid === 1'b1)) @(negedge clk);
+            ev_idle[p] = 1'b1;
+          end
+        join
+      end else begin
+        ev_idle[p] <= 1'b1;
+      end
+      wait_cycles(3);
+      apb_read(ND_REG_COMMIT_PENDING, d);
+      apb_read(16'h1000 + p * 16'h200 + 8'h04, d);
+      if (d[12] !== 1'b0) fail("PORT_STATUS shows pending after the copy");
+      // A commit with everything idle copies at once
+      if (round % 4 == 1) begin
+        apb_write(ND_REG_COMMIT, 32'h3);
+      end
+      wait_cycles(2);
+      mon_idle <= '0;
+      ev_idle  <= '0;
+      enc_idle <= '0;
+      wait_cycles(1);
+    end
+  endtask
+
+  // APB and TAP requests presented in the same cycle
+  task automatic test_arb();
+    for (int i = 0; i < 40; i++) begin
+      int first_tap;
+      // After reset the APB counts as served last
+      int expect_first_tap = !last_owner_tap;
+      bit [15:0] apb_addr = 16'h0400 + 16'(i * 4);
+      bit [15:0] tap_addr = 16'h0100 + 16'(i * 4);
+      fork
+        begin
+          bit [31:0] d;
+          bit err;
+          apb_access(1, apb_addr, $urandom, 4'hF, 3'b010, d, err);
+        end
+        begin
+          bit [31:0] d;
+          bit err;
+          tap_access(1, tap_addr, $urandom, d, err);
+        end
+      join
+      first_tap = tap_done_cycle < apb_done_cycle;
+      if (first_tap != expect_first_tap)
+        fail($sformatf("round %0d served %s first", i, first_tap ? "TAP" : "APB"));
+      if ((first_tap ? apb_done_cycle - tap_done_cycle : tap_done_cycle - apb_done_cycle) != 4)
+        fail("second access not served in the next slot");
+      // Sometimes let one side go alone so the order alternates from both states
+      if (i % 5 == 4) begin
+        bit [31:0] d;
+        bit err;
+        if ($urandom_range(0, 1)) apb_access(0, ND_REG_ID, 0, 0, 3'b0, d, err);
+        else tap_access(0, ND_REG_ID, 0, d, err);
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Debug reset alone, with accesses in flight and in the first cycle after it
+  task automatic test_dbg_reset();
+    for (int round = 0; round < 10; round++) begin
+      bit [31:0] d;
+      bit err;
+      int reset_len = $urandom_range(1, 20);
+      apb_write(ND_REG_DBG_CTRL, 32'h7);
+      apb_write(16'h1000 + 8'h40, 32'hFFFF_FFFF);
+      apb_write(ND_REG_COMMIT, 32'h1);
+      apb_write(16'h0104, 32'h1234_5678);
+      fork
+        begin
+          apb_access(1, 16'h1000 + 8'h44, $urandom, 4'hF, 3'b000, d, err);
+        end
+        begin
+          tap_access(0, 16'h0104, 0, d, err);
+          if (d !== 32'h0) fail("TAP read after debug reset sees old data");
+        end
+        begin
+          wait_cycles($urandom_range(0, 4));
+          #($urandom_range(0, 9000) * 1ps);
+          dbg_rst_raw_n = 1'b0;
+          #1ns;
+          if (pready !== 1'b0) fail("PREADY during debug reset");
+          repeat (reset_len) @(posedge clk);
+          #($urandom_range(0, 9000) * 1ps);
+          dbg_rst_raw_n = 1'b1;
+        end
+      join
+      // Access whose setup is the first cycle after release
+      dbg_rst_raw_n = 1'b0;
+      wait_cycles(3);
+      @(negedge clk);
+      dbg_rst_raw_n = 1'b1;
+      while (dbg_rst_n !== 1'b1) @(posedge clk);
+      fork
+        apb_read(ND_REG_DBG_CTRL, d);
+        begin
+          bit [31:0] rd;
+          bit e2;
+          tap_access(0, 16'h1040, 0, rd, e2);
+          if (rd !== 0) fail("filter not reset");
+        end
+      join
+      if (d !== 0) fail("DBG_CTRL not reset");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "apb_basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    void'($urandom(seed));
+    last_owner_tap = 0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    pprot = 0;
+    tap_req_valid = 0;
+    tap_req_write = 0;
+    tap_req_addr = 0;
+    tap_req_wdata = 0;
+    dbgen = 1;
+    spiden = 1;
+    fn_rst_active = 0;
+    mon_idle = '1;
+    ev_idle = '1;
+    enc_idle = '1;
+    sh_stopped = '0;
+    sh_settled = '0;
+    sh_quiescent = '1;
+    sh_step_pending = '0;
+    for (int p = 0; p < NP; p++) begin
+      sh_wait[p]   = '0;
+      untracked[p] = 32'h100 + p;
+    end
+    build_pool();
+    dbg_rst_raw_n = 0;
+    repeat (5) @(posedge clk);
+    dbg_rst_raw_n = 1;
+    while (dbg_rst_n !== 1'b1) @(posedge clk);
+    @(posedge clk);
+    case (test_name)
+      "apb_basic": test_apb_basic();
+      "random": test_random(600);
+      "secure": test_secure();
+      "commit": test_commit();
+      "arb": test_arb();
+      "dbg_reset": test_dbg_reset();
+      default: fail({"unknown test ", test_name});
+    endcase
+    wait_cycles(10);
+    if (expect_q.size() != 0) fail("bus access without completion");
+    if (completions < 10) fail($sformatf("only %0d accesses completed", completions));
+    $display("RESULT PASS %s seed=%0d", test_name, seed);
+    $finish;
+  end
+
+endmodule
+
+// Register bus target for this bench: a small register file on one region
+module tb_regs_stub #(
+    parameter logic [7:0] REGION_FIRST = 8'h01,
+    parameter logic [7:0] REGION_LAST  = 8'h01
+) (
+    input               clk,
+    input               dbg_rst_n,
+    input               rb_valid,
+    input               rb_write,
+    input        [15:0] rb_addr,
+    input        [31:0] rb_wdata,
+    input        [ 3:0] rb_wstrb,
+    output logic        rb_hit,
+    output logic [31:0] rb_rdata
+);
+
+  logic [31:0] mem[int];
+  logic hit_s1;
+  logic [31:0] rdata_s1;
+
+  wire sel = rb_valid && rb_addr[15:8] >= REGION_FIRST && rb_addr[15:8] <= REGION_LAST;
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      mem.delete();
+      hit_s1   <= 1'b0;
+      rdata_s1 <= '0;
+      rb_hit   <= 1'b0;
+      rb_rdata <= '0;
+    end else begin
+      hit_s1   <= sel;
+      rdata_s1 <= '0;
+      if (sel && rb_write) begin
+        logic [31:0] old_value;
+        old_value = mem.exists(rb_addr) ? mem[rb_addr] : 32'h0;
+        for (int lane = 0; lane < 4; lane++) begin
+          if (rb_wstrb[lane]) old_value[lane*8+:8] = rb_wdata[lane*8+:8];
+        end
+        mem[rb_addr] = old_value;
+      end else if (sel) begin
+        rdata_s1 <= mem.exists(rb_addr) ? mem[rb_addr] : 32'h0;
+      end
+      rb_hit   <= hit_s1;
+      rb_rdata <= rdata_s1;
+    end
+  end
+
+endmodule

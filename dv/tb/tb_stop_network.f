@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/nd_sync.v
+rtl/nd_stop_network.v
+dv/checkers/nd_stop_network_checker.sv
+dv/tb/tb_stop_network.sv

@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/nd_sync.v
+rtl/nd_rst_sync.v
+rtl/nd_tap.v
+rtl/nd_config_regs.v
+dv/checkers/nd_tap_checker.sv
+dv/checkers/nd_regs_checker.sv
+dv/tb/tb_tap.sv

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/nd_port_regs.v

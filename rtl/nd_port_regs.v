@@ -1,0 +1,353 @@
+// Per-port configuration registers. Filters, thresholds, actions, PORT_TRACE
+// and PORT_HIST are written to a shadow copy and reach the port only through a
+// commit, which copies the whole shadow set to the active set in the first
+// cycle in which the commit is pending and the monitor, event unit and encoder
+// are all idle. PORT_RC applies at once.
+module nd_port_regs #(
+    parameter integer PORT_INDEX = 0
+) (
+    clk,
+    dbg_rst_n,
+    rb_valid,
+    rb_write,
+    rb_addr,
+    rb_wdata,
+    rb_wstrb,
+    rb_secure,
+    rb_hit,
+    rb_rdata,
+    commit,
+    mon_idle,
+    ev_idle,
+    enc_idle,
+    sh_stopped,
+    sh_settled,
+    sh_quiescent,
+    sh_step_pending,
+    sh_wait,
+    mon_untracked_count,
+    cfg_gran,
+    cfg_filter,
+    cfg_trace_data,
+    cfg_stat_filt_en,
+    cfg_stat_filt_sel,
+    cfg_hist_base,
+    cfg_hist_shift,
+    commit_pending
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // shared definitions, most of them unused here
+  `include "nd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input dbg_rst_n;
+
+  // Register bus target
+  input rb_valid;
+  input rb_write;
+  input [ND_RB_ADDR_W-1:0] rb_addr;
+  input [ND_RB_DATA_W-1:0] rb_wdata;
+  input [ND_RB_STRB_W-1:0] rb_wstrb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // every port register is open to non-secure access
+  input rb_secure;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output rb_hit;
+  output [ND_RB_DATA_W-1:0] rb_rdata;
+
+  // Commit and idle
+  input commit;
+  input mon_idle;
+  input ev_idle;
+  input enc_idle;
+
+  // Status
+  input sh_stopped;
+  input sh_settled;
+  input sh_quiescent;
+  input sh_step_pending;
+  input [ND_SH_WAIT_W-1:0] sh_wait;
+  input [31:0] mon_untracked_count;
+
+  // Configuration
+  output [ND_GRAN_W-1:0] cfg_gran;
+  output [ND_NUM_FILTERS*ND_FLT_W-1:0] cfg_filter;
+  output cfg_trace_data;
+  output cfg_stat_filt_en;
+  output [1:0] cfg_stat_filt_sel;
+  output [15:0] cfg_hist_base;
+  output [3:0] cfg_hist_shift;
+  output commit_pending;
+
+  localparam integer NUM_FILTERS = ND_NUM_FILTERS;
+  localparam [31:0] PR_BLOCK = {16'd0, ND_REGION_PORT} + PORT_INDEX * {16'd0, ND_PORT_STRIDE};
+  localparam [7:0] PR_REGION = PR_BLOCK[15:8];
+
+  // Writable bits
+  localparam [31:0] PR_FLT_CTRL_MASK = 32'h3F3F_777F;
+  localparam [31:0] PR_FLT_ACTION_MASK = 32'h0000_000F;
+  localparam [31:0] PR_RC_MASK = 32'h0000_0003;
+  localparam [31:0] PR_TRACE_MASK = 32'h0000_00FF;
+  localparam [31:0] PR_HIST_MASK = 32'h000F_FFFF;
+  localparam [7:0] PR_FLT_LAST = ND_REG_FLT_ACTION[7:0];
+
+  function [31:0] strobe_merge;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [3:0] strb;
+    input [31:0] writable;
+    reg [31:0] lanes;
+    begin
+      lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & writable;
+      strobe_merge = (old_value & ~lanes) | (new_value & lanes);
+    end
+  endfunction
+
+  // Decode
+  wire pr_sel = rb_valid & (rb_addr[15:8] == PR_REGION);
+  wire pr_write = pr_sel & rb_write;
+  wire [7:0] pr_offset = rb_addr[7:0];
+
+  // Port registers
+  reg [31:0] pr_rc_q;
+  reg [31:0] pr_trace_sh_q;
+  reg [31:0] pr_hist_sh_q;
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      pr_rc_q       <= 32'd0;
+      pr_trace_sh_q <= 32'd0;
+      pr_hist_sh_q  <= 32'd0;
+    end else if (pr_write) begin
+      case (pr_offset)
+        ND_REG_PORT_RC[7:0]: pr_rc_q <= strobe_merge(pr_rc_q, rb_wdata, rb_wstrb, PR_RC_MASK);
+        ND_REG_PORT_TRACE[7:0]:
+        pr_trace_sh_q <= strobe_merge(pr_trace_sh_q, rb_wdata, rb_wstrb, PR_TRACE_MASK);
+        ND_REG_PORT_HIST[7:0]:
+        pr_hist_sh_q <= strobe_merge(pr_hist_sh_q, rb_wdata, rb_wstrb, PR_HIST_MASK);
+        default: ;
+      endcase
+    end
+  end
+
+  // Filter shadows
+  wire [NUM_FILTERS*32-1:0] pr_flt_ctrl;
+  wire [NUM_FILTERS*32-1:0] pr_flt_addr_lo;
+  wire [NUM_FILTERS*32-1:0] pr_flt_addr_hi;
+  wire [NUM_FILTERS*32-1:0] pr_flt_data_lo;
+  wire [NUM_FILTERS*32-1:0] pr_flt_data_hi;
+  wire [NUM_FILTERS*32-1:0] pr_flt_mask_lo;
+  wire [NUM_FILTERS*32-1:0] pr_flt_mask_hi;
+  wire [NUM_FILTERS*32-1:0] pr_flt_thresh;
+  wire [NUM_FILTERS*32-1:0] pr_flt_action;
+  wire [NUM_FILTERS*ND_FLT_W-1:0] pr_flt_bundle;
+
+  genvar filter;
+  generate
+    for (filter = 0; filter < NUM_FILTERS; filter = filter + 1) begin : g_filter
+      localparam [7:0] FLT_FIRST = ND_REG_FLT_BASE[7:0] + filter * ND_REG_FLT_STRIDE[7:0];
+
+      reg [31:0] ctrl_q;
+      reg [31:0] addr_lo_q;
+      reg [31:0] addr_hi_q;
+      reg [31:0] data_lo_q;
+      reg [31:0] data_hi_q;
+      reg [31:0] mask_lo_q;
+      reg [31:0] mask_hi_q;
+      reg [31:0] thresh_q;
+      reg [31:0] action_q;
+
+      wire [7:0] reg_offset = pr_offset - FLT_FIRST;
+      wire in_filter = (pr_offset >= FLT_FIRST) && (reg_offset <= PR_FLT_LAST);
+
+      always @(posedge clk or negedge dbg_rst_n) begin
+        if (!dbg_rst_n) begin
+          ctrl_q    <= 32'd0;
+          addr_lo_q <= 32'd0;
+          addr_hi_q <= 32'd0;
+          data_lo_q <= 32'd0;
+          data_hi_q <= 32'd0;
+          mask_lo_q <= 32'd0;
+          mask_hi_q <= 32'd0;
+          thresh_q  <= 32'd0;
+          action_q  <= 32'd0;
+        end else if (pr_write && in_filter) begin
+          case (reg_offset)
+            ND_REG_FLT_CTRL[7:0]:
+            ctrl_q <= strobe_merge(ctrl_q, rb_wdata, rb_wstrb, PR_FLT_CTRL_MASK);
+            ND_REG_FLT_ADDR_LO[7:0]:
+            addr_lo_q <= strobe_merge(addr_lo_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
+            ND_REG_FLT_ADDR_HI[7:0]:
+            addr_hi_q <= strobe_merge(addr_hi_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
+            ND_REG_FLT_DATA_LO[7:0]:
+            data_lo_q <= strobe_merge(data_lo_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
+            ND_REG_FLT_DATA_HI[7:0]:
+            data_hi_q <= strobe_merge(data_hi_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
+            ND_REG_FLT_MASK_LO[7:0]:
+            mask_lo_q <= strobe_merge(mask_lo_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
+            ND_REG_FLT_MASK_HI[7:0]:
+            mask_hi_q <= strobe_merge(mask_hi_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
+            ND_REG_FLT_THRESH[7:0]:
+            thresh_q <= strobe_merge(thresh_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
+            ND_REG_FLT_ACTION[7:0]:
+            action_q <= strobe_merge(action_q, rb_wdata, rb_wstrb, PR_FLT_ACTION_MASK);
+            default: ;
+          endcase
+        end
+      end
+
+      assign pr_flt_ctrl[filter*32+:32]    = ctrl_q;
+      assign pr_flt_addr_lo[filter*32+:32] = addr_lo_q;
+      assign pr_flt_addr_hi[filter*32+:32] = addr_hi_q;
+      assign pr_flt_data_lo[filter*32+:32] = data_lo_q;
+      assign pr_flt_data_hi[filter*32+:32] = data_hi_q;
+      assign pr_flt_mask_lo[filter*32+:32] = mask_lo_q;
+      assign pr_flt_mask_hi[filter*32+:32] = mask_hi_q;
+      assign pr_flt_thresh[filter*32+:32]  = thresh_q;
+      assign pr_flt_action[filter*32+:32]  = action_q;
+
+      // Shadow bundle in the cfg_filter layout
+      wire [ND_FLT_W-1:0] bundle;
+      assign bundle[ND_FLT_EN]                        = ctrl_q[0];
+      assign bundle[ND_FLT_ADDR_EN]                   = ctrl_q[1];
+      assign bundle[ND_FLT_DATA_EN]                   = ctrl_q[2];
+      assign bundle[ND_FLT_ID_EN]                     = ctrl_q[3];
+      assign bundle[ND_FLT_DIR_EN]                    = ctrl_q[4];
+      assign bundle[ND_FLT_PROT_EN]                   = ctrl_q[5];
+      assign bundle[ND_FLT_DIR]                       = ctrl_q[6];
+      assign bundle[ND_FLT_PROT_VAL_LSB+:ND_PROT_W]   = ctrl_q[10:8];
+      assign bundle[ND_FLT_PROT_MASK_LSB+:ND_PROT_W]  = ctrl_q[14:12];
+      assign bundle[ND_FLT_ID_VAL_LSB+:ND_ID_W]       = ctrl_q[21:16];
+      assign bundle[ND_FLT_ID_MASK_LSB+:ND_ID_W]      = ctrl_q[29:24];
+      assign bundle[ND_FLT_ADDR_LO_LSB+:ND_ADDR_W]    = addr_lo_q;
+      assign bundle[ND_FLT_ADDR_HI_LSB+:ND_ADDR_W]    = addr_hi_q;
+      assign bundle[ND_FLT_DATA_VAL_LSB+:ND_DATA_W]   = {data_hi_q, data_lo_q};
+      assign bundle[ND_FLT_DATA_MASK_LSB+:ND_DATA_W]  = {mask_hi_q, mask_lo_q};
+      assign bundle[ND_FLT_ACTION_LSB+:ND_ACT_W]      = action_q[ND_ACT_W-1:0];
+      assign bundle[ND_FLT_THRESH_LSB+:ND_THRESH_W]   = thresh_q;
+      assign bundle[ND_FLT_TRACE_EN]                  = pr_trace_sh_q[filter];
+      assign pr_flt_bundle[filter*ND_FLT_W+:ND_FLT_W] = bundle;
+    end
+  endgenerate
+
+  // Commit
+  reg                                pr_pending_q;
+  reg  [ND_NUM_FILTERS*ND_FLT_W-1:0] pr_act_filter_q;
+  reg                                pr_act_trace_data_q;
+  reg                                pr_act_stat_en_q;
+  reg  [                        1:0] pr_act_stat_sel_q;
+  reg  [                       15:0] pr_act_hist_base_q;
+  reg  [                        3:0] pr_act_hist_shift_q;
+
+  wire                               pr_copy = pr_pending_q & mon_idle & ev_idle & enc_idle;
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      pr_pending_q        <= 1'b0;
+      pr_act_filter_q     <= {ND_NUM_FILTERS * ND_FLT_W{1'b0}};
+      pr_act_trace_data_q <= 1'b0;
+      pr_act_stat_en_q    <= 1'b0;
+      pr_act_stat_sel_q   <= 2'd0;
+      pr_act_hist_base_q  <= 16'd0;
+      pr_act_hist_shift_q <= 4'd0;
+    end else begin
+      // A commit arriving in a copy cycle stays pending for one more copy.
+      pr_pending_q <= commit | (pr_pending_q & ~pr_copy);
+      if (pr_copy) begin
+        pr_act_filter_q     <= pr_flt_bundle;
+        pr_act_trace_data_q <= pr_trace_sh_q[4];
+        pr_act_stat_en_q    <= pr_trace_sh_q[5];
+        pr_act_stat_sel_q   <= pr_trace_sh_q[7:6];
+        pr_act_hist_base_q  <= pr_hist_sh_q[15:0];
+        pr_act_hist_shift_q <= pr_hist_sh_q[19:16];
+      end
+    end
+  end
+
+  assign cfg_gran          = pr_rc_q[ND_GRAN_W-1:0];
+  assign cfg_filter        = pr_act_filter_q;
+  assign cfg_trace_data    = pr_act_trace_data_q;
+  assign cfg_stat_filt_en  = pr_act_stat_en_q;
+  assign cfg_stat_filt_sel = pr_act_stat_sel_q;
+  assign cfg_hist_base     = pr_act_hist_base_q;
+  assign cfg_hist_shift    = pr_act_hist_shift_q;
+  assign commit_pending    = pr_pending_q;
+
+  // Read path, offset in cycle 1, data in cycle 2
+  reg pr_hit_s1_q;
+  reg pr_read_s1_q;
+  reg [7:0] pr_offset_s1_q;
+  reg pr_hit_s2_q;
+  reg [31:0] pr_rdata_s2_q;
+  reg [31:0] pr_rdata_s1;
+
+  wire [31:0] pr_status_value = {
+    16'd0,
+    enc_idle,
+    ev_idle,
+    mon_idle,
+    pr_pending_q,
+    2'd0,
+    sh_wait,
+    sh_step_pending,
+    sh_quiescent,
+    sh_settled,
+    sh_stopped
+  };
+
+  integer read_filter;
+  reg [7:0] read_first;
+  reg [7:0] read_offset;
+
+  always @(*) begin
+    pr_rdata_s1 = 32'd0;
+    case (pr_offset_s1_q)
+      ND_REG_PORT_RC[7:0]: pr_rdata_s1 = pr_rc_q;
+      ND_REG_PORT_STATUS[7:0]: pr_rdata_s1 = pr_status_value;
+      ND_REG_PORT_TRACE[7:0]: pr_rdata_s1 = pr_trace_sh_q;
+      ND_REG_PORT_HIST[7:0]: pr_rdata_s1 = pr_hist_sh_q;
+      ND_REG_PORT_UNTRACKED[7:0]: pr_rdata_s1 = mon_untracked_count;
+      default: ;
+    endcase
+    for (read_filter = 0; read_filter < NUM_FILTERS; read_filter = read_filter + 1) begin
+      read_first  = ND_REG_FLT_BASE[7:0] + read_filter[7:0] * ND_REG_FLT_STRIDE[7:0];
+      read_offset = pr_offset_s1_q - read_first;
+      if (pr_offset_s1_q >= read_first && read_offset <= PR_FLT_LAST) begin
+        case (read_offset)
+          ND_REG_FLT_CTRL[7:0]: pr_rdata_s1 = pr_flt_ctrl[read_filter*32+:32];
+          ND_REG_FLT_ADDR_LO[7:0]: pr_rdata_s1 = pr_flt_addr_lo[read_filter*32+:32];
+          ND_REG_FLT_ADDR_HI[7:0]: pr_rdata_s1 = pr_flt_addr_hi[read_filter*32+:32];
+          ND_REG_FLT_DATA_LO[7:0]: pr_rdata_s1 = pr_flt_data_lo[read_filter*32+:32];
+          ND_REG_FLT_DATA_HI[7:0]: pr_rdata_s1 = pr_flt_data_hi[read_filter*32+:32];
+          ND_REG_FLT_MASK_LO[7:0]: pr_rdata_s1 = pr_flt_mask_lo[read_filter*32+:32];
+          ND_REG_FLT_MASK_HI[7:0]: pr_rdata_s1 = pr_flt_mask_hi[read_filter*32+:32];
+          ND_REG_FLT_THRESH[7:0]: pr_rdata_s1 = pr_flt_thresh[read_filter*32+:32];
+          ND_REG_FLT_ACTION[7:0]: pr_rdata_s1 = pr_flt_action[read_filter*32+:32];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      pr_hit_s1_q    <= 1'b0;
+      pr_read_s1_q   <= 1'b0;
+      pr_offset_s1_q <= 8'd0;
+      pr_hit_s2_q    <= 1'b0;
+      pr_rdata_s2_q  <= 32'd0;
+    end else begin
+      pr_hit_s1_q    <= pr_sel;
+      pr_read_s1_q   <= pr_sel & ~rb_write;
+      pr_offset_s1_q <= pr_sel ? pr_offset : 8'd0;
+      pr_hit_s2_q    <= pr_hit_s1_q;
+      pr_rdata_s2_q  <= pr_read_s1_q ? pr_rdata_s1 : 32'd0;
+    end
+  end
+
+  assign rb_hit   = pr_hit_s2_q;
+  assign rb_rdata = pr_rdata_s2_q;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/nd_rst_sync.v

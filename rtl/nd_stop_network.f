@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/nd_sync.v
+rtl/nd_stop_network.v
