@@ -6,7 +6,11 @@ module nd_rst_sync (
 );
 
   reg rst_meta_q;
+  // The shell and the sink's AXI writer sample the debug reset at a clock
+  // edge on purpose, so this net feeds both asynchronous and synchronous uses.
+  /* verilator lint_off SYNCASYNCNET */
   reg rst_out_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin

@@ -1,0 +1,1192 @@
+// Unit testbench of nd_shell with random AXI master and slave models
+
+module tb_shell;
+
+  localparam int GRAN_BEAT = 0;
+  localparam int GRAN_BURST = 1;
+  localparam int GRAN_TXN = 2;
+  localparam int MAX_TXN = 4096;
+  localparam int NUM_IDS = 4;
+
+  // ---------------------------------------------------------------------
+  // clock, resets, control
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic dbg_rst_n;
+  logic fn_rst_n;
+  logic dbg_en;
+  logic cfg_stop_en;
+  logic [1:0] cfg_gran;
+  logic rc_stop;
+  logic rc_continue;
+  logic rc_step;
+
+  // upstream side, driven by the master model
+  logic s_awvalid, s_awready, s_wvalid, s_wready, s_wlast;
+  logic s_bvalid, s_bready, s_arvalid, s_arready, s_rvalid, s_rready;
+  // downstream side, driven by the slave model
+  logic m_awvalid, m_awready, m_wvalid, m_wready;
+  logic m_bvalid, m_bready, m_arvalid, m_arready, m_rvalid, m_rready, m_rlast;
+
+  // payload stays on the testbench side, as in the port slice
+  int aw_tag, aw_id, aw_len, w_tag, ar_tag, ar_id, ar_len, b_id, r_id;
+
+  logic sh_stopped, sh_settled, sh_quiescent, sh_step_pending;
+  logic [5:0] sh_wait;
+
+  nd_shell u_dut (
+      .clk(clk),
+      .dbg_rst_n(dbg_rst_n),
+      .fn_rst_n(fn_rst_n),
+      .s_awvalid(s_awvalid),
+      .s_awready(s_awready),
+      .s_wvalid(s_wvalid),
+      .s_wready(s_wready),
+      .s_wlast(s_wlast),
+      .s_bvalid(s_bvalid),
+      .s_bready(s_bready),
+      .s_arvalid(s_arvalid),
+      .s_arready(s_arready),
+      .s_rvalid(s_rvalid),
+      .s_rready(s_rready),
+      .m_awvalid(m_awvalid),
+      .m_awready(m_awready),
+      .m_wvalid(m_wvalid),
+      .m_wready(m_wready),
+      .m_bvalid(m_bvalid),
+      .m_bready(m_bready),
+      .m_arvalid(m_arvalid),
+      .m_arready(m_arready),
+      .m_rvalid(m_rvalid),
+      .m_rready(m_rready),
+      .m_rlast(m_rlast),
+      .dbg_en(dbg_en),
+      .cfg_stop_en(cfg_stop_en),
+      .cfg_gran(cfg_gran),
+      .rc_stop(rc_stop),
+      .rc_continue(rc_continue),
+      .rc_step(rc_step),
+      .sh_stopped(sh_stopped),
+      .sh_settled(sh_settled),
+      .sh_quiescent(sh_quiescent),
+      .sh_step_pending(sh_step_pending),
+      .sh_wait(sh_wait)
+  );
+
+  // ---------------------------------------------------------------------
+  // test knobs
+  string test_name;
+  int unsigned seed;
+  longint cycle = 0;
+  int watchdog = 200000;
+  int n_writes = 200;
+  int n_reads = 200;
+  int max_len = 7;
+  int w_lead = 1;  // writes the W channel may run ahead of raised AWs
+  bit joint = 0;  // slave takes AW only with WVALID, early W only with its AW
+  int p_aw = 50, p_w = 60, p_ar = 50, p_bready = 70, p_rready = 70;
+  int p_awready = 60, p_wready = 70, p_arready = 60, p_bvalid = 50, p_rvalid = 60;
+
+  // per-component random streams
+  int unsigned rng_master, rng_slave, rng_ctrl;
+  function automatic int unsigned next_rand(ref int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+  function automatic bit chance_m(int percent);
+    return (next_rand(rng_master) % 100) < percent;
+  endfunction
+  function automatic bit chance_s(int percent);
+    return (next_rand(rng_slave) % 100) < percent;
+  endfunction
+  function automatic bit chance_c(int percent);
+    return (next_rand(rng_ctrl) % 100) < percent;
+  endfunction
+
+  // failure reporting
+  task automatic fail(string what);
+    $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cycle, what);
+    $fatal(1);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) fail("watchdog expired");
+  end
+
+  // ---------------------------------------------------------------------
+  // master model, drives at the clock edge
+  int wr_len[MAX_TXN];
+  int wr_id[MAX_TXN];
+  int rd_len[MAX_TXN];
+  int rd_id[MAX_TXN];
+
+  int mst_aw_next, mst_w_next, mst_w_beat, mst_ar_next;
+  bit traffic_on = 0;
+  bit toggle_enables = 0;
+
+  assign aw_tag = mst_aw_next;
+  assign aw_id = wr_id[mst_aw_next];
+  assign aw_len = wr_len[mst_aw_next];
+  assign w_tag = mst_w_next;
+  assign s_wlast = (mst_w_beat == wr_len[mst_w_next]);
+  assign ar_tag = mst_ar_next;
+  assign ar_id = rd_id[mst_ar_next];
+  assign ar_len = rd_len[mst_ar_next];
+
+  always @(posedge clk) begin
+    int aw_next, w_next, w_beat, ar_next, aw_raised;
+    if (!fn_rst_n) begin
+      s_awvalid <= 1'b0;
+      s_wvalid <= 1'b0;
+      s_arvalid <= 1'b0;
+      s_bready <= 1'b0;
+      s_rready <= 1'b0;
+      mst_aw_next <= 0;
+      mst_w_next <= 0;
+      mst_w_beat <= 0;
+      mst_ar_next <= 0;
+    end else begin
+      aw_next = mst_aw_next;
+      w_next = mst_w_next;
+      w_beat = mst_w_beat;
+      ar_next = mst_ar_next;
+
+      // AW
+      if (s_awvalid && s_awready) aw_next++;
+      if (!(s_awvalid && !s_awready)) begin
+        s_awvalid <= traffic_on && aw_next < n_writes && chance_m(p_aw);
+      end
+      aw_raised = aw_next + ((s_awvalid && !s_awready) ? 1 : 0);
+
+      // W in AW order, leading the raised AWs by at most w_lead writes
+      if (s_wvalid && s_wready) begin
+        if (s_wlast) begin
+          w_next++;
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+      if (!(s_wvalid && !s_wready)) begin
+        s_wvalid <= traffic_on && w_next < n_writes && w_next < aw_raised + w_lead && chance_m(p_w);
+      end
+
+      // AR
+      if (s_arvalid && s_arready) ar_next++;
+      if (!(s_arvalid && !s_arready)) begin
+        s_arvalid <= traffic_on && ar_next < n_reads && chance_m(p_ar);
+      end
+
+      s_bready <= chance_m(p_bready);
+      s_rready <= chance_m(p_rready);
+      mst_aw_next <= aw_next;
+      mst_w_next <= w_next;
+      mst_w_beat <= w_beat;
+      mst_ar_next <= ar_next;
+    end
+  end
+
+  // master side completion checks, sampled mid-cycle
+  int mst_b_done, mst_r_done, mst_aw_done, mst_ar_done, mst_wl_done;
+  int mst_wr_state[MAX_TXN];  // bit 0 AW, bit 1 whole burst, bit 2 B
+  int mst_rd_beats[MAX_TXN];
+  bit mst_rd_fin[MAX_TXN];
+  int r_prev_id, interleaves;
+
+  task automatic master_clear();
+    mst_b_done = 0;
+    mst_r_done = 0;
+    mst_aw_done = 0;
+    mst_ar_done = 0;
+    mst_wl_done = 0;
+    r_prev_id = -1;
+    for (int i = 0; i < MAX_TXN; i++) begin
+      mst_wr_state[i] = 0;
+      mst_rd_beats[i] = 0;
+      mst_rd_fin[i] = 0;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (!fn_rst_n) begin
+      if (mst_aw_done + mst_ar_done + mst_wl_done > 0) master_clear();
+    end else begin
+      if (s_awvalid && s_awready) begin
+        if (aw_tag != mst_aw_done) fail("master AW order");
+        mst_wr_state[mst_aw_done] |= 1;
+        mst_aw_done++;
+      end
+      if (s_wvalid && s_wready && s_wlast) begin
+        mst_wr_state[mst_wl_done] |= 2;
+        mst_wl_done++;
+      end
+      if (s_arvalid && s_arready) mst_ar_done++;
+      if (s_bvalid && s_bready) begin
+        int k;
+        k = -1;
+        for (int i = 0; i < mst_aw_done; i++) begin
+          if (k < 0 && mst_wr_state[i] == 3 && wr_id[i] == b_id) k = i;
+        end
+        if (k < 0) fail($sformatf("B id %0d with no write waiting", b_id));
+        mst_wr_state[k] |= 4;
+        mst_b_done++;
+      end
+      if (s_rvalid && s_rready) begin
+        int k;
+        k = -1;
+        for (int i = 0; i < mst_ar_done; i++) begin
+          if (k < 0 && !mst_rd_fin[i] && rd_id[i] == r_id) k = i;
+        end
+        if (k < 0) fail($sformatf("R id %0d with no read waiting", r_id));
+        if (r_prev_id >= 0 && r_prev_id != r_id) interleaves++;
+        r_prev_id = m_rlast ? -1 : r_id;
+        mst_rd_beats[k]++;
+        if (m_rlast != (mst_rd_beats[k] == rd_len[k] + 1)) begin
+          fail($sformatf("read %0d rlast at beat %0d of %0d", k, mst_rd_beats[k], rd_len[k] + 1));
+        end
+        if (m_rlast) begin
+          mst_rd_fin[k] = 1;
+          mst_r_done++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // slave model, drives at the clock edge
+  logic slv_awready_q, slv_wready_q, slv_arready_q;
+  int slv_aw_count, slv_wl_count, slv_b_next, slv_b_tag, slv_r_index, slv_r_id;
+  typedef struct {
+    int id;
+    int len;
+    int sent;
+  } read_t;
+  read_t slv_reads[$];
+  logic [1:0] slv_write_seen[MAX_TXN];  // bit 0 AW, bit 1 whole burst
+
+  assign m_awready = slv_awready_q && (!joint || m_wvalid);
+  assign m_wready = slv_wready_q && (!joint || slv_wl_count < slv_aw_count
+      || (slv_wl_count == slv_aw_count && m_awvalid && m_awready));
+  assign m_arready = slv_arready_q;
+  assign b_id = wr_id[slv_b_tag];
+  assign r_id = slv_r_id;
+
+  always @(posedge clk) begin
+    int aw_count, wl_count, b_next, r_index;
+    if (!fn_rst_n) begin
+      slv_awready_q <= 1'b0;
+      slv_wready_q <= 1'b0;
+      slv_arready_q <= 1'b0;
+      m_bvalid <= 1'b0;
+      m_rvalid <= 1'b0;
+      m_rlast <= 1'b0;
+      slv_aw_count <= 0;
+      slv_wl_count <= 0;
+      slv_b_next <= 0;
+      slv_b_tag <= 0;
+      slv_r_index <= -1;
+      slv_r_id <= 0;
+      slv_reads.delete();
+      for (int i = 0; i < MAX_TXN; i++) slv_write_seen[i] = 0;
+    end else begin
+      aw_count = slv_aw_count;
+      wl_count = slv_wl_count;
+      b_next = slv_b_next;
+      r_index = slv_r_index;
+      if (m_awvalid && m_awready) begin
+        if (aw_tag != aw_count) fail($sformatf("AW tag %0d, expected %0d", aw_tag, aw_count));
+        slv_write_seen[aw_count][0] = 1'b1;
+        aw_count++;
+      end
+      if (m_wvalid && m_wready) begin
+        if (w_tag != wl_count) fail($sformatf("W tag %0d, expected %0d", w_tag, wl_count));
+        if (s_wlast) begin
+          slv_write_seen[wl_count][1] = 1'b1;
+          wl_count++;
+        end
+      end
+      if (m_arvalid && m_arready) begin
+        slv_reads.push_back('{id: ar_id, len: ar_len, sent: 0});
+      end
+
+      // B in write order once address and whole burst are in
+      if (m_bvalid && m_bready) b_next++;
+      if (!(m_bvalid && !m_bready)) begin
+        if (slv_write_seen[b_next] == 2'b11 && chance_s(p_bvalid)) begin
+          m_bvalid <= 1'b1;
+          slv_b_tag <= b_next;
+        end else begin
+          m_bvalid <= 1'b0;
+        end
+      end
+
+      // R beats interleaved across IDs, in order within one ID
+      if (m_rvalid && m_rready) begin
+        slv_reads[r_index].sent++;
+        if (slv_reads[r_index].sent == slv_reads[r_index].len + 1) slv_reads.delete(r_index);
+        r_index = -1;
+      end
+      if (!(m_rvalid && !m_rready)) begin
+        int choice[$];
+        choice.delete();
+        for (int i = 0; i < slv_reads.size(); i++) begin
+          bit older;
+          older = 0;
+          for (int j = 0; j < i; j++) if (slv_reads[j].id == slv_reads[i].id) older = 1;
+          if (!older) choice.push_back(i);
+        end
+        if (choice.size() > 0 && chance_s(p_rvalid)) begin
+          r_index = choice[next_rand(rng_slave) % choice.size()];
+          m_rvalid <= 1'b1;
+          m_rlast <= (slv_reads[r_index].sent == slv_reads[r_index].len);
+          slv_r_id <= slv_reads[r_index].id;
+        end else begin
+          r_index = -1;
+          m_rvalid <= 1'b0;
+          m_rlast <= 1'b0;
+        end
+      end
+
+      slv_aw_count <= aw_count;
+      slv_wl_count <= wl_count;
+      slv_b_next <= b_next;
+      slv_r_index <= r_index;
+      // a slave holds at most 16 writes and 16 reads
+      slv_awready_q <= chance_s(p_awready) && aw_count - b_next < 15;
+      slv_wready_q <= chance_s(p_wready);
+      slv_arready_q <= chance_s(p_arready) && slv_reads.size() < 15;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Reference model of the run-control rules, written from the interface
+  // rules rather than from the RTL. It predicts the block bit of every
+  // request channel in every cycle and the status outputs.
+  int ref_en, ref_gran_cfg, ref_stopped, ref_gran, ref_gran_after;
+  int ref_read_turn;
+  int held_first_w = 0;  // step picks that passed over a first W beat of a later write
+  int ref_step, ref_close, ref_armed, ref_adm_aw, ref_adm_w, ref_adm_ar;
+  int ref_pend_aw, ref_pend_w, ref_pend_ar;
+  int ref_aw_count, ref_w_write, ref_w_beat, ref_wr_out, ref_rd_out;
+  bit ref_blk_aw, ref_blk_w, ref_blk_ar;
+  bit ref_check_on = 1;
+
+  function automatic int norm_gran(logic [1:0] g);
+    return (g == 2'd0) ? GRAN_BEAT : (g == 2'd1) ? GRAN_BURST : GRAN_TXN;
+  endfunction
+
+  function automatic bit ref_settled(int g);
+    bit open_write, quiet;
+    open_write = (ref_w_write != ref_aw_count) || ref_w_beat > 0;
+    quiet = !open_write && ref_wr_out == 0 && ref_rd_out == 0;
+    if (ref_pend_aw || ref_pend_w || ref_pend_ar) return 0;
+    if (g == GRAN_BEAT) return 1;
+    if (open_write) return 0;
+    return (g == GRAN_BURST) || quiet;
+  endfunction
+
+  task automatic ref_reset_run();
+    ref_en = 0;
+    ref_gran_cfg = GRAN_BEAT;
+    ref_stopped = 0;
+    ref_gran = GRAN_BEAT;
+    ref_gran_after = GRAN_BEAT;
+    ref_step = 0;
+    ref_close = 0;
+    ref_armed = 0;
+    ref_adm_aw = 0;
+    ref_adm_w = 0;
+    ref_adm_ar = 0;
+    ref_read_turn = 0;
+  endtask
+
+  task automatic ref_reset_fn();
+    ref_pend_aw = 0;
+    ref_pend_w = 0;
+    ref_pend_ar = 0;
+    ref_aw_count = 0;
+    ref_w_write = 0;
+    ref_w_beat = 0;
+    ref_wr_out = 0;
+    ref_rd_out = 0;
+  endtask
+
+  task automatic expect_bit(string name, logic seen, bit expected);
+    if (seen !== expected) fail($sformatf("%s expected %0d seen %0d", name, expected, seen));
+  endtask
+
+  always @(negedge clk) begin
+    bit stop_now, new_stop, step_acc, beat, owed, ahead, open_write, quiet;
+    bit pass_aw, pass_w, pass_ar, fn, step_pend, settled_now;
+    bit aw_hs, w_hs, ar_hs, b_hs, rl_hs, done;
+    int g_now;
+    logic [5:0] wait_exp;
+
+    fn = fn_rst_n;
+    if (!fn) ref_reset_fn();
+    owed = ref_w_write < ref_aw_count;
+    ahead = ref_w_write > ref_aw_count || (ref_w_write == ref_aw_count && ref_w_beat > 0);
+    open_write = (ref_w_write != ref_aw_count) || ref_w_beat > 0;
+    quiet = !open_write && ref_wr_out == 0 && ref_rd_out == 0;
+
+    // rules of the current cycle
+    stop_now = ref_en && (rc_stop || (ref_stopped && !rc_continue));
+    new_stop = ref_en && rc_stop && !ref_stopped;
+    step_acc = ref_en && ref_stopped && rc_step && !rc_stop && !rc_continue && !ref_step;
+    g_now = new_stop ? ref_gran_cfg : ref_gran;
+    beat = (g_now == GRAN_BEAT);
+    pass_aw = ref_pend_aw || (ref_pend_w && !owed && ref_w_beat == 0) || ref_adm_aw || (!beat && ahead);
+    pass_w = ref_pend_w || (ref_pend_aw && !ahead) || ref_adm_w || (!beat && (owed || ref_w_beat > 0));
+    pass_ar = ref_pend_ar || ref_adm_ar;
+    ref_blk_aw = stop_now && !pass_aw;
+    ref_blk_w = stop_now && !pass_w;
+    ref_blk_ar = stop_now && !pass_ar;
+
+    if (ref_check_on) begin
+      expect_bit("m_awvalid", m_awvalid, s_awvalid && !ref_blk_aw && fn);
+      expect_bit("s_awready", s_awready, m_awready && !ref_blk_aw && fn);
+      expect_bit("m_wvalid", m_wvalid, s_wvalid && !ref_blk_w && fn);
+      expect_bit("s_wready", s_wready, m_wready && !ref_blk_w && fn);
+      expect_bit("m_arvalid", m_arvalid, s_arvalid && !ref_blk_ar && fn);
+      expect_bit("s_arready", s_arready, m_arready && !ref_blk_ar && fn);
+      expect_bit("s_bvalid", s_bvalid, m_bvalid && fn);
+      expect_bit("m_bready", m_bready, s_bready && fn);
+      expect_bit("s_rvalid", s_rvalid, m_rvalid && fn);
+      expect_bit("m_rready", m_rready, s_rready && fn);
+
+      step_pend = stop_now && (ref_step || step_acc);
+      settled_now = stop_now && !step_pend && ref_settled(g_now);
+      wait_exp = {ref_rd_out != 0, ref_wr_out != 0, open_write, ref_pend_ar != 0, ref_pend_w != 0,
+                  ref_pend_aw != 0};
+      expect_bit("sh_stopped", sh_stopped, stop_now);
+      expect_bit("sh_step_pending", sh_step_pending, step_pend);
+      expect_bit("sh_settled", sh_settled, settled_now);
+      expect_bit("sh_quiescent", sh_quiescent, quiet);
+      if (sh_wait !== wait_exp) fail($sformatf("sh_wait expected %b seen %b", wait_exp, sh_wait));
+    end
+
+    if ($test$plusargs("trace")) begin
+      $display("%0d en=%b%b sh=%b rc=%b%b%b st=%0d step=%0d arm=%0d adm=%0d%0d%0d g=%0d gc=%0d cl=%0d s_v=%b%b%b m_v=%b%b%b m_r=%b%b%b wl=%b awc=%0d ww=%0d wb=%0d pend=%0d%0d%0d",
+               cycle, dbg_en, cfg_stop_en, sh_stopped, rc_stop, rc_continue, rc_step, ref_stopped, ref_step, ref_armed, ref_adm_aw, ref_adm_w, ref_adm_ar,
+               ref_gran, ref_gran_cfg, ref_close, s_awvalid, s_wvalid, s_arvalid, m_awvalid, m_wvalid, m_arvalid,
+               m_awready, m_wready, m_arready, s_wlast, ref_aw_count, ref_w_write, ref_w_beat, ref_pend_aw, ref_pend_w, ref_pend_ar);
+    end
+    aw_hs = m_awvalid && m_awready;
+    w_hs = m_wvalid && m_wready;
+    ar_hs = m_arvalid && m_arready;
+    b_hs = m_bvalid && m_bready;
+    rl_hs = m_rvalid && m_rready && m_rlast;
+
+    // run-control update
+    if (!dbg_rst_n) begin
+      ref_reset_run();
+    end else begin
+      int en_next, gcfg_next;
+      en_next = dbg_en && cfg_stop_en;
+      gcfg_next = norm_gran(cfg_gran);
+      if (!stop_now) begin
+        ref_stopped = 0;
+        ref_step = 0;
+        ref_close = 0;
+        ref_armed = 0;
+        ref_adm_aw = 0;
+        ref_adm_w = 0;
+        ref_adm_ar = 0;
+      end else if (new_stop) begin
+        ref_stopped = 1;
+        ref_gran = ref_gran_cfg;
+        ref_read_turn = 0;
+      end else begin
+        done = ref_step && !ref_armed && !ref_adm_aw && !ref_adm_w && !ref_adm_ar
+            && ref_settled(ref_gran);
+        if (!fn || done) begin
+          ref_step = 0;
+          ref_armed = 0;
+          ref_adm_aw = 0;
+          ref_adm_w = 0;
+          ref_adm_ar = 0;
+          if (ref_close) ref_gran = ref_gran_after;
+          ref_close = 0;
+        end else if (step_acc && (ref_gran_cfg != ref_gran || !ref_settled(ref_gran))) begin
+          ref_step = 1;
+          ref_close = 1;
+          ref_gran_after = ref_gran_cfg;
+          if (ref_gran_cfg > ref_gran) ref_gran = ref_gran_cfg;
+        end else begin
+          bit cand_aw, cand_w, cand_ar, pick_aw, pick_w, pick_ar;
+          if (step_acc) ref_step = 1;
+          if (ref_adm_aw && aw_hs) ref_adm_aw = 0;
+          if (ref_adm_w && w_hs) ref_adm_w = 0;
+          if (ref_adm_ar && ar_hs) ref_adm_ar = 0;
+          if (ref_armed || step_acc) begin
+            cand_aw = s_awvalid && ref_blk_aw;
+            cand_w = s_wvalid && ref_blk_w;
+            cand_ar = s_arvalid && ref_blk_ar;
+            // write side: W then AW, read side AR, the sides take turns
+            // no first W beat of a later write while data is ahead of its address
+            pick_w = beat && cand_w && !(ref_w_write > ref_aw_count && ref_w_beat == 0);
+            if (beat && cand_w && ref_w_write > ref_aw_count && ref_w_beat == 0) held_first_w++;
+            pick_aw = !pick_w && cand_aw && !(beat && owed);
+            pick_ar = cand_ar && (ref_read_turn || !(pick_w || pick_aw));
+            if (pick_ar) begin
+              pick_w = 0;
+              pick_aw = 0;
+            end
+            ref_armed = !(pick_w || pick_aw || pick_ar);
+            if (!ref_armed) ref_read_turn = !pick_ar;
+            if (pick_w) begin
+              ref_adm_w = 1;
+              if (!open_write) ref_adm_aw = 1;
+            end
+            if (pick_aw) begin
+              ref_adm_aw = 1;
+              if (beat && !ahead) ref_adm_w = 1;
+            end
+            if (pick_ar) ref_adm_ar = 1;
+          end
+        end
+      end
+      ref_en = en_next;
+      ref_gran_cfg = gcfg_next;
+    end
+
+    // transfer tracking
+    if (!fn) begin
+      ref_reset_fn();
+    end else begin
+      ref_pend_aw = m_awvalid && !m_awready;
+      ref_pend_w = m_wvalid && !m_wready;
+      ref_pend_ar = m_arvalid && !m_arready;
+      if (aw_hs) begin
+        ref_aw_count++;
+        ref_wr_out++;
+      end
+      if (b_hs) ref_wr_out--;
+      if (ar_hs) ref_rd_out++;
+      if (rl_hs) ref_rd_out--;
+      if (w_hs) begin
+        if (s_wlast != (ref_w_beat == wr_len[ref_w_write])) fail("wlast out of step with burst length");
+        if (s_wlast) begin
+          ref_w_write++;
+          ref_w_beat = 0;
+        end else begin
+          ref_w_beat++;
+        end
+      end
+      if (ref_wr_out < 0 || ref_rd_out < 0) fail("response without a request");
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // handshake counters for unit checks, sampled mid-cycle
+  int cnt_aw, cnt_w, cnt_ar;
+  int cnt_aw_tag, cnt_w_first_tag, cnt_w_last_tag, cnt_w_first_beat;
+  always @(negedge clk) begin
+    if (m_awvalid && m_awready) begin
+      cnt_aw++;
+      cnt_aw_tag = aw_tag;
+    end
+    if (m_wvalid && m_wready) begin
+      if (cnt_w == 0) begin
+        cnt_w_first_tag = w_tag;
+        cnt_w_first_beat = mst_w_beat;
+      end
+      cnt_w_last_tag = w_tag;
+      cnt_w++;
+    end
+    if (m_arvalid && m_arready) cnt_ar++;
+  end
+
+  // ---------------------------------------------------------------------
+  // Control runs one time unit after the clock edge, like a flop output.
+  // Status is sampled at the same point.
+  task automatic sync();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic tick(int n);
+    repeat (n) sync();
+  endtask
+
+  task automatic clear_counts();
+    cnt_aw = 0;
+    cnt_w = 0;
+    cnt_ar = 0;
+  endtask
+
+  // one-cycle command, counters cleared at its start
+  task automatic pulse(bit stop, bit cont, bit step);
+    clear_counts();
+    rc_stop = stop;
+    rc_continue = cont;
+    rc_step = step;
+    sync();
+    rc_stop = 1'b0;
+    rc_continue = 1'b0;
+    rc_step = 1'b0;
+    #1;
+  endtask
+
+  task automatic wait_settled(int limit);
+    int n;
+    n = 0;
+    while (sh_settled !== 1'b1) begin
+      sync();
+      n++;
+      if (n > limit) fail($sformatf("not settled in %0d cycles", limit));
+    end
+  endtask
+
+  task automatic wait_step_done(int limit);
+    int n;
+    n = 0;
+    while (sh_step_pending === 1'b1) begin
+      sync();
+      n++;
+      if (n > limit) fail($sformatf("step still pending after %0d cycles", limit));
+    end
+  endtask
+
+  task automatic drain_and_check();
+    int n;
+    pulse(0, 1, 0);
+    n = 0;
+    while (!(mst_aw_done == n_writes && mst_wl_done == n_writes && mst_ar_done == n_reads
+             && mst_b_done == n_writes && mst_r_done == n_reads)) begin
+      sync();
+      n++;
+      if (n > 100000) begin
+        fail($sformatf("drain stuck aw=%0d w=%0d ar=%0d b=%0d r=%0d", mst_aw_done, mst_wl_done,
+                       mst_ar_done, mst_b_done, mst_r_done));
+      end
+    end
+    tick(4);
+    if (sh_quiescent !== 1'b1) fail("not quiescent after drain");
+  endtask
+
+  task automatic pass_test();
+    $display("RESULT PASS %s seed=%0d", test_name, seed);
+    $finish;
+  endtask
+
+  // Unit passed by one step from a settled port, from the handshake counts
+  task automatic check_unit(int gran);
+    if (gran == GRAN_BEAT) begin
+      if (cnt_aw + cnt_w + cnt_ar == 0) fail("beat step passed nothing");
+      if (cnt_aw > 1 || cnt_w > 1 || cnt_ar > 1) fail("beat step passed more than one beat");
+      if (cnt_ar == 1 && cnt_aw + cnt_w != 0) fail("beat step passed AR with a write");
+      if (cnt_aw == 1 && cnt_w == 1 && (cnt_w_first_tag != cnt_aw_tag || cnt_w_first_beat != 0)) begin
+        fail("beat step passed AW with a W beat that is not its first");
+      end
+    end else begin
+      if (cnt_aw + cnt_ar != 1) fail($sformatf("step passed %0d AW and %0d AR", cnt_aw, cnt_ar));
+      if (cnt_aw == 1) begin
+        if (cnt_w != wr_len[cnt_aw_tag] + 1 || cnt_w_first_tag != cnt_aw_tag
+            || cnt_w_last_tag != cnt_aw_tag) begin
+          fail($sformatf("step of write %0d passed %0d W beats", cnt_aw_tag, cnt_w));
+        end
+      end else if (cnt_w != 0) begin
+        fail("step of a read passed W beats");
+      end
+      if (gran == GRAN_TXN && sh_quiescent !== 1'b1) fail("transaction step ended busy");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // tests
+
+  // Stops disabled: the port is a wire in every cycle
+  task automatic test_pass_disabled();
+    int compared;
+    compared = 0;
+    n_writes = 400;
+    n_reads = 400;
+    // the enables are sampled, so start disabled
+    dbg_en = 1'b0;
+    sync();
+    for (int i = 0; i < 20000; i++) begin
+      if (i % 2000 == 0) begin
+        case (next_rand(rng_ctrl) % 3)
+          0: begin
+            dbg_en = 1'b0;
+            cfg_stop_en = 1'b1;
+          end
+          1: begin
+            dbg_en = 1'b1;
+            cfg_stop_en = 1'b0;
+          end
+          default: begin
+            dbg_en = 1'b0;
+            cfg_stop_en = 1'b0;
+          end
+        endcase
+        cfg_gran = next_rand(rng_ctrl) % 4;
+      end
+      rc_stop = chance_c(10);
+      rc_continue = chance_c(5);
+      rc_step = chance_c(5);
+      @(negedge clk);
+      if (m_awvalid !== s_awvalid || s_awready !== m_awready || m_wvalid !== s_wvalid
+          || s_wready !== m_wready || m_arvalid !== s_arvalid || s_arready !== m_arready
+          || s_bvalid !== m_bvalid || m_bready !== s_bready || s_rvalid !== m_rvalid
+          || m_rready !== s_rready || sh_stopped !== 1'b0 || sh_step_pending !== 1'b0) begin
+        fail("disabled shell is not a wire");
+      end
+      compared++;
+      sync();
+    end
+    rc_stop = 1'b0;
+    rc_continue = 1'b0;
+    rc_step = 1'b0;
+    drain_and_check();
+    if (compared != 20000) fail("compared cycles missing");
+  endtask
+
+  task automatic do_fn_reset(int cycles);
+    // asserted between edges, as the reset synchronizer may
+    #2;
+    fn_rst_n = 1'b0;
+    #1;
+    repeat (cycles) begin
+      if (m_awvalid || s_awready || m_wvalid || s_wready || s_bvalid || m_bready || m_arvalid
+          || s_arready || s_rvalid || m_rready) begin
+        fail("VALID or READY high during functional reset");
+      end
+      sync();
+    end
+    fn_rst_n = 1'b1;
+  endtask
+
+  // Random stop, continue and step commands under random traffic
+  task automatic random_commands(int cycles, int gran, bit change_gran, int fn_reset_per_mille);
+    int stopped_cycles, steps;
+    stopped_cycles = 0;
+    steps = 0;
+    cfg_gran = gran;
+    for (int i = 0; i < cycles; i++) begin
+      bit s, c, t;
+      s = chance_c(1);
+      c = sh_stopped && chance_c(2);
+      t = chance_c(sh_stopped ? 4 : 1);
+      if (chance_c(1)) begin
+        s = 1;
+        c = chance_c(50);
+        t = chance_c(50);
+      end
+      if (sh_stopped && !sh_step_pending && t && !s && !c) steps++;
+      rc_stop = s;
+      rc_continue = c;
+      rc_step = t;
+      if (change_gran && chance_c(1)) cfg_gran = next_rand(rng_ctrl) % 4;
+      if (toggle_enables && dbg_en && cfg_stop_en && chance_c(1)) begin
+        if (chance_c(50)) cfg_stop_en = 1'b0;
+        else dbg_en = 1'b0;
+      end else if (toggle_enables && chance_c(10)) begin
+        dbg_en = 1'b1;
+        cfg_stop_en = 1'b1;
+      end
+      sync();
+      rc_stop = 1'b0;
+      rc_continue = 1'b0;
+      rc_step = 1'b0;
+      if (sh_stopped) stopped_cycles++;
+      if (fn_reset_per_mille > 0 && (next_rand(rng_ctrl) % 1000) < fn_reset_per_mille) begin
+        do_fn_reset(2 + next_rand(rng_ctrl) % 4);
+      end
+    end
+    dbg_en = 1'b1;
+    cfg_stop_en = 1'b1;
+    if (stopped_cycles < cycles / 10) fail($sformatf("only %0d stopped cycles", stopped_cycles));
+    if (steps < 20) fail($sformatf("only %0d steps", steps));
+  endtask
+
+  task automatic test_stop_random(int gran);
+    n_writes = 300;
+    n_reads = 300;
+    random_commands(30000, gran, 0, 0);
+    drain_and_check();
+  endtask
+
+  // One step at a time from a settled port, counting the unit that passes
+  task automatic step_units(int gran, int steps, bit reads_only);
+    int units_aw, units_ar;
+    units_aw = 0;
+    units_ar = 0;
+    cfg_gran = gran;
+    tick(50);
+    pulse(1, 0, 0);
+    for (int i = 0; i < steps; i++) begin
+      wait_settled(5000);
+      pulse(0, 0, 1);
+      wait_step_done(5000);
+      check_unit(gran);
+      if ($test$plusargs("trace")) $display("STEP aw=%0d w=%0d ar=%0d", cnt_aw, cnt_w, cnt_ar);
+      if (reads_only && cnt_aw + cnt_w != 0) fail("write passed in a read test");
+      units_aw += cnt_aw;
+      units_ar += cnt_ar;
+    end
+    if (!reads_only && units_aw == 0) fail("no AW was stepped");
+    if (units_ar == 0) fail("no read was stepped");
+    pulse(0, 1, 0);
+  endtask
+
+  task automatic test_step(int gran);
+    n_writes = 1000;
+    n_reads = 1000;
+    step_units(gran, (gran == GRAN_BEAT) ? 200 : 60, 0);
+    drain_and_check();
+  endtask
+
+  // Interleaved read IDs, beat steps
+  task automatic test_read_interleave();
+    n_writes = 0;
+    n_reads = 300;
+    p_rvalid = 80;
+    tick(300);
+    step_units(GRAN_BEAT, 80, 1);
+    drain_and_check();
+    if (interleaves < 10) fail($sformatf("only %0d interleaved R beats", interleaves));
+  endtask
+
+  // Granularity changed while stopped: the first step only closes open units
+  task automatic test_gran_change();
+    int half_open;
+    half_open = 0;
+    n_writes = 400;
+    n_reads = 200;
+    for (int round = 0; round < 18; round++) begin
+      int from_gran, to_gran, exp_aw, exp_w;
+      from_gran = round % 3;
+      to_gran = (from_gran + 1 + (round / 3) % 2) % 3;
+      cfg_gran = from_gran;
+      tick(2);
+      // stop while a W burst is half passed, when one comes along
+      for (int n = 0; n < 2000; n++) begin
+        if (ref_w_beat > 0 && chance_c(30)) break;
+        sync();
+      end
+      pulse(1, 0, 0);
+      cfg_gran = to_gran;
+      tick(2);
+      wait_settled(5000);
+      if (ref_w_beat > 0) half_open++;
+
+      // what closes the open units, from the model's pairing view
+      exp_aw = 0;
+      exp_w = 0;
+      if (ref_aw_count > ref_w_write) begin
+        for (int k = ref_w_write; k < ref_aw_count; k++) exp_w += wr_len[k] + 1;
+        exp_w -= ref_w_beat;
+      end else begin
+        exp_aw = ref_w_write - ref_aw_count + ((ref_w_beat > 0) ? 1 : 0);
+        if (ref_w_beat > 0) exp_w = wr_len[ref_w_write] + 1 - ref_w_beat;
+      end
+      pulse(0, 0, 1);
+      wait_step_done(5000);
+      if (cnt_ar != 0 || cnt_aw != exp_aw || cnt_w != exp_w) begin
+        fail($sformatf("closing step %0d->%0d passed AW %0d W %0d AR %0d, expected AW %0d W %0d",
+                       from_gran, to_gran, cnt_aw, cnt_w, cnt_ar, exp_aw, exp_w));
+      end
+
+      // the next step is a unit of the new granularity
+      wait_settled(5000);
+      pulse(0, 0, 1);
+      wait_step_done(5000);
+      check_unit(to_gran);
+      pulse(0, 1, 0);
+      tick(20 + next_rand(rng_ctrl) % 50);
+    end
+    if (half_open < 3) fail($sformatf("only %0d changes with a half-passed burst", half_open));
+    drain_and_check();
+  endtask
+
+  // Slave that takes AW only together with WVALID
+  task automatic test_joint_slave();
+    joint = 1;
+    w_lead = 0;
+    n_writes = 3000;
+    n_reads = 3000;
+    random_commands(10000, GRAN_BEAT, 1, 0);
+    pulse(0, 1, 0);
+    step_units(GRAN_BEAT, 400, 0);
+    step_units(GRAN_BURST, 20, 0);
+    step_units(GRAN_TXN, 20, 0);
+    drain_and_check();
+  endtask
+
+  // Slave that takes a first W beat only with its AW, and data may lead AW
+  task automatic test_joint_early();
+    joint = 1;
+    w_lead = 1;
+    n_writes = 3000;
+    n_reads = 3000;
+    // slow AW so first W beats wait downstream for their address
+    p_aw = 10;
+    random_commands(6000, GRAN_BEAT, 0, 0);
+    random_commands(6000, GRAN_BURST, 1, 0);
+    p_aw = 50;
+    pulse(0, 1, 0);
+    step_units(GRAN_BEAT, 300, 0);
+    step_units(GRAN_BURST, 20, 0);
+    drain_and_check();
+  endtask
+
+  // Write data ahead of its address, burst granularity stops
+  task automatic test_early_write();
+    int forced;
+    w_lead = 3;
+    p_aw = 15;
+    p_w = 90;
+    n_writes = 3500;
+    n_reads = 3500;
+    forced = 0;
+    cfg_gran = GRAN_BURST;
+    for (int round = 0; round < 40; round++) begin
+      bit ahead;
+      // stop while the data passed leads its address
+      for (int n = 0; n < 3000; n++) begin
+        ahead = ref_w_write > ref_aw_count || (ref_w_write == ref_aw_count && ref_w_beat > 0);
+        if (ahead) break;
+        sync();
+      end
+      pulse(1, 0, 0);
+      wait_settled(5000);
+      if (ahead) begin
+        if (cnt_aw == 0) fail("no AW let through for early write data");
+        forced++;
+      end
+      pulse(0, 0, 1);
+      wait_step_done(5000);
+      check_unit(GRAN_BURST);
+      pulse(0, 1, 0);
+      tick(next_rand(rng_ctrl) % 40);
+    end
+    if (forced < 10) fail($sformatf("only %0d stops with early data", forced));
+
+    // beat steps while whole bursts lead their addresses
+    pulse(0, 1, 0);
+    cfg_gran = GRAN_BEAT;
+    for (int round = 0; round < 150; round++) begin
+      tick(20 + next_rand(rng_ctrl) % 40);
+      pulse(1, 0, 0);
+      for (int i = 0; i < 4; i++) begin
+        wait_settled(5000);
+        pulse(0, 0, 1);
+        wait_step_done(5000);
+        check_unit(GRAN_BEAT);
+      end
+      pulse(0, 1, 0);
+    end
+    if (held_first_w < 5) fail($sformatf("only %0d picks with a later first W beat", held_first_w));
+    drain_and_check();
+  endtask
+
+  // Commands meeting in one cycle
+  task automatic test_same_cycle();
+    n_writes = 300;
+    n_reads = 300;
+    cfg_gran = GRAN_BEAT;
+    tick(30);
+    pulse(1, 1, 0);
+    if (sh_stopped !== 1'b1) fail("stop with continue did not stop");
+    tick(20);
+    pulse(1, 1, 1);
+    if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) fail("stop did not beat continue and step");
+    pulse(0, 1, 1);
+    if (sh_stopped !== 1'b0 || sh_step_pending !== 1'b0) fail("continue with step misbehaved");
+    tick(20);
+    pulse(0, 0, 1);
+    if (sh_stopped !== 1'b0 || sh_step_pending !== 1'b0) fail("step while running was taken");
+    pulse(1, 0, 1);
+    if (sh_step_pending !== 1'b0) fail("step in the stop cycle was taken");
+    wait_settled(5000);
+    pulse(0, 0, 1);
+    if (sh_step_pending !== 1'b1) fail("step while stopped was not taken");
+    pulse(0, 0, 1);
+    wait_step_done(5000);
+    check_unit(GRAN_BEAT);
+
+    // enables are sampled: a release shows one cycle later
+    cfg_stop_en = 1'b0;
+    #1;
+    if (sh_stopped !== 1'b1) fail("stop enable acted in its own cycle");
+    sync();
+    if (sh_stopped !== 1'b0) fail("stop enable low did not release");
+    // a stop in the cycle the enable rises is not taken
+    cfg_stop_en = 1'b1;
+    pulse(1, 0, 0);
+    if (sh_stopped !== 1'b0) fail("stop taken with the enable just raised");
+    pulse(1, 0, 0);
+    if (sh_stopped !== 1'b1) fail("stop not taken");
+    pulse(0, 1, 0);
+    random_commands(15000, GRAN_BURST, 1, 0);
+    drain_and_check();
+  endtask
+
+  // Functional reset in mid-traffic, the stop survives it
+  task automatic test_fn_reset();
+    n_writes = 500;
+    n_reads = 500;
+    cfg_gran = GRAN_BURST;
+    tick(200);
+    do_fn_reset(5);
+    tick(100);
+    pulse(1, 0, 0);
+    tick(3);
+    do_fn_reset(4);
+    if (sh_stopped !== 1'b1) fail("stop lost in functional reset");
+    clear_counts();
+    tick(100);
+    if (cnt_aw + cnt_ar + cnt_w != 0) fail("stopped port passed traffic after functional reset");
+    if (!(s_awvalid || s_arvalid)) fail("no request waiting at the stopped port");
+    pulse(0, 0, 1);
+    wait_step_done(5000);
+    check_unit(GRAN_BURST);
+    pulse(0, 1, 0);
+    random_commands(20000, GRAN_TXN, 1, 2);
+    drain_and_check();
+  endtask
+
+  // Debug reset alone, asserted between clock edges
+  task automatic dbg_reset_once(bit stopped);
+    logic [9:0] port_before, port_after;
+    int hs;
+    if (stopped) begin
+      pulse(1, 0, 0);
+      tick(5 + next_rand(rng_ctrl) % 10);
+    end
+    port_before = {m_awvalid, s_awready, m_wvalid, s_wready, m_arvalid, s_arready, s_bvalid, m_bready,
+              s_rvalid, m_rready};
+    #2;
+    // configuration and command flops upstream clear with it
+    dbg_rst_n = 1'b0;
+    dbg_en = 1'b0;
+    cfg_stop_en = 1'b0;
+    cfg_gran = 2'd0;
+    #1;
+    port_after = {m_awvalid, s_awready, m_wvalid, s_wready, m_arvalid, s_arready, s_bvalid, m_bready,
+             s_rvalid, m_rready};
+    if (port_before !== port_after) begin
+      fail($sformatf("debug reset changed the port mid-cycle %b -> %b", port_before, port_after));
+    end
+    // let the slave drain while in reset, then offer AR and AW at the release
+    p_aw = 0;
+    p_ar = 0;
+    p_rvalid = 100;
+    p_rready = 100;
+    p_bvalid = 100;
+    p_bready = 100;
+    p_w = 100;
+    sync();
+    tick(40);
+    if (sh_stopped !== 1'b0) fail("stopped during debug reset");
+    p_awready = 100;
+    p_arready = 100;
+    p_aw = 100;
+    p_ar = 100;
+    dbg_rst_n = 1'b1;
+    sync();
+    dbg_en = 1'b1;
+    cfg_stop_en = 1'b1;
+    #1;
+    // first cycle after release
+    hs = int'(m_awvalid && m_awready) + int'(m_arvalid && m_arready);
+    if (hs == 0) fail("no handshake in the first cycle after debug reset");
+    p_aw = 50;
+    p_w = 60;
+    p_ar = 50;
+    p_awready = 60;
+    p_arready = 60;
+    p_rvalid = 60;
+    p_rready = 70;
+    p_bvalid = 50;
+    p_bready = 70;
+  endtask
+
+  task automatic test_dbg_reset();
+    n_writes = 1000;
+    n_reads = 1000;
+    cfg_gran = GRAN_BEAT;
+    for (int i = 0; i < 12; i++) begin
+      tick(50 + next_rand(rng_ctrl) % 100);
+      cfg_gran = i % 3;
+      dbg_reset_once(i % 2);
+    end
+    random_commands(10000, GRAN_BURST, 1, 0);
+    drain_and_check();
+  endtask
+
+  // Everything at once
+  task automatic test_random_all();
+    joint = next_rand(rng_ctrl) % 2;
+    w_lead = next_rand(rng_ctrl) % (joint ? 2 : 3);
+    toggle_enables = 1;
+    n_writes = 500;
+    n_reads = 500;
+    random_commands(40000, next_rand(rng_ctrl) % 3, 1, 1);
+    drain_and_check();
+  endtask
+
+  // ---------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "pass_disabled";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // +no_model leaves only the bound checker and the end-to-end checks
+    if ($test$plusargs("no_model")) ref_check_on = 0;
+    rng_master = seed * 32'h9E37_79B9 + 32'h1234_5677;
+    rng_slave = seed * 32'h85EB_CA6B + 32'h0BAD_F00D;
+    rng_ctrl = seed * 32'hC2B2_AE35 + 32'h600D_CAFE;
+    for (int i = 0; i < MAX_TXN; i++) begin
+      wr_len[i] = next_rand(rng_master) % (max_len + 1);
+      wr_id[i] = next_rand(rng_master) % NUM_IDS;
+      rd_len[i] = next_rand(rng_master) % (max_len + 1);
+      rd_id[i] = next_rand(rng_master) % NUM_IDS;
+    end
+    ref_reset_run();
+    ref_reset_fn();
+    master_clear();
+    clear_counts();
+    interleaves = 0;
+
+    dbg_rst_n = 1'b0;
+    fn_rst_n = 1'b0;
+    dbg_en = 1'b1;
+    cfg_stop_en = 1'b1;
+    cfg_gran = 2'd0;
+    rc_stop = 1'b0;
+    rc_continue = 1'b0;
+    rc_step = 1'b0;
+    tick(3);
+    dbg_rst_n = 1'b1;
+    fn_rst_n = 1'b1;
+    tick(2);
+
+    traffic_on = 1;
+    case (test_name)
+      "pass_disabled": test_pass_disabled();
+      "stop_beat": test_stop_random(GRAN_BEAT);
+      "stop_burst": test_stop_random(GRAN_BURST);
+      "stop_txn": test_stop_random(GRAN_TXN);
+      "step_beat": test_step(GRAN_BEAT);
+      "step_burst": test_step(GRAN_BURST);
+      "step_txn": test_step(GRAN_TXN);
+      "read_interleave": test_read_interleave();
+      "gran_change": test_gran_change();
+      "joint_slave": test_joint_slave();
+      "early_write": test_early_write();
+      "joint_early": test_joint_early();
+      "same_cycle": test_same_cycle();
+      "fn_reset": test_fn_reset();
+      "dbg_reset": test_dbg_reset();
+      "random_all": test_random_all();
+      default: fail({"unknown test ", test_name});
+    endcase
+    pass_test();
+  end
+
+endmodule

@@ -1,0 +1,391 @@
+// One monitored AXI4 port: shell inline, monitor, event unit, trace encoder
+// and the port's own registers. Payload runs straight from the upstream side
+// to the downstream side, and the shell only gates VALID and READY.
+
+module nd_port_slice #(
+    parameter PORT_INDEX = 0,
+    parameter NUM_OUTSTANDING = 32,
+    parameter WAHEAD_BEATS = 256
+) (
+    input clk,
+    input dbg_rst_n,
+    input fn_rst_n,
+
+    // upstream side
+    input         s_awvalid,
+    output        s_awready,
+    input  [ 5:0] s_awid,
+    input  [31:0] s_awaddr,
+    input  [ 7:0] s_awlen,
+    input  [ 2:0] s_awsize,
+    input  [ 1:0] s_awburst,
+    input         s_awlock,
+    input  [ 3:0] s_awcache,
+    input  [ 2:0] s_awprot,
+    input  [ 3:0] s_awqos,
+    input         s_wvalid,
+    output        s_wready,
+    input  [63:0] s_wdata,
+    input  [ 7:0] s_wstrb,
+    input         s_wlast,
+    output        s_bvalid,
+    input         s_bready,
+    output [ 5:0] s_bid,
+    output [ 1:0] s_bresp,
+    input         s_arvalid,
+    output        s_arready,
+    input  [ 5:0] s_arid,
+    input  [31:0] s_araddr,
+    input  [ 7:0] s_arlen,
+    input  [ 2:0] s_arsize,
+    input  [ 1:0] s_arburst,
+    input         s_arlock,
+    input  [ 3:0] s_arcache,
+    input  [ 2:0] s_arprot,
+    input  [ 3:0] s_arqos,
+    output        s_rvalid,
+    input         s_rready,
+    output [ 5:0] s_rid,
+    output [63:0] s_rdata,
+    output [ 1:0] s_rresp,
+    output        s_rlast,
+
+    // downstream side
+    output        m_awvalid,
+    input         m_awready,
+    output [ 5:0] m_awid,
+    output [31:0] m_awaddr,
+    output [ 7:0] m_awlen,
+    output [ 2:0] m_awsize,
+    output [ 1:0] m_awburst,
+    output        m_awlock,
+    output [ 3:0] m_awcache,
+    output [ 2:0] m_awprot,
+    output [ 3:0] m_awqos,
+    output        m_wvalid,
+    input         m_wready,
+    output [63:0] m_wdata,
+    output [ 7:0] m_wstrb,
+    output        m_wlast,
+    input         m_bvalid,
+    output        m_bready,
+    input  [ 5:0] m_bid,
+    input  [ 1:0] m_bresp,
+    output        m_arvalid,
+    input         m_arready,
+    output [ 5:0] m_arid,
+    output [31:0] m_araddr,
+    output [ 7:0] m_arlen,
+    output [ 2:0] m_arsize,
+    output [ 1:0] m_arburst,
+    output        m_arlock,
+    output [ 3:0] m_arcache,
+    output [ 2:0] m_arprot,
+    output [ 3:0] m_arqos,
+    input         m_rvalid,
+    output        m_rready,
+    input  [ 5:0] m_rid,
+    input  [63:0] m_rdata,
+    input  [ 1:0] m_rresp,
+    input         m_rlast,
+
+    // shared debug state
+    input dbg_en,
+    input sec_dbg_en,
+    input [47:0] ts_time,
+
+    // run control
+    input  rc_stop,
+    input  rc_continue,
+    input  rc_step,
+    input  rc_port_en,
+    output sh_stopped,
+    output sh_settled,
+    output sh_quiescent,
+    output sh_step_pending,
+
+    // triggers
+    output ev_trig_stop,
+    output ev_trig_halt,
+    output ev_trig_irq,
+    output ev_trig_trace,
+
+    // commit
+    input  commit,
+    output commit_pending,
+
+    // register bus
+    input         rb_valid,
+    input         rb_write,
+    input  [15:0] rb_addr,
+    input  [31:0] rb_wdata,
+    input  [ 3:0] rb_wstrb,
+    input         rb_secure,
+    output        ps_rb_hit,
+    output [31:0] ps_rb_rdata,
+
+    // trace path
+    input          snk_sync_req,
+    input  [  4:0] fn_free,
+    input  [  3:0] fn_drop,
+    output         enc_rec_valid,
+    output [255:0] enc_rec_data,
+    output [  1:0] enc_rec_nwords_m1,
+    output         enc_rec_secure,
+    output [  3:0] enc_loss_inc
+);
+
+  `include "nd_defs.vh"
+
+  wire [ND_SH_WAIT_W-1:0] sh_wait;
+  wire [1:0] cfg_gran;
+  wire [ND_NUM_FILTERS*ND_FLT_W-1:0] cfg_filter;
+  wire cfg_trace_data;
+  wire cfg_stat_filt_en;
+  wire [1:0] cfg_stat_filt_sel;
+  wire [15:0] cfg_hist_base;
+  wire [3:0] cfg_hist_shift;
+
+  wire [ND_NUM_FILTERS*3-1:0] mon_match_count;
+  wire mon_beat;
+  wire mon_cplw_valid;
+  wire [ND_CPL_W-1:0] mon_cplw;
+  wire mon_cplr_valid;
+  wire [ND_CPL_W-1:0] mon_cplr;
+  wire [1:0] mon_untracked_lost;
+  wire mon_fnrst_lost_valid;
+  wire [6:0] mon_fnrst_lost_count;
+  wire [31:0] mon_untracked_count;
+  wire mon_idle;
+  wire ev_idle;
+  wire enc_idle;
+
+  wire pr_rb_hit;
+  wire [31:0] pr_rb_rdata;
+  wire ev_rb_hit;
+  wire [31:0] ev_rb_rdata;
+
+  // payload straight through
+  assign m_awid = s_awid;
+  assign m_awaddr = s_awaddr;
+  assign m_awlen = s_awlen;
+  assign m_awsize = s_awsize;
+  assign m_awburst = s_awburst;
+  assign m_awlock = s_awlock;
+  assign m_awcache = s_awcache;
+  assign m_awprot = s_awprot;
+  assign m_awqos = s_awqos;
+  assign m_wdata = s_wdata;
+  assign m_wstrb = s_wstrb;
+  assign m_wlast = s_wlast;
+  assign s_bid = m_bid;
+  assign s_bresp = m_bresp;
+  assign m_arid = s_arid;
+  assign m_araddr = s_araddr;
+  assign m_arlen = s_arlen;
+  assign m_arsize = s_arsize;
+  assign m_arburst = s_arburst;
+  assign m_arlock = s_arlock;
+  assign m_arcache = s_arcache;
+  assign m_arprot = s_arprot;
+  assign m_arqos = s_arqos;
+  assign s_rid = m_rid;
+  assign s_rdata = m_rdata;
+  assign s_rresp = m_rresp;
+  assign s_rlast = m_rlast;
+
+  nd_shell u_shell (
+      .clk            (clk),
+      .dbg_rst_n      (dbg_rst_n),
+      .fn_rst_n       (fn_rst_n),
+      .s_awvalid      (s_awvalid),
+      .s_awready      (s_awready),
+      .s_wvalid       (s_wvalid),
+      .s_wready       (s_wready),
+      .s_wlast        (s_wlast),
+      .s_bvalid       (s_bvalid),
+      .s_bready       (s_bready),
+      .s_arvalid      (s_arvalid),
+      .s_arready      (s_arready),
+      .s_rvalid       (s_rvalid),
+      .s_rready       (s_rready),
+      .m_awvalid      (m_awvalid),
+      .m_awready      (m_awready),
+      .m_wvalid       (m_wvalid),
+      .m_wready       (m_wready),
+      .m_bvalid       (m_bvalid),
+      .m_bready       (m_bready),
+      .m_arvalid      (m_arvalid),
+      .m_arready      (m_arready),
+      .m_rvalid       (m_rvalid),
+      .m_rready       (m_rready),
+      .m_rlast        (m_rlast),
+      .dbg_en         (dbg_en),
+      .cfg_stop_en    (rc_port_en),
+      .cfg_gran       (cfg_gran),
+      .rc_stop        (rc_stop),
+      .rc_continue    (rc_continue),
+      .rc_step        (rc_step),
+      .sh_stopped     (sh_stopped),
+      .sh_settled     (sh_settled),
+      .sh_quiescent   (sh_quiescent),
+      .sh_step_pending(sh_step_pending),
+      .sh_wait        (sh_wait)
+  );
+
+  // the monitor watches the downstream side, after the shell
+  nd_port_monitor #(
+      .NUM_OUTSTANDING(NUM_OUTSTANDING),
+      .WAHEAD_BEATS   (WAHEAD_BEATS)
+  ) u_monitor (
+      .clk                 (clk),
+      .dbg_rst_n           (dbg_rst_n),
+      .fn_rst_n            (fn_rst_n),
+      .aw_valid            (m_awvalid),
+      .aw_ready            (m_awready),
+      .aw_id               (s_awid),
+      .aw_addr             (s_awaddr),
+      .aw_len              (s_awlen),
+      .aw_size             (s_awsize),
+      .aw_burst            (s_awburst),
+      .aw_prot             (s_awprot),
+      .w_valid             (m_wvalid),
+      .w_ready             (m_wready),
+      .w_data              (s_wdata),
+      .w_last              (s_wlast),
+      .b_valid             (m_bvalid),
+      .b_ready             (m_bready),
+      .b_id                (m_bid),
+      .b_resp              (m_bresp),
+      .ar_valid            (m_arvalid),
+      .ar_ready            (m_arready),
+      .ar_id               (s_arid),
+      .ar_addr             (s_araddr),
+      .ar_len              (s_arlen),
+      .ar_size             (s_arsize),
+      .ar_burst            (s_arburst),
+      .ar_prot             (s_arprot),
+      .r_valid             (m_rvalid),
+      .r_ready             (m_rready),
+      .r_id                (m_rid),
+      .r_data              (m_rdata),
+      .r_resp              (m_rresp),
+      .r_last              (m_rlast),
+      .ts_time             (ts_time),
+      .dbg_en              (dbg_en),
+      .sec_dbg_en          (sec_dbg_en),
+      .cfg_filter          (cfg_filter),
+      .mon_match_count     (mon_match_count),
+      .mon_beat            (mon_beat),
+      .mon_cplw_valid      (mon_cplw_valid),
+      .mon_cplw            (mon_cplw),
+      .mon_cplr_valid      (mon_cplr_valid),
+      .mon_cplr            (mon_cplr),
+      .mon_untracked_lost  (mon_untracked_lost),
+      .mon_fnrst_lost_valid(mon_fnrst_lost_valid),
+      .mon_fnrst_lost_count(mon_fnrst_lost_count),
+      .mon_untracked_count (mon_untracked_count),
+      .mon_idle            (mon_idle)
+  );
+
+  nd_event_unit #(
+      .PORT_INDEX(PORT_INDEX)
+  ) u_event (
+      .clk              (clk),
+      .dbg_rst_n        (dbg_rst_n),
+      .fn_rst_n         (fn_rst_n),
+      .dbg_en           (dbg_en),
+      .sec_dbg_en       (sec_dbg_en),
+      .cfg_filter       (cfg_filter),
+      .cfg_stat_filt_en (cfg_stat_filt_en),
+      .cfg_stat_filt_sel(cfg_stat_filt_sel),
+      .cfg_hist_base    (cfg_hist_base),
+      .cfg_hist_shift   (cfg_hist_shift),
+      .mon_match_count  (mon_match_count),
+      .mon_beat         (mon_beat),
+      .mon_cplw_valid   (mon_cplw_valid),
+      .mon_cplw         (mon_cplw),
+      .mon_cplr_valid   (mon_cplr_valid),
+      .mon_cplr         (mon_cplr),
+      .ev_trig_stop     (ev_trig_stop),
+      .ev_trig_halt     (ev_trig_halt),
+      .ev_trig_irq      (ev_trig_irq),
+      .ev_trig_trace    (ev_trig_trace),
+      .ev_idle          (ev_idle),
+      .rb_valid         (rb_valid),
+      .rb_write         (rb_write),
+      .rb_addr          (rb_addr),
+      .rb_wdata         (rb_wdata),
+      .rb_wstrb         (rb_wstrb),
+      .rb_secure        (rb_secure),
+      .rb_hit           (ev_rb_hit),
+      .rb_rdata         (ev_rb_rdata)
+  );
+
+  nd_trace_encoder #(
+      .PORT_INDEX(PORT_INDEX)
+  ) u_encoder (
+      .clk                 (clk),
+      .dbg_rst_n           (dbg_rst_n),
+      .fn_rst_n            (fn_rst_n),
+      .dbg_en              (dbg_en),
+      .sec_dbg_en          (sec_dbg_en),
+      .cfg_filter          (cfg_filter),
+      .cfg_trace_data      (cfg_trace_data),
+      .mon_cplw_valid      (mon_cplw_valid),
+      .mon_cplw            (mon_cplw),
+      .mon_cplr_valid      (mon_cplr_valid),
+      .mon_cplr            (mon_cplr),
+      .mon_untracked_lost  (mon_untracked_lost),
+      .mon_fnrst_lost_valid(mon_fnrst_lost_valid),
+      .mon_fnrst_lost_count(mon_fnrst_lost_count),
+      .ts_time             (ts_time),
+      .snk_sync_req        (snk_sync_req),
+      .fn_free             (fn_free),
+      .fn_drop             (fn_drop),
+      .enc_rec_valid       (enc_rec_valid),
+      .enc_rec_data        (enc_rec_data),
+      .enc_rec_nwords_m1   (enc_rec_nwords_m1),
+      .enc_rec_secure      (enc_rec_secure),
+      .enc_loss_inc        (enc_loss_inc),
+      .enc_idle            (enc_idle)
+  );
+
+  nd_port_regs #(
+      .PORT_INDEX(PORT_INDEX)
+  ) u_regs (
+      .clk                (clk),
+      .dbg_rst_n          (dbg_rst_n),
+      .rb_valid           (rb_valid),
+      .rb_write           (rb_write),
+      .rb_addr            (rb_addr),
+      .rb_wdata           (rb_wdata),
+      .rb_wstrb           (rb_wstrb),
+      .rb_secure          (rb_secure),
+      .rb_hit             (pr_rb_hit),
+      .rb_rdata           (pr_rb_rdata),
+      .commit             (commit),
+      .mon_idle           (mon_idle),
+      .ev_idle            (ev_idle),
+      .enc_idle           (enc_idle),
+      .sh_stopped         (sh_stopped),
+      .sh_settled         (sh_settled),
+      .sh_quiescent       (sh_quiescent),
+      .sh_step_pending    (sh_step_pending),
+      .sh_wait            (sh_wait),
+      .mon_untracked_count(mon_untracked_count),
+      .cfg_gran           (cfg_gran),
+      .cfg_filter         (cfg_filter),
+      .cfg_trace_data     (cfg_trace_data),
+      .cfg_stat_filt_en   (cfg_stat_filt_en),
+      .cfg_stat_filt_sel  (cfg_stat_filt_sel),
+      .cfg_hist_base      (cfg_hist_base),
+      .cfg_hist_shift     (cfg_hist_shift),
+      .commit_pending     (commit_pending)
+  );
+
+  // both targets answer zero when not addressed
+  assign ps_rb_hit   = pr_rb_hit | ev_rb_hit;
+  assign ps_rb_rdata = pr_rb_rdata | ev_rb_rdata;
+
+endmodule

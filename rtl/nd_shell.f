@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/nd_shell.v
