@@ -1,0 +1,197 @@
+nd_fabric_debug architecture
+============================
+
+The block watches and controls the sixteen AXI4 ports of the NoC. Each port
+gets a slice (``nd_port_slice``) with five units in it: the run-control
+shell, which sits inline on the port, the monitor, the event unit, the trace
+encoder and the port's registers. The stop network, the timestamp unit, the
+trace funnel, the trace sink, the register block and the TAP are shared.
+Everything runs on the 96 MHz ``clk`` except the TAP, whose ``tck`` is
+asynchronous.
+
+.. code-block:: text
+
+   initiator --s_--> [shell] --m_--> NoC --s_--> [shell] --m_--> target
+                        |  monitor taps the m_ side of every port
+                        v
+                    [monitor] -> [event unit] -> triggers -> [stop network]
+                        |                                       | stop/step
+                        v                                       v (all shells)
+                    [encoder] -> [funnel: 16 FIFOs, DRR] -> [sink] -> SRAM or ring
+   APB ----\
+            >-- [config regs] -- register bus --> every unit's registers
+   TAP ----/
+
+Port slice
+----------
+
+Shell
+~~~~~
+
+The shell never buffers a transfer. On AW, W and AR it ANDs VALID and READY
+with ``~block``, and every payload bit runs past it as a wire. So with
+``block`` low the port is exactly a wire, and when it blocks, a handshake
+still happens on both sides in the same cycle or on neither. ``block`` comes
+only from flops, because a combinational path from one side's VALID to the
+other side's READY through the shell would add a timing arc across the port
+and could create a loop through a slave that waits for both.
+
+Two rules keep AXI legal. A channel whose downstream VALID was raised and not
+yet accepted is never blocked, so a raised VALID is never dropped. AW and the
+first W beat of a write are coupled: while one of them is pending downstream
+the other is not blocked, and a step that admits one admits the other. The
+reason is a slave that waits for both VALIDs before raising either READY.
+Without the coupling, a beat stop that passes an AW and holds its first W
+leaves the port hung.
+
+The shell keeps its own count of outstanding reads and writes and of how AW
+commands and W bursts pair up (W may come first). From them it reports
+``quiescent``. It does not use the monitor's table, because that table can
+overflow on a busy target port. The run-control flops take the debug reset at
+a clock edge rather than asynchronously, because an asynchronous clear would
+change READY and VALID in the middle of a cycle on live traffic.
+
+Monitor
+~~~~~~~
+
+The monitor registers every handshake of the five channels on the m_ side
+(cycle 0). In cycle 1 it looks up the transaction and computes the beat
+address, in cycle 2 it runs the four filter compares, and at the end of
+cycle 2 it hands the per-filter match counts to the event unit. The event
+unit compares against the thresholds in cycle 3, the stop network merges in
+cycle 4 and fans out in cycle 5, and the shells block in cycle 6. Every
+filter, every channel and the early-write case take the same six cycles.
+
+The outstanding table is shared by reads and writes and lives in flops,
+split into arrays of at most 4,096 bits, because it is read and written
+several times per cycle. AW and AR allocate, a W beat advances the oldest
+write that still expects data (W follows AW order), an R beat looks up the
+oldest read with its ID (R may interleave IDs) and B and the last R beat
+free. Per-ID age order is kept in the table, so no lookup searches a RAM.
+
+The table has spare entries beyond ``NUM_OUTSTANDING``. A completion stays
+in the pipeline for a few cycles after its handshake, and an entry is not
+reallocated while an update for it is still in flight. Without spares, an
+initiator that keeps exactly 32 transactions outstanding and reissues in the
+cycle after a completion would find the table full.
+
+Write data may arrive before its address. The monitor keeps, for up to
+``WAHEAD_BEATS`` such beats, the per-filter data-compare results and the first
+data beat of each early burst. When the AW arrives, the early beats are
+judged in the AW's pipeline slot, so they match at the AW handshake.
+
+A command that finds the table full is left untracked. It is still counted
+and still matches filters that have no data condition. The monitor keeps,
+per ID, how many untracked commands there are, and each new entry records how
+many untracked commands of its ID are directly ahead of it, so responses are
+matched to the right command when an ID is reused around an overflow.
+
+Event unit
+~~~~~~~~~~
+
+The event unit keeps the match counters and thresholds, the cycle counters,
+the latency statistics and histograms and the CRC-32 signature. The CRC
+takes up to two transactions (32 bytes) a cycle and is split over two
+pipeline stages. Wide values are copied to a snapshot on request, so
+software reads a consistent set.
+
+Trace encoder
+~~~~~~~~~~~~~
+
+The encoder turns completions into records. It sees how many words are free
+in its own funnel FIFO and decides itself whether a record enters, so it can
+update its time and address bases only for records that really went in.
+After a loss it keeps dropping until a full record fits, and that record
+carries the loss count. This matters under saturation: if loss and sync
+records could jump the queue, they would take every freed slot and no
+transaction record would ever get through.
+
+Port registers
+~~~~~~~~~~~~~~
+
+Filters, thresholds, actions and the trace and statistics selects are
+written to a shadow copy. A commit copies the shadow to the active set at
+the port's next quiescent boundary, as the monitor sees it, after the last
+completion has left the event unit and the encoder. No transaction is then
+judged partly by the old set and partly by the new one.
+
+Shared units
+------------
+
+Stop network
+~~~~~~~~~~~~
+
+The stop network merges the trigger actions of all ports, the cluster halt
+inputs, the debug request pin and the commands written through APB or the
+TAP. Halt inputs and the pin pass through ``nd_sync``. It delivers stop,
+continue and step through one register per shell, so every shell acts in the
+same cycle and the stopped state is a consistent cut through the fabric. It
+also drives the halt requests and the interrupt, sends the trace trigger to
+the sink, records the stop time and every source that fired in the stop
+cycle.
+
+Timestamp
+~~~~~~~~~
+
+One 48-bit counter is fanned out to the ports through one register stage
+each. The counter runs ahead by the depth of the fan-out, so every port sees
+the global time of the current cycle.
+
+Trace funnel
+~~~~~~~~~~~~
+
+The funnel has one 16-word FIFO per port and serves them by deficit
+round-robin with a cost of one per record, interleaving the service within a
+round. Fairness is stated in records, so cost is counted in records. It
+never interleaves two records and leaves no bubble between records of
+different ports, which needs the next grant to be ready while the current
+record streams.
+
+Trace sink
+~~~~~~~~~~
+
+In buffer mode the sink writes a 4,096-word circular buffer in two
+2048 x 64 single-port SRAM macros behind ``nd_ram_sp``. In memory mode it is
+an AXI4 write master that writes 16-beat bursts to a ring. It keeps every
+word of a burst until the burst's response, so after a functional reset it
+writes the abandoned bursts again and nothing is lost. No record crosses a
+64-word block, so a decoder can start at any block boundary, which it needs
+after a wrap.
+
+A token bucket keeps the sink's W handshakes within the programmed share of
+every sliding 1,024-cycle window. A beat that is raised but not yet accepted
+still holds its token, because otherwise a refill during a memory stall
+would let one beat too many into the window.
+
+Registers and TAP
+~~~~~~~~~~~~~~~~~
+
+``nd_config_regs`` is the APB4 slave and the only master of the internal
+register bus. The bus is pipelined: a request goes out from flops, every
+target answers from flops two cycles later, and the answers are ORed. Each
+port's registers sit in its slice. The TAP's data register opens a 32-bit
+window onto the same bus, arbitrated with APB access by access. The TAP side
+crosses to ``clk`` with toggle handshakes through ``nd_sync``. Both toggles
+are reset by the debug reset and not by ``trst_n``, so a TAP reset alone
+never creates an access.
+
+Resets
+------
+
+The debug reset clears configuration and state, the functional reset clears
+transaction tracking. The monitor's tracking belongs to the functional
+domain and keeps running through a debug reset, so no response is ever
+matched to a stale command. A functional reset keeps every debug setting and
+every stop, so a breakpoint programmed before it catches the first
+transaction after it.
+
+Budgets
+-------
+
+At 96 MHz the period is 10.4 ns. At the slow corner no stage needs more
+than one 32-bit compare and an AND-OR level, one WRAP beat-address
+computation or a 16-way arbitration. The register read mux across the
+slices is pipelined. The shell's only combinational path is the AND on VALID
+and READY, and the SDC gives each side of a port its own input and output
+delay. Measured figures are in the README with the make target that
+produced them.

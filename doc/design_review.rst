@@ -1,0 +1,183 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and saw only the requirements and the plan. They worked concrete cases
+through it and recomputed its budgets. A second reading of the plan later
+added the cases R16 to R20. Every finding below held for the plan, and the
+design carries the fix. The last column names the test or run that covers
+it, as ``unit/test`` from ``dv/tests/cases`` (run by ``make test``), or the
+model and proof runs (``make model``, ``make formal``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A slave waits for both AWVALID and WVALID. A beat stop or step passes
+       the AW and holds its first W beat (or the reverse), so the port hangs
+       and never reports stopped.
+     - serious
+     - AW and the first W beat of a write are coupled. While one is pending
+       downstream the other is not blocked, and a step admits both as one
+       unit.
+     - Murphi shell model (both slave kinds), ``shell/joint_slave``,
+       ``shell/step_beat``, shell proofs
+   * - R2
+     - A global stop holds a read or half a burst inside the NoC at a stopped
+       target port. The initiator port never becomes quiescent, so a
+       "stopped" that means settled is never reported and a commit on it
+       waits forever.
+     - serious
+     - ``stopped`` is local and set at the fixed latency. ``settled`` is
+       separate, and the wait bits show what is open. A commit waits for
+       continue.
+     - ``shell/stop_burst``, ``shell/stop_txn``, ``stop_network/latency``
+   * - R3
+     - Match flags are read in the lookup stage and written in the compare
+       stage. Two back-to-back matching beats of one burst count twice, and a
+       single-beat read completes before its match is known.
+     - serious
+     - Match flags are read and written in the compare stage only, a
+       completion leaves after its last beat's compare, and an entry is not
+       reused while an update is in flight.
+     - ``monitor/b2b_beats``, ``monitor/single_read``, ``monitor/reuse``
+   * - R4
+     - After a drop a smaller compact record enters before the loss record,
+       and its deltas refer to a record that never arrived. Under saturation
+       loss and sync records take every freed slot.
+     - serious
+     - The encoder decides entry against the FIFO's free space, updates its
+       bases only on entry and drops until a full record with the loss count
+       fits. A standalone loss record goes only when the port is quiet.
+     - ``encoder/loss``, ``encoder/saturate``, ``funnel/bursty_stall``
+   * - R5
+     - The table or the early-write buffer overflows on a busy target port,
+       and the monitor stays blind until the port is quiescent, which it
+       never is.
+     - serious
+     - Untracked commands are counted per ID with W-order markers, so
+       tracking resumes as soon as an entry frees. A 256-beat early buffer.
+     - ``monitor/overflow``, ``monitor/random_overflow``,
+       ``monitor/wlead256``
+   * - R6
+     - A debug reset alone in mid-traffic. The monitor misses frees during the
+       reset, and later same-ID responses go to stale entries. The shell's
+       block clears in mid-cycle.
+     - serious
+     - Tracking is in the functional domain and runs through a debug reset.
+       The shell's run-control flops take the debug reset at a clock edge.
+     - ``monitor/dbgrst``, ``shell/dbg_reset``
+   * - R7
+     - In memory mode a functional reset or an error response loses words
+       already taken from the funnel. After a wrap the oldest word is in the
+       middle of a record.
+     - serious
+     - Words stay in the sink until their burst's response and abandoned
+       bursts are written again. An error stops the sink with its address.
+       No record crosses a 64-word block, and pads fill the rest.
+     - ``sink/mem_fn_reset``, ``sink/mem_error``, ``sink/buf_wrap``
+   * - R8
+     - Tokens are spent when WVALID rises, but the target counts handshakes.
+       A beat stalled across a refill of a full bucket lets one beat too many
+       into a 1,024-cycle window.
+     - serious
+     - A raised beat keeps its token against the bucket's depth.
+     - ``sink/mem_refill_stall``, ``sink/mem_share``
+   * - R9
+     - The fairness target cannot be met for extreme weights, because a
+       source due fewer than about 10 records per window is off by more than
+       5 % from rounding alone.
+     - serious
+     - The specification states the floor. The target is measured in buffer
+       mode with equal weights and with weights 1 to 4.
+     - ``funnel/fair_equal``, ``funnel/fair_weights``
+   * - R10
+     - A commit fires on the shell's quiescence while the last completion is
+       still in the monitor, event unit or encoder, so it is judged by the new
+       set.
+     - minor
+     - The commit waits for the monitor, event unit and encoder to be idle.
+     - ``regs/commit``
+   * - R11
+     - The granularity changes while a port is stopped with a burst half
+       passed. The next step passes old beats and a new unit, or leaves the
+       burst open.
+     - minor
+     - The first step after a change closes the open units and nothing more.
+     - ``shell/gran_change``
+   * - R12
+     - A functional reset ends matched, traced transactions before they
+       complete, so matches exceed records plus losses.
+     - minor
+     - They are counted as lost records.
+     - ``monitor/fnrst``, ``encoder/fnreset``
+   * - R13
+     - Secure debug is withdrawn while records with secure content are queued
+       or stored, and the non-secure TAP reads them.
+     - minor
+     - Such records are tagged and dropped if still queued. A buffer holding
+       them answers only secure reads until cleared.
+     - ``funnel/secure_withdraw``, ``sink/secure_lock``,
+       ``encoder/securelate``
+   * - R14
+     - A TAP reset alone clears the TCK-side toggle, and the clock side sees
+       a phantom request.
+     - minor
+     - Both toggles and the request payload are reset by the debug reset and
+       never by ``trst_n`` (see R20).
+     - ``tap/trst_phantom``, ``openocd/trst_phantom``
+   * - R15
+     - Back-to-back TAP scans always report busy.
+     - minor
+     - The specification gives 5 Run-Test/Idle cycles at 24 MHz.
+     - ``tap/busy``, ``openocd/flow``
+   * - R16
+     - A debug reset alone while the sink is in a memory burst with WVALID
+       raised and WREADY low. The raised beat falls and the memory
+       controller, which was not reset, takes later beats at the old
+       addresses.
+     - serious
+     - The sink's AXI state and outgoing beat are reset by the functional
+       reset only. During a debug reset raised VALIDs are held and issued
+       bursts finish with WSTRB zero.
+     - ``sink/mem_dbg_reset``
+   * - R17
+     - After the trace buffer wraps, a port whose last full record was
+       overwritten cannot be decoded, and a quiet port fares worst.
+     - serious
+     - The sink asks every encoder for a full record each quarter of the
+       buffer or ring.
+     - ``encoder/sync``
+   * - R18
+     - Per-ID untracked counts cannot tell whether an untracked command is
+       older or younger than a tracked one with the same ID, so responses go
+       to the wrong transaction when an ID is reused around an overflow.
+     - serious
+     - Each entry stores how many untracked same-ID commands are directly
+       ahead of it, and those responses are consumed first.
+     - ``monitor/id_reuse``
+   * - R19
+     - An initiator with its 32 transactions outstanding reissues in the
+       cycle after a completion, but the freed entry is still in the pipeline,
+       so the new command is untracked.
+     - serious
+     - The table has six spare entries beyond ``NUM_OUTSTANDING``.
+     - ``monitor/full32``
+   * - R20
+     - Asserting ``trst_n`` after an odd number of accesses clears the request
+       toggle, and the clock side sees a phantom access.
+     - serious
+     - As R14. A TAP reset changes nothing the clock side sees.
+     - ``tap/trst_phantom``, ``openocd/trst_phantom``
+
+The reviewers also recomputed the stop pipeline (six cycles for a command
+match and for early write data), the stage timing at the slow corner (the
+deepest stage is the read-beat lookup), the storage per port slice and the
+CRC depth, and found no fault there. The timing figures that ``make synth``
+measured are in the README.

@@ -1,0 +1,1886 @@
+nd_fabric_debug interface specification
+=======================================
+
+``nd_fabric_debug`` sits on the AXI4 ports of the fabric, eight between the
+initiators and the NoC (ports 0 to 7) and eight between the NoC and the
+targets (ports 8 to 15). On every port a run-control shell passes the five
+channels through and can withhold the request handshakes, and a monitor
+watches the same wires after the shell. Matches count, trigger stops and
+produce trace records, which a funnel merges into one 64-bit stream for the
+trace sink. Software reaches everything through APB4 or through a 32-bit
+window in the JTAG TAP.
+
+This document is what verification works from. Anything that can be seen at
+the ports and registers is stated here once.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_PORTS``
+     - 16
+     - monitored ports
+   * - ``NUM_OUTSTANDING``
+     - 32
+     - transactions per port that are always tracked
+   * - ``WAHEAD_BEATS``
+     - 256
+     - write beats a monitor holds ahead of their address
+   * - ``NUM_CLUSTERS``
+     - 4
+     - halt inputs and halt requests
+
+The AXI widths are fixed: 32-bit address, 64-bit data, 6-bit ID. There are
+four filters per port and the global time is 48 bits wide.
+
+Ports
+-----
+
+Per-port signals are packed vectors. Port ``p`` of a signal of width ``W``
+is the slice ``[p*W +: W]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 96 MHz clock of the fabric and of all debug logic except the TAP
+   * - ``dbg_rst_n``
+     - in
+     - 1
+     - debug reset, active low, asynchronous assertion
+   * - ``fn_rst_n``
+     - in
+     - 1
+     - functional reset, active low, asynchronous assertion
+   * - ``s_aw*``, ``s_w*``, ``s_ar*``
+     - in
+     - per port
+     - upstream (slave) side request channels: ``awid`` 6, ``awaddr`` 32,
+       ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awlock`` 1, ``awcache`` 4,
+       ``awprot`` 3, ``awqos`` 4, ``wdata`` 64, ``wstrb`` 8, ``wlast`` 1 and
+       the same AR fields, with ``*valid`` in and ``*ready`` out
+   * - ``s_b*``, ``s_r*``
+     - out
+     - per port
+     - upstream side responses: ``bid`` 6, ``bresp`` 2, ``rid`` 6,
+       ``rdata`` 64, ``rresp`` 2, ``rlast`` 1, with ``*valid`` out and
+       ``*ready`` in
+   * - ``m_*``
+     - mirror
+     - per port
+     - downstream (master) side, the same names with the opposite directions
+   * - ``snk_aw*``, ``snk_w*``, ``snk_b*``
+     - mixed
+     - 
+     - AXI4 write master of the trace sink (``awid`` 6, ``awaddr`` 32,
+       ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awcache`` 4, ``awprot`` 3,
+       ``wdata`` 64, ``wstrb`` 8, ``wlast``, ``bid`` 6, ``bresp`` 2). No shell
+       is placed on this port and it is never stopped.
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``,
+       ``pprot``
+     - in
+     - 1, 1, 1, 16, 32, 4, 3
+     - APB4 request
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - ``tck``, ``trst_n``, ``tms``, ``tdi``
+     - in
+     - 1
+     - IEEE 1149.1 test access port, TCK up to 24 MHz and asynchronous to
+       ``clk``
+   * - ``tdo``, ``tdo_en``
+     - out
+     - 1
+     - test data out and its output enable
+   * - ``halt_in``
+     - in
+     - ``NUM_CLUSTERS``
+     - cluster halted indications, asynchronous
+   * - ``halt_req``
+     - out
+     - ``NUM_CLUSTERS``
+     - halt requests to the clusters
+   * - ``dbg_req``
+     - in
+     - 1
+     - debug request pin, asynchronous, acts on its rising edge
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+   * - ``dbgen``, ``spiden``
+     - in
+     - 1
+     - debug and secure debug authentication inputs
+   * - ``fn_rst_req``
+     - out
+     - 1
+     - functional reset request, driven by ``DBG_CTRL.FN_RST_REQ``
+
+The payload of every channel passes from one side of a port to the other as
+wires, so it is identical on both sides in every cycle. Only the VALID and
+READY of AW, W and AR can differ, when the shell withholds a handshake. A
+handshake always happens on both sides of the shell in the same cycle.
+
+Clocks and resets
+-----------------
+
+Both resets are synchronized inside the block (asynchronous assertion,
+release after two ``clk`` edges). In the rules below "the cycle after
+release" is the first cycle in which the synchronized reset is high, which
+starts with the second rising edge of ``clk`` at which the input is sampled
+high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Reset
+     - Clears
+     - While asserted alone
+   * - ``dbg_rst_n``
+     - configuration, counters, statistics, stop state, time, funnel,
+       trace buffer and pointers, the TAP crossing
+     - Shells pass every transfer (no block). Monitors keep tracking, so a
+       response is never matched to the wrong command after release, but
+       nothing matches and no record is made. APB completes no transfer
+       (``pready`` low). The sink starts nothing new, but a burst already
+       issued on its memory port completes with ``wstrb`` zero and its
+       response is collected.
+   * - ``fn_rst_n``
+     - shell and monitor transaction tracking, records in flight in the
+       encoders, the sink's AXI channel state
+     - Every shell drives VALID and READY low on both sides of all five
+       channels, so no port accepts a transfer. Tracked transactions that
+       matched a trace-enabled filter are counted as lost records. The sink
+       issues nothing and, after release, writes its unacknowledged bursts
+       again. Configuration, stop state, counters and time are kept, so a
+       port that was stopped stays stopped and a breakpoint catches the
+       first transaction after release.
+   * - ``trst_n``
+     - TAP controller, instruction and data registers
+     - The clock side finishes the access in flight. No register access is
+       created by the TAP reset.
+
+Time
+----
+
+The global time is 48 bits wide, reads 0 in the cycle after the debug reset
+releases and increases by one every ``clk`` cycle, through functional
+resets. Every event carries the time of the cycle in which its handshake
+happened at the port. Time reads through ``TIME_LO`` and ``TIME_HI``.
+
+Run control
+-----------
+
+Shell gating
+~~~~~~~~~~~~
+
+On AW, W and AR the shell drives ``m_valid = s_valid & ~block`` and
+``s_ready = m_ready & ~block``. B and R are never blocked. ``block`` comes
+from flops only. With debug disabled (``dbg_en`` low), with the port's bit
+of ``RC_PORT_EN`` clear or while the port is running, ``block`` is low and
+the port behaves exactly as a wire, with no added cycle and no bubble.
+
+A raised VALID is never dropped. A channel whose downstream VALID was high
+and not accepted in the previous cycle is not blocked until it completes.
+AW and the first W beat of the same write are coupled, because a slave may
+wait for both AWVALID and WVALID before it raises either READY. While one
+of them is raised downstream and not accepted, the other is not blocked.
+
+Stop latency
+~~~~~~~~~~~~
+
+The stop pipeline is six cycles long for every port, filter and channel.
+If the handshake that completes a match happens in cycle 0, every enabled
+shell withholds its request handshakes from cycle 6 on, in the same cycle
+on all ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - matching handshake at the port
+   * - 1
+     - table lookup and beat address
+   * - 2
+     - filter compares
+   * - 3
+     - match counter against threshold, action routing
+   * - 4
+     - stop network merge
+   * - 5
+     - fan-out to one stop flop per shell
+   * - 6
+     - first cycle with blocked handshakes
+
+A stop command written through APB or the TAP, the debug request pin and
+the halt inputs enter the same pipeline at cycle 4. For a register write
+the write is cycle 3. The pin and the halt inputs first pass a two-flop
+synchronizer and an edge detector.
+
+Granularity
+~~~~~~~~~~~
+
+Each port has a granularity in ``PORT_RC.GRAN``: 0 beat, 1 burst, 2
+transaction (3 acts as transaction). It is not shadowed. A stop at beat
+granularity withholds every request channel at its next handshake, at burst
+and transaction granularity AW and AR at once and W at the next burst
+boundary. The tables below give the exact rules.
+
+Terms
+~~~~~
+
+A request channel is *waiting* when its downstream VALID was high and not
+accepted at the previous clock edge. The shell pairs passed AW commands with
+passed W bursts in AW order (a burst is complete at its WLAST handshake).
+
+=================  ==========================================================
+Term               Meaning
+=================  ==========================================================
+W owed             a passed AW does not have its whole W burst yet
+data ahead         the W burst of the next AW has started or completed
+open write         W owed, data ahead, or a W burst started and not finished
+outstanding write  AW handshake done, B handshake not done
+outstanding read   AR handshake done, last R beat handshake not done
+=================  ==========================================================
+
+Stopping
+~~~~~~~~
+
+The granularity (``cfg_gran``, 3 acts as transaction) is latched when a stop
+takes effect. While stopped, a request channel passes only in the cases below.
+Everything else is withheld.
+
+=======  ==================================================================
+Channel  Passes while stopped when
+=======  ==================================================================
+AW       it is waiting, or W is waiting and no W is owed, or a step admits
+         it, or (burst and transaction) data is ahead
+W        it is waiting, or AW is waiting and its data has not started, or a
+         step admits it, or (burst and transaction) W is owed or a burst is
+         open
+AR       it is waiting, or a step admits it
+=======  ==================================================================
+
+The coupling cases apply at every granularity, because a slave may wait for
+both AWVALID and WVALID. At beat granularity this can let W beats owed to
+earlier commands through after the stop while an AW is waiting.
+
+===========  =============================================  ==========================================
+Granularity  Settled when stopped, no step pending, and     A step admits
+===========  =============================================  ==========================================
+Beat         no request channel is waiting                  one W beat, or one AW with the first W
+                                                            beat of its write, or one AR
+Burst        as beat, and no open write                     one AW and its whole W burst, or one AR
+Transaction  as burst, and nothing outstanding              as burst, and the step stays pending until
+                                                            the port is settled
+===========  =============================================  ==========================================
+
+Steps
+~~~~~
+
+A step is taken only when the port was already stopped, no step is pending
+and neither ``rc_stop`` nor ``rc_continue`` is high in the same cycle. A step
+on a port that is not settled, or the first step after ``cfg_gran`` was
+changed while stopped, is a closing step. It admits no new command and lets
+only the open units finish (the rest of a W burst, the AW of data that went
+ahead). It runs under the coarser of the old and new granularity, ends when
+the port is settled at that granularity, and then the new granularity applies.
+For example, a port stopped at beat granularity in the middle of a W burst
+and switched to burst granularity passes the remaining beats of that burst on
+the first step, and one command with its burst on the second.
+
+A step on a settled port picks its unit in the first cycle (from the step
+cycle on) in which an eligible channel has VALID raised upstream while
+withheld. The write side and the read side take turns. After a step that
+admitted a write the read side is tried first, after a read the write side,
+and after a stop the write side.
+
+===========  ==========================================  ===========
+Granularity  Write side, in order                        Read side
+===========  ==========================================  ===========
+Beat         a W beat, except the first beat of a write  AR
+             beyond the next AW while data is ahead,
+             then an AW if no W is owed
+Burst        AW                                          AR
+Transaction  AW                                          AR
+===========  ==========================================  ===========
+
+A step ends at the clock edge after the cycle in which its unit has passed and
+the port is settled at the step's granularity.
+
+Status
+~~~~~~
+
+The shell's status is read in ``PORT_STATUS`` (bits 3:0 and 9:4) and, for all
+ports at once, in ``RC_STOPPED``, ``RC_SETTLED``, ``RC_STEP_PENDING`` and
+``RC_QUIESCENT``. It comes from flops and the command pulses of the current
+cycle.
+
+===================  ========================================================
+Output               Value in a cycle
+===================  ========================================================
+stopped              high from the cycle ``rc_stop`` is high until the cycle
+                     ``rc_continue`` is high without ``rc_stop`` (low in that
+                     cycle)
+step pending         high from the cycle an accepted ``rc_step`` is high
+                     until the step ends, continue or a functional reset
+settled              stopped, no step pending, and the settled condition of
+                     the granularity in force
+quiescent            nothing outstanding and no open write, stopped or not
+wait bits            bits below, stopped or not
+===================  ========================================================
+
+===  ==========================================
+Bit  Set while
+===  ==========================================
+0    AW is waiting
+1    W is waiting
+2    AR is waiting
+3    a write is open
+4    a write is outstanding
+5    a read is outstanding
+===  ==========================================
+
+Commands and timing
+~~~~~~~~~~~~~~~~~~~
+
+===============================================  =================================================
+Event in cycle c                                 Effect
+===============================================  =================================================
+``rc_stop``                                      first withheld handshake in cycle c
+``rc_continue`` without ``rc_stop``              nothing withheld from cycle c, a pending step ends
+``rc_stop`` with ``rc_continue`` or ``rc_step``  the stop is taken, the other pulses are ignored
+``rc_continue`` with ``rc_step``                 continue, the step is ignored
+``rc_step`` while running or a step is pending   ignored
+``rc_step`` accepted                             first admitted handshake in cycle c+1 at the
+                                                 earliest
+``rc_stop`` while stopped                        no change
+``dbg_en`` or ``cfg_stop_en`` low                nothing withheld from cycle c+1, stop and step
+                                                 state cleared
+``cfg_gran`` changed                             seen by a stop or step from cycle c+1
+===============================================  =================================================
+
+``dbg_en`` and ``cfg_stop_en`` are sampled at every clock edge, so a stop
+is taken only if both were high in the previous cycle. The command pulses are
+used in the cycle they are high, so their flops upstream must take the debug
+reset at a clock edge like the shell's own run-control flops.
+
+Resets
+~~~~~~
+
+While ``fn_rst_n`` is low, VALID and READY are low on both sides of all five
+channels. The waiting flags and all counters clear, while the stop state and
+the latched granularity are kept. A step in progress ends at the first clock
+edge in reset. A stopped port is still stopped after the reset and withholds
+the first new command.
+
+The run-control flops take ``dbg_rst_n`` at a clock edge, never
+asynchronously, so the block bits never change in mid-cycle. From the first
+clock edge in debug reset nothing is blocked, and the shell is running with
+beat granularity latched when the reset ends. Counters and waiting flags keep
+tracking through a debug reset.
+
+Counter limits
+~~~~~~~~~~~~~~
+
+The outstanding and pairing counters are 8 bits wide (parameter ``COUNT_W``).
+A port must not have more than 255 outstanding reads, 255 outstanding writes,
+or 255 W bursts ahead of or owed to their commands.
+
+Command registers
+~~~~~~~~~~~~~~~~~
+
+Stop, continue and step are written to ``RC_CMD``. A step goes to the ports
+set in ``RC_STEP_MASK`` that are stopped, and is ignored by a running port.
+A step stays pending (``RC_STEP_PENDING``) until its unit has passed, and a
+transaction step that needs a stopped port to complete stays pending until
+that port moves. When requests meet in one cycle, from any sources, stop
+beats continue and continue beats step, and the losing request is dropped.
+
+Monitoring
+----------
+
+Each port has one monitor (``nd_port_monitor``). It watches the five channels
+after the shell and follows every transaction from its command to its last
+response in an outstanding table. It computes the address of every data beat
+and compares commands and beats against the port's four filters. Tracking
+belongs to the functional domain. It runs whenever ``fn_rst_n`` is high,
+whether debug is enabled or not and through a debug reset, so a response is
+never matched to the wrong command after an enable or a debug reset. The
+debug enables and the filter configuration only gate matching and the outputs.
+
+Pipeline
+~~~~~~~~
+
+Every handshake goes through the same three stages, and every output leaves
+from a register at the end of cycle 2. A match therefore reaches the event
+unit in cycle 3 for every filter, channel and port, including write data that
+arrived before its address.
+
+===== ==================================================== ====================
+Cycle Work                                                 Registered at the end
+===== ==================================================== ====================
+0     handshake on the port                                capture of all five
+                                                           channels
+1     table lookup, allocation and free, beat address,     lookup
+      address ranges of the commands
+2     filter compares, match flags, completion bundle      ``mon_match_count``,
+                                                           completions, counts
+===== ==================================================== ====================
+
+``dbg_en`` and ``sec_dbg_en`` are sampled in the cycle of the handshake being
+judged, which is the command, the data beat, or the AW for early write data.
+
+Outstanding table
+~~~~~~~~~~~~~~~~~
+
+The table has ``NUM_OUTSTANDING + 6`` entries (38 by default) shared by reads
+and writes. An AW or AR handshake takes a free entry, the AW from the lowest
+free index and the AR from the highest, so both can allocate in one cycle.
+When only one entry is free, the AW gets it. A tracked transaction holds its
+entry from its command handshake until two cycles after its B or last R
+handshake. A command handshake in cycle r+2 can reuse the entry of a
+transaction that completed in cycle r.
+
+The spare entries cover completions still in the pipeline, at most one read
+and one write per cycle. An initiator that keeps exactly ``NUM_OUTSTANDING``
+transactions open and issues a new command in the cycle after each B or last
+R beat needs two of them, and one that reissues in the same cycle needs four.
+With six, every command of such an initiator is tracked.
+
+Responses are attributed by AXI4 ordering. An R beat belongs to the oldest
+open read with its RID, a B to the oldest open write with its BID, and the W
+beats belong to the writes in AW order. R beats of different IDs may
+interleave. Each ID has a linked list of its reads and one of its writes, and
+the writes still owed data form a third list in AW order, so a lookup reads
+only the head of one list.
+
+Beat addresses
+~~~~~~~~~~~~~~
+
+Beat addresses follow the AXI4 rules for INCR, WRAP and FIXED bursts. The
+first beat of an INCR burst is at the start address even when it is not
+aligned to the transfer size, and every later beat is at the aligned start
+plus its index times the size. A narrow transfer steps by its own size. An
+address condition is always tested against these beat addresses, never against
+the byte lanes of a beat. For example, an INCR burst of two 8-byte beats at
+``0x100`` has beats at ``0x100`` and ``0x108``, so a range of
+``[0x101, 0x107]`` contains no beat.
+
+Matching
+~~~~~~~~
+
+A beat matches filter f when the filter is enabled, ``dbg_en`` is high and
+every enabled condition holds for the beat's address and data and for its
+transaction's ID, direction and AxPROT. A secure transaction (AxPROT[1] low)
+never matches a filter with ``ADDR_EN`` or ``DATA_EN`` set while
+``sec_dbg_en`` is low.
+
+A transaction matches each filter at most once, at the earliest handshake
+where the match is known:
+
+* a filter without ``DATA_EN`` is decided at the command, and it matches when
+  at least one beat of the burst is in the address range (or always, without
+  ``ADDR_EN``);
+* a filter with ``DATA_EN`` matches at the first matching data beat;
+* for write beats that arrived before their AW, it matches at the AW
+  handshake when any of those beats matches.
+
+``mon_match_count`` gives, per filter, the number of new matches registered
+in that cycle (0 to 4: AW, AR, one W beat and one R beat). Two matching beats
+of one burst in consecutive cycles count once, because the match flags of an
+entry are read and written in the compare stage only.
+
+Write data ahead of its address
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A W beat is early when the AW of its burst has not had its handshake in an
+earlier cycle or the same cycle. An early beat keeps only its four data
+compare results (not the data) in a 256-beat circular buffer
+(``WAHEAD_BEATS``), and each early burst keeps its first data beat in one of
+four burst slots. Up to four early bursts fit, with 256 beats between them,
+for example one burst of 256 beats or four bursts of 64.
+
+A new early burst is stored when a slot is free and fewer than 256 beats are
+held. Each later beat of that burst is stored while fewer than 256 beats are
+held, and otherwise the burst is marked dropped. A burst that finds no slot is
+dropped whole. The AW of a dropped burst is untracked. An AW frees its burst's
+slot at its handshake, and the beats of that burst can be reused by W beats
+from the following cycle on.
+
+When the AW arrives, all its early beats are judged in the AW's own compare
+stage. Per filter, the beats whose address is in range form one index
+interval, or two for a WRAP burst, and the filter matches when a beat inside
+an interval passed its data compare. The rest of the burst, if any, follows
+as ordinary beats.
+
+Overflow
+~~~~~~~~
+
+A command that finds no free entry, or whose early burst was dropped, is
+untracked. It is counted in ``PORT_UNTRACKED`` (saturating, debug domain,
+counted whatever ``dbg_en``). It still matches filters without ``DATA_EN``,
+because those are decided at the command, and it adds to
+``mon_untracked_lost`` when one of those filters has ``TRACE_EN`` set.
+
+Untracked commands keep their place in the response and W order. Each new
+entry stores how many untracked commands of the same ID are directly ahead of
+it, and the responses of those are taken first. A per-ID count holds only the
+untracked commands younger than the last tracked one. The W order keeps the
+same kind of count for untracked AWs, so their W beats are skipped. Tracking
+resumes with the first command that finds a free entry, and no port has to
+become quiescent for that. The counts are 10 bits wide, well above the 256
+transactions a target port can have open.
+
+Completions
+~~~~~~~~~~~
+
+Every B handshake and every last R handshake gives exactly one completion on
+``mon_cplw`` or ``mon_cplr``, registered at the end of cycle 2 after the last
+beat's compare. At most one write and one read complete per cycle. A
+completion is output only when ``dbg_en`` was high at its handshake.
+
+=========== ==================================================================
+Field       Value
+=========== ==================================================================
+TRACKED     1 for a tracked transaction
+WRITE       1 on ``mon_cplw``
+SECURE      AxPROT[1] low
+DATA_VALID  1 for every tracked transaction
+MATCH       filters the transaction matched, including its last beat
+ID          BID or RID
+LEN, SIZE,  command fields
+BURST, PROT
+RESP        BRESP, or RRESP of the last read beat
+ADDR        AxADDR
+DATA        first data beat
+ISSUE       ``ts_time`` at the command handshake
+DONE        ``ts_time`` at the B or last R handshake
+=========== ==================================================================
+
+An untracked completion has TRACKED low and only WRITE, ID and RESP set. A
+response with no open command of its ID is also reported as untracked.
+
+Functional reset
+~~~~~~~~~~~~~~~~
+
+A functional reset clears the table and the pipeline, so open transactions
+end without a completion. The monitor keeps a debug-domain count of open,
+tracked transactions that have matched a filter with ``TRACE_EN`` set. At the
+first clock edge where ``fn_rst_n`` is low, a nonzero count is reported once
+on ``mon_fnrst_lost_valid`` and ``mon_fnrst_lost_count`` (in the following
+cycle) and cleared. A match counts when it has left the compare stage, and a
+transaction stops counting when its completion has. A handshake in the last
+two cycles before the reset edge never leaves the pipeline.
+
+Idle
+~~~~
+
+``mon_idle`` is high when no tracked or untracked transaction is open, no
+early write data waits for its AW, no handshake is in cycles 1 or 2, and no
+completion or beat event is on the outputs. An entry counts as open until it
+can be reused.
+
+
+Event unit
+----------
+
+Each port has an event unit next to its monitor. It counts filter matches and fires the filter
+actions, counts total and busy cycles, keeps read and write latency statistics with histograms,
+and folds every matched completion into a CRC-32 signature. The unit is a register bus target at
+port block offset 0x100 to 0x1FF. Every value belongs to the debug domain, so a functional reset
+leaves it unchanged.
+
+Match counters and triggers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each filter has a 32-bit match counter. While ``dbg_en`` is high the counter adds the monitor's
+match count for that filter (0 to 4 per cycle) and stops at 0xFFFFFFFF. A filter fires when its
+counter goes from below THRESH to THRESH or above in one cycle. A THRESH of 0 never fires. The
+counter only grows, so with THRESH unchanged a filter fires at most once between clears.
+
+The monitor presents match counts in cycle 3 of the stop pipeline. The unit compares and
+registers in that cycle, so ``ev_trig_stop``, ``ev_trig_halt``, ``ev_trig_irq`` and
+``ev_trig_trace`` are high in the cycle after the crossing (cycle 4), with the same latency for
+every filter. Each output is the OR over the filters that fired of the matching ACTION bit. Two filters
+that fire in one cycle both set their TRIG_STATUS bit and both drive their actions in the same
+cycle.
+
+Cycle counts
+~~~~~~~~~~~~
+
+The total cycle count adds one in every cycle with ``dbg_en`` high. The busy count adds one in
+every such cycle that has a W or R data beat handshake (``mon_beat``). Both are 48 bits wide and
+saturate.
+
+Latency statistics
+~~~~~~~~~~~~~~~~~~
+
+A tracked completion presented while ``dbg_en`` is high has the latency DONE minus ISSUE in
+cycles, saturated to 32 bits. Read completions update the read set and write completions the
+write set. Each set has a minimum, a maximum, a 48-bit sum and a 32-bit count, and a 16-bin
+histogram of 32-bit bins. Sum, count and bins saturate. With a count of zero the minimum reads
+0xFFFFFFFF and the maximum reads 0.
+
+The bin of a latency L is 0 when L is below HIST_BASE, otherwise
+min(15, (L - HIST_BASE) >> HIST_SHIFT). For example, with HIST_BASE 100 and HIST_SHIFT 3 a
+latency of 99 goes to bin 0, 100 to 107 to bin 0, 108 to bin 1, and 220 or more to bin 15.
+
+When PORT_HIST enables the statistics filter, only completions whose MATCH bit selected by the
+filter select field is set are counted. The filter select applies to the latency statistics only,
+never to the CRC or the cycle counts.
+
+CRC signature
+~~~~~~~~~~~~~
+
+The signature covers every tracked completion presented while ``dbg_en`` is high that matched at
+least one filter. Each one adds 16 bytes, and when a write and a read complete in the same cycle
+the write's bytes come first. The CRC register reads exactly what zlib's ``crc32`` returns for
+all these bytes since the last clear (0 when there are none).
+
+.. list-table:: CRC bytes of one completion
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0 to 3
+     - AxADDR, little-endian, zero for a secure transaction without secure debug
+   * - 4
+     - ID (bits 7:6 zero)
+   * - 5
+     - AxLEN
+   * - 6
+     - RESP[1:0] in bits 7:6, WRITE in bit 5, BURST[1:0] in bits 4:3, SIZE[2:0] in bits 2:0
+   * - 7
+     - MATCH[3:0] in bits 3:0, bits 7:4 zero
+   * - 8 to 15
+     - first data beat, little-endian, zero when DATA_VALID is low or for a secure transaction
+       without secure debug
+
+Secure debug is sampled in the cycle the completion is presented. As an example, a read of
+address 0x8000_1000, ID 5, AxLEN 3, SIZE 3, INCR, OKAY, matching filter 0, with first beat
+0x1122_3344_5566_7788 gives the bytes ``00 10 00 80 05 03 0b 01 88 77 66 55 44 33 22 11``.
+
+Snapshot and clear
+~~~~~~~~~~~~~~~~~~
+
+Writing 1 to EV_CTRL.SNAPSHOT copies every wide value (cycle and busy counts, both latency sets
+with their histograms, and the CRC) into a snapshot, and those registers always read the
+snapshot. Match counters and TRIG_STATUS always read live. Writing 1 to EV_CTRL.CLEAR clears the
+match counters, the cycle counts, the latency statistics, the histograms, the CRC and
+TRIG_STATUS. The snapshot itself is not cleared. Both bits need byte strobe 0.
+
+A write requested in cycle 0 of the register bus acts on the inputs of cycle 1. The snapshot
+holds exactly the inputs of cycle 0 and earlier, for every value. A clear discards everything up
+to and including cycle 1, so an increment that falls in the clear's own cycle is lost (the clear
+wins), and counting resumes with the inputs of cycle 2. A write with both bits set takes the
+snapshot before the clear. Internally the latency statistics and the CRC are pipelined by one or
+two cycles, and the snapshot and clear are delayed by the same amount, so the cut is the same for
+every value. A read requested three or more cycles after the SNAPSHOT write (the earliest the
+register bus allows) sees the complete snapshot.
+
+Trace records
+-------------
+
+The encoder of a port builds one record for every tracked transaction that
+matched a trace-enabled filter, at its completion (the B handshake or the
+last R beat). Records of one port leave in completion order, and a write
+completing in the same cycle as a read goes first. A record is one to four
+64-bit words, word 0 first.
+
+Header word
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - TYPE
+     - 0 pad, 1 compact, 2 full, 3 loss
+   * - 7:4
+     - PORT
+     - source port
+   * - 9:8
+     - NWORDS
+     - number of words minus one
+   * - 10
+     - SECURE
+     - the record carries the address or data of a secure transaction
+   * - 11
+     - WRITE
+     - transaction records: 1 for a write
+   * - 12
+     - DATA
+     - transaction records: the last word is the first data beat
+   * - 13
+     - REDACTED
+     - transaction records: secure transaction without secure debug, no
+       address and no data
+   * - 15:14
+     - RESP
+     - transaction records: BRESP, or the RRESP of the last beat
+   * - 23:16
+     - LEN
+     - transaction records: AxLEN
+   * - 26:24
+     - SIZE
+     - transaction records: AxSIZE
+   * - 28:27
+     - BURST
+     - transaction records: AxBURST
+   * - 34:29
+     - ID
+     - transaction records: AxID
+   * - 63:35
+     - TAIL
+     - compact: time delta; full and loss: loss count
+
+Record types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Words
+     - Word 1
+     - Word 2
+     - Last word
+   * - Compact
+     - 2 or 3
+     - bits 31:0 address delta, bits 63:32 latency
+     - first data beat if DATA
+     - 
+   * - Full
+     - 3 or 4
+     - bits 47:0 completion time
+     - bits 31:0 AxADDR, bits 63:32 latency
+     - first data beat if DATA
+   * - Loss
+     - 2
+     - bits 47:0 time of emission
+     - 
+     - 
+   * - Pad
+     - 1
+     - 
+     - 
+     - the whole word is zero
+
+The time delta is the completion time minus the port's time base. The
+address delta is AxADDR minus the port's address base, modulo 2^32. The
+latency is the completion time minus the command's handshake time,
+saturating at 2^32 - 1. In a redacted record the address, the address delta
+and the data are zero, and no data word is added.
+
+Blocks
+~~~~~~
+
+The sink writes the stream in blocks of 64 words. No record crosses a block
+boundary: when the next record does not fit in the rest of a block, the
+sink fills the rest with pad words. A decoder can start at any block
+boundary. It skips records until it has seen a full record of a port, then
+decodes that port's compact records from there. The sink asks every
+encoder for a full record each time a quarter of the buffer or ring has
+been written, so every port that is still active has a full record in
+every quarter.
+
+Trace encoder
+-------------
+
+Each port has a trace encoder between its monitor and the funnel. It turns every completion of a
+traced transaction into one record, or counts it as lost. A completion is traced when it is
+tracked, ``dbg_en`` is high in the cycle it is presented, and it matched at least one filter with
+TRACE_EN set. Record layouts are given in the trace record section.
+
+Completion queue
+~~~~~~~~~~~~~~~~
+
+Traced completions enter a four-entry queue, the write before the read when both arrive in one
+cycle. Every cycle the oldest entry is turned into a record and leaves the queue, whether its
+record enters the funnel or not, so a completion waits at most four cycles. A completion that
+finds the queue full is lost. Its loss is counted when the entry in front of it leaves, so the
+loss is reported at its place in completion order.
+
+The queue belongs to the functional domain. While the functional reset is active (from its
+assertion to the first clock edge after its release) the queue is emptied, and every entry in it,
+and every traced completion presented meanwhile, counts as a lost record.
+
+Entering the funnel
+~~~~~~~~~~~~~~~~~~~
+
+A record enters whole or not at all. The encoder compares the record's length with ``fn_free``
+less the length of the record it is pushing in the same cycle, if any. The funnel must report in
+``fn_free`` every record pushed before the current cycle, and may under-report. A record that
+does not fit is dropped and counted. The time and address bases change only when a record
+enters.
+
+Full and compact records
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A transaction record is full when any of the following holds, and compact otherwise:
+
+* it is the first record after debug enable;
+* 255 compact records have entered since the last full one;
+* a record of this port was lost (here, in the funnel, as an untracked command or through a
+  functional reset) since the last full record entered;
+* ``fn_drop`` is nonzero in the cycle the record is built;
+* a sink sync request, or a fall of secure debug, has arrived since the last full record entered
+  (a request in the cycle the record is built counts);
+* its time delta does not fit 29 bits (a DONE earlier than the time base also counts as not
+  fitting);
+* it carries an address (it is not redacted) and the address base is not known to a decoder,
+  that is, no non-redacted full record has entered since the last enable or loss;
+* it carries a non-secure address and the address base is the address of a secure transaction.
+
+The last two rules keep compact deltas decodable and keep a secure address from leaking into a
+non-secure record as a difference. With no losses, no sync requests and no secure traffic, the
+first record is full and then every 256th.
+
+The time base is the time field of the last record that entered (DONE for transaction records,
+the emission time for loss records). The address base is AxADDR of the last non-redacted
+transaction record that entered, and it is 0 after debug enable.
+
+Secure transactions
+~~~~~~~~~~~~~~~~~~~
+
+A secure transaction is redacted when secure debug was low in the cycle its completion was
+presented or is low in the cycle its record is built. A redacted record has REDACTED set, a zero
+address field and, when it carries a data word, a zero data word. It does not change the address
+base. A record that carries the address or data of a secure transaction has SECURE set in its
+header and on ``enc_rec_secure``. Such a record is pushed only when secure debug was high in the
+cycle it was built.
+
+Losses
+~~~~~~
+
+After any loss every later record is full, so each one either enters carrying the loss count in
+its TAIL or is dropped and counted in turn. The loss count includes records lost here, untracked
+commands and functional-reset losses from the monitor, and records dropped in the funnel
+(``fn_drop``). It saturates at 2\ :sup:`29` - 1 in the TAIL field.
+
+When no traced completion has been queued or presented for 16 cycles and a count is pending, the
+encoder sends a standalone loss record (2 words) as soon as it fits. Under a steady stream the
+count rides on the next full record instead, because loss records taking every freed slot would
+starve the transaction records. The loss record's time is the time of the cycle in which the
+encoder builds it, one cycle before ``enc_rec_valid``.
+
+``enc_loss_inc`` reports the records lost at this encoder (queue overflow, dropped for space,
+queue flush, untracked and functional-reset losses) to the funnel's per-source counter, at most
+15 per cycle, one cycle late and spread over later cycles when more arrive at once. It does not
+include ``fn_drop``, which the funnel counts itself. Every traced completion becomes exactly one
+record or one count in ``enc_loss_inc``.
+
+Funnel interface timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``fn_free`` in a cycle must account for every record pushed before that cycle, and it may
+under-report. ``fn_drop`` reports records the funnel dropped, in the cycle of the drop or one
+cycle later. The record the encoder builds in a cycle with ``fn_drop`` nonzero is full, and so is
+the first record built after ``sec_dbg_en`` falls. A flush on that fall must therefore happen by
+the end of the first cycle with ``sec_dbg_en`` low and must include a record pushed in that cycle.
+Then no compact record ever refers to a record the funnel dropped.
+
+``enc_idle`` is high when the queue is empty, no record is on the funnel port and no completion is
+on the inputs.
+
+Trace funnel
+------------
+
+The funnel collects records from the 16 encoders and hands them to the sink
+one 64-bit word per cycle. Every source has its own FIFO of 16 words
+(``ND_FIFO_WORDS``). A record enters whole in the cycle its encoder raises
+``enc_rec_valid``, and it leaves whole: the funnel never interleaves the words
+of two records, and it never pauses inside a record.
+
+``fn_free`` gives each encoder the free words of its FIFO at the start of the
+cycle. It comes from a flop and only underestimates the space, so a record
+pushed with ``enc_rec_nwords_m1 + 1 <= fn_free`` always fits. A record that
+does not fit anyway is dropped and counted like any other funnel drop.
+
+Arbitration
+~~~~~~~~~~~
+
+The funnel serves records in rounds of interleaved deficit round-robin, with
+the cost counted in records. In pass *r* of a round every source that has a
+whole record waiting and a weight of at least *r* sends one record, in source
+order. The round ends after the pass of the largest weight among the waiting
+sources. A source that has nothing waiting at its turn loses that turn.
+
+For example, with weights 1, 3 and 2 on sources 0, 1 and 2, and all of them
+busy, a round sends 0, 1, 2, 1, 2, 1 and then starts again.
+
+The grant for the next record is computed while the current record streams,
+so records leave back to back with no idle cycle, also between two one-word
+records. A record pushed in cycle *t* can be on ``fn_data`` in cycle *t* + 3
+at the earliest.
+
+Fairness
+~~~~~~~~
+
+With every source busy, a source receives its weight share of the records
+delivered in any window up to its weight plus two records. The 8,192-cycle
+window target (within 5% relative of the weight share) therefore holds when a
+source expects at least 20 × (weight + 2) records in the window. With 16 busy
+sources, weights from 1 to 4, records of 1 to 4 words and the sink taking one
+word per cycle, the sources expect between 82 and 328 records per window, so
+the target holds with room to spare.
+
+No arbiter can meet the 5% target for a source that expects fewer than about
+10 records per window, because a count is a whole number and the rounding
+alone then reaches 5%. Extreme weights (1 against 255) and memory mode at a
+25% share with unequal weights fall below this floor.
+
+Losses and ``fn_drop``
+~~~~~~~~~~~~~~~~~~~~~~
+
+The funnel drops a record of source *p* in these cases:
+
+* the record does not fit its FIFO,
+* the record carries the secure tag and ``sec_dbg_en`` is low,
+* the record is waiting in the FIFO when secure debug is withdrawn (see below),
+* the record is compact (TYPE 1) and an earlier record of the same source was
+  dropped inside the funnel, with no full or loss record accepted since.
+
+The last rule keeps compact records from referring to a dropped base while
+the encoder learns of the drop. Every dropped record is reported on
+``fn_drop[p]`` from the next cycle on, at most 15 per cycle, with the rest in
+the following cycles. Records delivered plus records lost always equal the
+records offered.
+
+Secure withdrawal
+~~~~~~~~~~~~~~~~~
+
+When ``sec_dbg_en`` falls, every source with a waiting record that carries the
+secure tag, or pushing one in that cycle, is flushed. All its records that
+have not started towards the sink are dropped (counted in FN_LOSS and
+FN_SEC_DROP, and reported on ``fn_drop``), and so is the record it pushes in
+that cycle. A record whose first word has already been loaded for the sink
+completes. Sources without a waiting tagged record keep their records.
+
+Funnel registers
+~~~~~~~~~~~~~~~~
+
+The funnel answers at 0x0200 to 0x03FF. Every register is open to secure and
+non-secure accesses. Counters are 32 bits and saturate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0200 + 4k
+     - FN_WEIGHT k (k = 0 to 3)
+     - RW
+     - 0x01010101
+     - Byte *i* is the weight of source 4k + *i*. A weight of 0 acts as 1.
+       A new weight applies from the next grant. Bytes of sources at or
+       above ``NUM_PORTS`` read 0 and ignore writes.
+   * - 0x0210
+     - FN_CTRL
+     - W
+     - 0
+     - Bit 0 CLEAR: writing 1 clears all counters. Reads return 0.
+   * - 0x0240 + 4p
+     - FN_LOSS p
+     - R
+     - 0
+     - Records of source *p* lost at its encoder (``enc_loss_inc``) plus those
+       dropped in the funnel.
+   * - 0x0280 + 4p
+     - FN_RECORDS p
+     - R
+     - 0
+     - Records of source *p* delivered to the sink (counted at the last word).
+   * - 0x02C0 + 4p
+     - FN_SEC_DROP p
+     - R
+     - 0
+     - Records of source *p* dropped for secure withdrawal or for a secure tag
+       pushed while ``sec_dbg_en`` is low.
+
+A clear in the same cycle as an increment leaves the counter at that
+increment, so no event is lost. ``fn_idle`` is high when every FIFO is empty,
+no record is granted or streaming and no drop is waiting to be reported.
+
+Trace sink
+----------
+
+The sink takes one word per cycle from the funnel and writes it either to the
+on-chip buffer or to a ring in system memory. In both cases the words first go
+into the 4,096-word RAM (two 2048 × 64 single-port macros, even word indices
+in the first one and odd ones in the second).
+
+Framing
+~~~~~~~
+
+No record crosses a 64-word block boundary. When the header of a record
+(``fn_sop``, with NWORDS in bits 9:8) does not fit in the rest of the block,
+the sink first writes pad words (all zero) up to the block end. A decoder can
+therefore start at any block boundary, and it skips zero words. Pads are also
+written to the end of a 16-word burst when memory mode is flushed, disabled or
+frozen.
+
+Buffer mode
+~~~~~~~~~~~
+
+In buffer mode the RAM is a circular buffer of 4,096 words. SNK_WRPTR is the
+index of the next word to be written, and SNK_WORDS counts every word written
+since the last clear.
+
+Software reads the buffer through three registers. It writes the word index
+to SNK_BUF_ADDR, then reads SNK_BUF_DATA_LO, which fetches the word and
+returns bits 31:0 while latching bits 63:32, then reads SNK_BUF_DATA_HI, which
+returns the latched half and advances SNK_BUF_ADDR by one (modulo 4,096). Both
+halves therefore always belong to the same word. Reads are allowed while the
+sink captures and after it stops.
+
+A buffer read takes its RAM bank in the cycle of the request. If the sink
+wants to write the same bank in that cycle, it waits one cycle and loses no
+word. A read of the word being overwritten returns either the old or the new
+word, never a mix.
+
+Memory mode
+~~~~~~~~~~~
+
+In memory mode the RAM stages the ring. The sink writes INCR bursts of 16
+beats of 8 bytes (128 bytes) to the ring, at most four bursts outstanding.
+The ring starts at SNK_RING_BASE and holds 2^SNK_RING_SIZE bytes, so bursts
+never cross 4 KiB. After a clear the first burst goes to offset 0. Every word
+stays in the RAM until the B response of its burst, and SNK_WRPTR is the byte
+offset up to which the ring holds acknowledged data. W beats of a burst may be
+raised as soon as its AW is raised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - AWID
+     - 0
+   * - AWLEN, AWSIZE, AWBURST
+     - 15, 3 (8 bytes), INCR
+   * - AWCACHE
+     - 4'b0011 (normal, non-cacheable, bufferable)
+   * - AWPROT
+     - 3'b010 (unprivileged, non-secure, data)
+   * - WSTRB
+     - all ones, or all zero while a debug reset finishes a burst
+
+Software consumes the ring by reading from SNK_RING_RDPTR up to SNK_WRPTR
+(both byte offsets) and then writing the new read pointer, which must stay
+between its old value and SNK_WRPTR. In wrap mode the sink ignores the read
+pointer and overwrites old data. In stop mode it issues a burst only if the
+burst ends strictly before the read pointer, or if the read pointer equals
+the start of the burst (the ring is empty). So at least one burst of the ring
+stays unused, and SNK_WRPTR equal to SNK_RING_RDPTR always means empty. While
+a burst waits for the read pointer, STATUS.FULL is high, the RAM keeps
+filling, and once it is full the funnel backs up.
+
+A B response with BRESP[1] set (SLVERR or DECERR) stops the sink. It sets
+STATUS.ERROR and SNK_ERR_ADDR to the address of that burst, stops taking
+words, issues no further burst and collects the responses of the bursts
+already issued. SNK_WRPTR stays at the start of the failed burst, so the ring
+up to the last good burst stays valid.
+
+Fill policy
+~~~~~~~~~~~
+
+SNK_CTRL.STOP selects what happens when the storage is full. In buffer mode
+with STOP set, the sink stops at the first record boundary with fewer than
+four words left, sets STATUS.FULL and takes no more words until a clear. The
+last up to three words of the buffer then stay unused. In memory mode STOP
+protects unread data as described above.
+
+A ``trace_trigger`` pulse while the sink is enabled sets STATUS.TRIGGERED.
+From the next cycle the sink counts the words it takes from the funnel (pads
+are not counted). Once SNK_POST_TRIG words are counted, it completes the
+record in progress, pads the open burst in memory mode, sets STATUS.FROZEN
+and takes no more words until a clear. Further trigger pulses are ignored
+until the clear. A count of 0 freezes at the next record boundary.
+
+Clearing ENABLE stops the sink gracefully. It completes the record in
+progress, pads and writes out the open burst in memory mode and then takes no
+more words. SNK_CTRL.FLUSH pads and writes out the open burst of memory mode
+at the next record boundary and capture goes on. It has no effect in buffer
+mode.
+
+Whenever the sink writes the first word of a quarter of the buffer (every
+1,024 words) or of the ring (every 2^(SNK_RING_SIZE-5) words), it raises
+``snk_sync_req`` for one cycle, so the next record of every port is full.
+
+Regulator
+~~~~~~~~~
+
+The W handshakes of the sink never exceed SNK_SHARE (S) in any sliding window
+of 1,024 cycles, whatever the memory stalls. A token bucket of depth
+D = max(1, floor(S/16)) is refilled by exactly R = S − D tokens in every
+1,024 cycles (one token whenever an accumulator of R per cycle passes 1,024),
+so D + R = S. Raising a beat takes a token, and a beat raised but not yet
+accepted still counts against the depth. A raised WVALID is never dropped.
+At the default S = 256 the bucket is 16 deep and the sink can sustain 240
+beats per 1,024 cycles. Values of S below 2 act as 2, and S of 1,024 or more
+turns the regulator off. A new share applies at once, the bucket is clipped to
+the new depth, and windows that start after the write meet the new share.
+
+Resets
+~~~~~~
+
+The buffer, the pointers, the framing state and every register of the sink
+are in the debug domain. The AXI channel state, the beats on their way to the
+bus and the regulator are reset by ``fn_rst_n`` only.
+
+During a functional reset the sink issues nothing, and it keeps staging words
+in the RAM. After the reset it starts again with the oldest burst without a B
+response, so every abandoned burst is written again and nothing is lost.
+
+During a debug reset alone, an AW or W beat already raised is held until its
+handshake. The bursts already raised are finished with WSTRB zero (still
+regulated, at the default share since SNK_SHARE is reset), and their
+responses are collected. No new burst is issued until the debug reset ends
+and those responses are in. The AXI writer samples the debug reset at clock
+edges for this.
+
+Secure content
+~~~~~~~~~~~~~~
+
+STATUS.SECURE is set when a word tagged ``fn_secure`` is written to the RAM.
+When ``sec_dbg_en`` is low while STATUS.SECURE is set, STATUS.LOCKED is set
+and stays set until a clear, even if secure debug comes back. While locked, a
+non-secure read (``rb_secure`` low) of SNK_BUF_DATA_LO or SNK_BUF_DATA_HI
+returns zero, fetches nothing and does not advance SNK_BUF_ADDR. Secure reads
+are answered as usual. A ring in memory is protected by the system's memory
+protection instead.
+
+Sink registers
+~~~~~~~~~~~~~~
+
+The sink answers at 0x0400 to 0x04FF.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0400
+     - SNK_CTRL
+     - RW
+     - 0
+     - Bit 0 ENABLE, bit 1 MODE (0 buffer, 1 memory), bit 2 STOP (0 wrap,
+       1 stop when full), bit 3 CLEAR (write 1, reads 0), bit 4 FLUSH
+       (write 1, reads 0).
+   * - 0x0404
+     - SNK_STATUS
+     - R
+     - 0x80
+     - Bit 0 FULL, bit 1 TRIGGERED, bit 2 FROZEN, bit 3 ERROR, bit 4 WRAPPED,
+       bit 5 SECURE, bit 6 LOCKED, bit 7 IDLE.
+   * - 0x0408
+     - SNK_POST_TRIG
+     - RW
+     - 2048
+     - Words taken after the trigger before the sink freezes.
+   * - 0x040C
+     - SNK_WRPTR
+     - R
+     - 0
+     - Buffer mode: index of the next word. Memory mode: byte offset of the
+       end of acknowledged data.
+   * - 0x0410
+     - SNK_RING_BASE
+     - RW
+     - 0
+     - Ring base address. Bits 11:0 read as zero, and bits below the ring size
+       are ignored.
+   * - 0x0414
+     - SNK_RING_SIZE
+     - RW
+     - 12
+     - Bits 4:0, log2 of the ring size in bytes. Writes below 12 store 12,
+       writes above 24 store 24.
+   * - 0x0418
+     - SNK_RING_RDPTR
+     - RW
+     - 0
+     - Bits 23:0, software read pointer as a byte offset in the ring.
+   * - 0x041C
+     - SNK_SHARE
+     - RW
+     - 256
+     - Bits 10:0, W beats allowed per 1,024 cycles.
+   * - 0x0420
+     - SNK_ERR_ADDR
+     - R
+     - 0
+     - Address of the burst that received an error response.
+   * - 0x0424
+     - SNK_BUF_ADDR
+     - RW
+     - 0
+     - Bits 11:0, word index for buffer reads.
+   * - 0x0428
+     - SNK_BUF_DATA_LO
+     - R
+     - 0
+     - Fetches the word at SNK_BUF_ADDR, returns bits 31:0.
+   * - 0x042C
+     - SNK_BUF_DATA_HI
+     - R
+     - 0
+     - Returns bits 63:32 of the last fetched word and advances SNK_BUF_ADDR.
+   * - 0x0430
+     - SNK_WORDS
+     - R
+     - 0
+     - Words written since the clear (buffer mode) or acknowledged in memory
+       (memory mode), pads included, saturating.
+
+STATUS.FULL is sticky in buffer mode and shows a burst waiting for the read
+pointer in memory mode. STATUS.WRAPPED is set once the write pointer has gone
+past the end of the buffer or ring. STATUS.IDLE is high when the sink holds no
+word that still has to be written and, in memory mode, every staged word is
+acknowledged (or the sink is stopped by an error) with no burst outstanding.
+
+A CLEAR is accepted only if ENABLE was already low and the sink is idle,
+otherwise it is ignored. It resets the pointers, SNK_WORDS, SNK_ERR_ADDR, the
+trigger count and every status bit, and it takes MODE and STOP from the same
+write and SNK_RING_BASE and SNK_RING_SIZE from their registers into use. So
+the usual sequence is to program the ring, write CLEAR with the wanted MODE
+and STOP, and then write ENABLE with the same bits. A CLEAR changes neither
+SNK_BUF_ADDR nor the RAM contents.
+
+Where two requests meet
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - SNK_RING_RDPTR written while the sink issues a burst
+     - The burst is judged against the old value. The new value applies from
+       the cycle after the write, and the old one is always the more cautious.
+   * - Buffer read and sink write on the same RAM bank
+     - The read goes first, and the write follows one cycle later.
+   * - Buffer read of a word the sink overwrites
+     - The old or the new word, whole.
+   * - ``trace_trigger`` while disabled, triggered or frozen
+     - Ignored.
+   * - CLEAR while enabled or not idle
+     - Ignored.
+   * - FN_CTRL CLEAR and a counter increment in one cycle
+     - The counter holds that cycle's increment.
+   * - ``sec_dbg_en`` falls while a record streams to the sink
+     - The record completes, and the rest of its source is flushed if a
+       tagged record waits.
+   * - A push in the cycle ``sec_dbg_en`` falls, on a flushed source
+     - Dropped and counted.
+   * - FN_WEIGHT written during a round
+     - Applies from the next grant.
+   * - SNK_SHARE written while beats flow
+     - Applies at once, with the bucket clipped to the new depth.
+
+Registers
+---------
+
+All registers are 32 bits wide at 4-byte aligned addresses. Unlisted bits
+read 0 and ignore writes. An address that no register block decodes
+completes with ``pslverr`` (or the error status of a TAP access). Access
+types: RW read and write, RO read only, W1 write 1 to act (reads 0), W1C
+write 1 to clear. Registers marked shadowed are written to a shadow copy and
+take effect at a commit. Every register is cleared by the debug reset, and
+none by the functional reset.
+
+.. list-table:: Register blocks
+   :header-rows: 1
+
+   * - Base
+     - Block
+   * - ``0x0000``
+     - global control
+   * - ``0x0100``
+     - run control and time
+   * - ``0x0200``
+     - trace funnel
+   * - ``0x0400``
+     - trace sink
+   * - ``0x1000 + 0x200 * p``
+     - port ``p``, registers and filters
+   * - ``0x1100 + 0x200 * p``
+     - port ``p``, event unit
+
+Register access
+~~~~~~~~~~~~~~~
+
+Every register is reached through the internal register bus, whose only master is
+``nd_config_regs``. Two requesters share it: the APB4 slave and the TAP window. The bus
+carries one access at a time. A new access is granted only when the previous one has left
+the bus, and when APB and the TAP wait in the same cycle, the side that was not served
+last goes first. After a debug reset the APB counts as served last, so the TAP wins the
+first tie. An access is never interrupted.
+
+Every access takes five cycles from grant to response. The request is on the bus in the
+cycle after the grant, every target answers two cycles later, and the ORed answer is
+registered once. For APB this means a transfer whose setup phase finds the bus free ends
+with PREADY in the fourth access cycle (three wait states). A transfer that loses the
+bus to a TAP access waits four more cycles.
+
+.. list-table:: APB4 behaviour
+   :header-rows: 1
+
+   * - Item
+     - Rule
+   * - Start
+     - A transfer is taken on PSEL. PENABLE is not needed to start it, so a transfer that
+       was already in its access phase when the debug reset ended is served normally.
+   * - PADDR
+     - 16-bit byte address. Bits 1:0 are ignored.
+   * - PSTRB
+     - Byte enables for every writable bit, command bits included. A lane whose strobe is
+       low is left unchanged (for command registers, treated as zero).
+   * - PPROT
+     - PPROT[1] low marks a secure access. PPROT[0] and PPROT[2] are ignored.
+   * - PSLVERR
+     - Given with PREADY when no target answers the address (no region decodes it). A read
+       or write of an unused or read-only offset inside a region is answered, ignored and
+       reads as zero, with no error.
+   * - PRDATA
+     - Read data. Zero with PSLVERR.
+   * - Debug reset
+     - While dbg_rst_n is low, PREADY stays low and no transfer completes.
+
+Addresses without a target return PSLVERR. These are 0x0500 to 0x0FFF and everything
+from ``0x1000 + 0x200 * NUM_PORTS`` up (0x3000 with 16 ports).
+
+Global registers (0x0000 to 0x00FF)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All registers below are cleared by the debug reset only. Unused offsets read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ID
+     - 31:0
+     - RO
+     - 0x4E440100
+     - Identification value
+   * - 0x004
+     - PARAMS
+     - 7:0 / 11:8 / 15:12 / 23:16
+     - RO
+     - NUM_PORTS / 4 / NUM_CLUSTERS / 48
+     - Ports, filters per port, cluster halt lines, time width. Default 0x00304410
+   * - 0x008
+     - DBG_CTRL
+     - 0 DBG_EN
+     - RW
+     - 0
+     - Debug enable, gated by the dbgen pin
+   * -
+     -
+     - 1 SEC_EN
+     - RW, secure write only
+     - 0
+     - Secure debug enable, gated by spiden and by the effective debug enable. A
+       non-secure write (PPROT[1] high, and every TAP write) leaves it unchanged, for set
+       and clear alike.
+   * -
+     -
+     - 2 FN_RST_REQ
+     - RW
+     - 0
+     - Drives fn_rst_req as a level until it is written back to zero
+   * - 0x00C
+     - DBG_STATUS
+     - 0 / 1 / 2 / 3 / 4
+     - RO
+     - 0
+     - dbgen pin, spiden pin, effective dbg_en, effective sec_dbg_en, fn_rst_active.
+       Pins are shown after their two-flop synchronizer.
+   * - 0x010
+     - COMMIT
+     - P-1:0
+     - W1, reads 0
+     - 0
+     - Port mask. A one pulses commit[p] in the cycle after the bus cycle of the write.
+   * - 0x014
+     - COMMIT_PENDING
+     - P-1:0
+     - RO
+     - 0
+     - Commit of port p waiting for its boundary
+
+The effective enables are dbg_en = DBG_EN and dbgen, and sec_dbg_en = SEC_EN and spiden
+and dbg_en. Both are flop outputs. dbg_en follows a DBG_CTRL write two cycles after the
+bus cycle of the write, and a change of the dbgen pin three cycles after it is sampled.
+
+Port registers (port block + 0x000 to 0x0FF)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Port p's block starts at 0x1000 + p * 0x200. Its event unit occupies the upper half of
+the block. Every register is cleared by the debug reset only and resets to zero.
+Registers marked shadowed are written to a shadow copy and read back the shadow, and
+the port uses the active copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Meaning
+   * - 0x000
+     - PORT_RC
+     - 1:0 GRAN
+     - RW, not shadowed
+     - Granularity (0 beat, 1 burst, 2 transaction). Applies at the shell's next stop or
+       step. The value 3 is reserved.
+   * - 0x004
+     - PORT_STATUS
+     - 0 / 1 / 2 / 3
+     - RO
+     - Shell stopped, settled, quiescent, step pending
+   * -
+     -
+     - 9:4
+     - RO
+     - Shell wait bits: AW, W pending, AR, open burst, writes outstanding, reads
+       outstanding
+   * -
+     -
+     - 12 / 13 / 14 / 15
+     - RO
+     - Commit pending, monitor idle, event unit idle, encoder idle
+   * - 0x008
+     - PORT_TRACE
+     - 3:0 / 4 / 5 / 7:6
+     - RW, shadowed
+     - Trace enable per filter, first data beat in records, statistics filter enable,
+       statistics filter select
+   * - 0x00C
+     - PORT_HIST
+     - 15:0 / 19:16
+     - RW, shadowed
+     - Latency histogram base, bin width shift
+   * - 0x010
+     - PORT_UNTRACKED
+     - 31:0
+     - RO
+     - Untracked commands (monitor count)
+
+Filter f (0 to 3) occupies 0x040 + f * 0x030. All filter registers are RW and shadowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+   * - +0x00
+     - FLT_CTRL
+     - 0 EN, 1 ADDR_EN, 2 DATA_EN, 3 ID_EN, 4 DIR_EN, 5 PROT_EN, 6 DIR (1 write),
+       10:8 PROT_VAL, 14:12 PROT_MASK, 21:16 ID_VAL, 29:24 ID_MASK
+   * - +0x04 / +0x08
+     - FLT_ADDR_LO / FLT_ADDR_HI
+     - Inclusive address range
+   * - +0x0C / +0x10
+     - FLT_DATA_LO / FLT_DATA_HI
+     - Data value, bits 31:0 and 63:32
+   * - +0x14 / +0x18
+     - FLT_MASK_LO / FLT_MASK_HI
+     - Data mask, bits 31:0 and 63:32
+   * - +0x1C
+     - FLT_THRESH
+     - Match count threshold
+   * - +0x20
+     - FLT_ACTION
+     - 0 stop, 1 halt, 2 interrupt, 3 trace trigger
+
+Commit
+^^^^^^
+
+A COMMIT write sets the port's pending flag in the cycle after the commit pulse. The
+whole shadow set (filters, PORT_TRACE, PORT_HIST) is copied to the active set at the end
+of the first cycle in which the flag is set and mon_idle, ev_idle and enc_idle are all
+high. The flag clears with the copy, and the new set is in use from the next cycle. The
+copy takes the shadow as it stands in the copy cycle. So a shadow write made while the
+commit is pending is part of the copy, except a write that lands in the copy cycle
+itself, which stays in the shadow until the next commit. A commit pulse that arrives in
+a copy cycle leaves the flag set, and a second copy follows. During a global stop a port
+may not drain, and its commit then waits for continue.
+
+Run-control registers (0x0100 to 0x01FF)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stop network merges every source into one stop, continue and step decision per
+cycle (the merge cycle), registers it once, and delivers it through one flop per shell.
+So every enabled shell acts in the same cycle. The stages line up with the match
+pipeline as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 3
+     - Event unit sets its trigger flop (ev_trig_*) at the end of the cycle
+   * - 4
+     - Merge of all sources, global stop registered at the end of the cycle
+   * - 5
+     - rc_stop[p] = stop and RC_PORT_EN[p] registered at the end of the cycle
+   * - 6
+     - Shells block, RC_STOP_TIME is the global time of this cycle
+
+Sources and their paths into the merge cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Enable
+     - Reaches the merge
+   * - ev_trig_stop / halt / irq / trace of any port
+     - RC_SRC_EN[0]
+     - In the cycle after the trigger flop is set
+   * - halt_in[c] rising edge
+     - RC_SRC_EN[1 + c]
+     - Two-flop synchronizer, then edge detect: two or three cycles after the change
+   * - dbg_req rising edge
+     - RC_SRC_EN[NUM_CLUSTERS + 1]
+     - As halt_in
+   * - RC_CMD write
+     - always enabled
+     - In the cycle after the bus cycle of the write, so shells act three cycles after it
+
+Rules:
+
+* Stop beats continue and continue beats step. A losing request is dropped, not
+  deferred. This holds for sources meeting in one merge cycle and for several bits set
+  in one RC_CMD write.
+* A stop while the network is already stopped is delivered to the shells again but
+  changes neither RC_STOP_SRC, RC_STOP_TIME nor RC_IRQ_STATUS[1].
+* rc_continue[p] = continue and RC_PORT_EN[p]. rc_step[p] = step and RC_STEP_MASK[p] and
+  RC_PORT_EN[p]. RC_PORT_EN and RC_STEP_MASK are sampled in the fan-out cycle (cycle 5).
+* halt_req[c] is set in cycle 6 of a stop when RC_HALT_CTRL.HALT_ON_STOP[c] is set, and in
+  cycle 6 of a trigger with the halt action when RC_HALT_CTRL.HALT_ON_TRIG[c] is set. It is
+  cleared when a continue is delivered. A set and a clear in one cycle leave it set.
+* trace_trigger is a one-cycle pulse in cycle 5 for any ev_trig_trace.
+* irq = OR of (RC_IRQ_STATUS and RC_IRQ_EN), registered. RC_IRQ_STATUS[0] is set by a
+  trigger with the interrupt action, RC_IRQ_STATUS[1] by a stop that stops a running
+  network. Write-1-to-clear. A new event in the same cycle as the clear keeps the bit.
+* Halt inputs and the pin act on edges only. A line that is already high when its
+  enable, dbg_en or the reset goes away gives no stop.
+* With dbg_en low no stop, continue, step, halt request, interrupt or trace trigger
+  leaves the network, sources and commands are dropped, and the stopped state and the
+  halt requests are cleared. The shells see dbg_en low and release a stop themselves.
+  Sticky status bits are kept.
+
+.. list-table:: Run-control registers (all cleared by the debug reset only)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x100
+     - RC_CMD
+     - 0 STOP, 1 CONTINUE, 2 STEP
+     - W1, reads 0
+     - 0
+     - Commands
+   * - 0x104
+     - RC_PORT_EN
+     - P-1:0
+     - RW
+     - all ones
+     - Ports that receive stop, continue and step (rc_port_en)
+   * - 0x108
+     - RC_STEP_MASK
+     - P-1:0
+     - RW
+     - all ones
+     - Ports that a STEP command steps
+   * - 0x10C
+     - RC_SRC_EN
+     - 0 / NUM_CLUSTERS:1 / NUM_CLUSTERS+1
+     - RW
+     - all ones
+     - Port triggers, halt inputs, debug request pin
+   * - 0x110
+     - RC_HALT_CTRL
+     - NUM_CLUSTERS-1:0 HALT_ON_STOP, 8+NUM_CLUSTERS-1:8 HALT_ON_TRIG
+     - RW
+     - 0 / all ones
+     - Clusters halted by a stop, clusters halted by a trigger with the halt action
+   * - 0x114
+     - RC_STATUS
+     - 0 / 1 / 2 / 3
+     - RO
+     - 0
+     - Stopped, all enabled ports stopped, all enabled ports settled, irq
+   * -
+     -
+     - 4
+     - W1C
+     - 0
+     - A trace trigger has fired
+   * - 0x118
+     - RC_STOP_SRC
+     - 15:0 / 19:16 / 20 / 21
+     - RO
+     - 0
+     - Every source that fired in the merge cycle of the last stop: ports, halt inputs,
+       pin, command
+   * - 0x11C / 0x120
+     - RC_STOP_TIME_LO / HI
+     - 31:0 / 15:0
+     - RO
+     - 0
+     - Global time of the first blocked cycle of the last stop
+   * - 0x124
+     - RC_STOPPED
+     - P-1:0
+     - RO
+     - 0
+     - Shell stopped bits
+   * - 0x128
+     - RC_SETTLED
+     - P-1:0
+     - RO
+     - 0
+     - Shell settled bits
+   * - 0x12C
+     - RC_STEP_PENDING
+     - P-1:0
+     - RO
+     - 0
+     - Shell step pending bits
+   * - 0x130
+     - RC_IRQ_STATUS
+     - 0 / 1
+     - W1C
+     - 0
+     - Trigger with interrupt action, stop
+   * - 0x134
+     - RC_IRQ_EN
+     - 1:0
+     - RW
+     - 0
+     - Interrupt enables
+   * - 0x138
+     - TIME_LO
+     - 31:0
+     - RO
+     - 0
+     - Global time, bits 31:0. A read captures bits 47:32 for TIME_HI.
+   * - 0x13C
+     - TIME_HI
+     - 15:0
+     - RO
+     - 0
+     - Bits 47:32 captured by the last TIME_LO read
+   * - 0x140
+     - RC_QUIESCENT
+     - P-1:0
+     - RO
+     - 0
+     - Shell quiescent bits
+
+APB and the TAP share the TIME_HI capture, so a TIME_LO read by one of them between the
+other's TIME_LO and TIME_HI reads changes the value the other sees.
+
+Event unit registers (port block + 0x100 to 0x1FF)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+
+Offsets are from the port block. Every register is 32 bits. A write to a read-only offset, or to
+an unmapped offset inside 0x100 to 0x1FF, is accepted and ignored, and an unmapped offset reads
+0.
+
+.. list-table:: Event unit registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x100
+     - EV_CTRL
+     - W1
+     - 0
+     - bit 0 SNAPSHOT, bit 1 CLEAR, reads 0
+   * - 0x104 + 4f
+     - EV_MATCH[f]
+     - RO, live
+     - 0
+     - match counter of filter f (0 to 3)
+   * - 0x114, 0x118
+     - EV_CYCLES_LO, _HI
+     - RO, snapshot
+     - 0
+     - total cycles, bits 31:0 and 47:32
+   * - 0x11C, 0x120
+     - EV_BUSY_LO, _HI
+     - RO, snapshot
+     - 0
+     - busy cycles, bits 31:0 and 47:32
+   * - 0x124
+     - EV_RLAT_MIN
+     - RO, snapshot
+     - 0xFFFFFFFF
+     - read latency minimum
+   * - 0x128
+     - EV_RLAT_MAX
+     - RO, snapshot
+     - 0
+     - read latency maximum
+   * - 0x12C, 0x130
+     - EV_RLAT_SUM_LO, _HI
+     - RO, snapshot
+     - 0
+     - read latency sum, bits 31:0 and 47:32
+   * - 0x134
+     - EV_RLAT_COUNT
+     - RO, snapshot
+     - 0
+     - read completions counted
+   * - 0x138 to 0x148
+     - EV_WLAT_*
+     - RO, snapshot
+     - as read
+     - write latency set, same layout as the read set
+   * - 0x14C
+     - EV_CRC
+     - RO, snapshot
+     - 0
+     - CRC-32 signature
+   * - 0x150
+     - EV_TRIG_STATUS
+     - RO, live
+     - 0
+     - bit f set when filter f has fired since the last clear
+   * - 0x180 + 4b
+     - EV_RHIST[b]
+     - RO, snapshot
+     - 0
+     - read histogram bin b (0 to 15)
+   * - 0x1C0 + 4b
+     - EV_WHIST[b]
+     - RO, snapshot
+     - 0
+     - write histogram bin b (0 to 15)
+
+Debug access port
+-----------------
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register and no boundary-scan
+register. TDO changes on the falling edge of TCK and tdo_en is high in Shift-IR and
+Shift-DR. Test-Logic-Reset (by trst_n or by TMS) selects IDCODE.
+
+.. list-table:: Instructions (IR capture value 0b0001)
+   :header-rows: 1
+
+   * - Code
+     - Instruction
+     - Data register
+   * - 0b0001
+     - IDCODE
+     - 32 bits, 0x14E44001 (version 1, part 0x4E44, manufacturer field zero, bit 0 set).
+       The value is the IDCODE_VALUE parameter of nd_tap.
+   * - 0b1000
+     - DBG_ACCESS
+     - 50-bit register window, below
+   * - 0b1111 and every other code
+     - BYPASS
+     - 1 bit, captures 0
+
+Bits are shifted LSB first.
+
+.. list-table:: DBG_ACCESS data register
+   :header-rows: 1
+
+   * - Bits
+     - Shifted in
+     - Shifted out (captured at Capture-DR)
+   * - 0
+     - GO: issue an access at Update-DR
+     - BUSY: the previous access has not finished
+   * - 1
+     - WRITE
+     - ERROR
+   * - 17:2
+     - ADDR, byte address (bits 1:0 ignored)
+     - zero
+   * - 49:18
+     - WDATA
+     - RDATA of the last completed access, zero when BUSY
+
+A scan with GO set issues one access at Update-DR, and the next scan returns its result.
+A read therefore takes two scans, and the second scan can carry the next access. TAP
+accesses are never secure and always write all four bytes.
+
+A scan that captures BUSY, or that captures while the TCK side is in debug reset, issues
+nothing at its Update-DR, whatever GO says. ERROR is set when the last access found no
+target, when a debug reset has happened since the last completed access (an access in
+flight at the reset is lost), and while the TCK side is in debug reset.
+
+The crossing uses a request toggle on TCK and an acknowledge toggle on clk, each seen by
+the other side through a two-flop nd_sync. The clk side performs the access on
+nd_config_regs' TAP port. Both toggles and the request payload are cleared by the debug
+reset (released into TCK by its own nd_rst_sync), never by trst_n, so a TAP reset alone
+cannot create a request. The TCK side leaves the debug reset three TCK edges after
+dbg_rst_n rises (two synchronizer flops and a ready flop), and a scan that captures
+before that reports ERROR and issues nothing.
+
+Run-Test/Idle between accesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At 24 MHz TCK a debugger must spend at least 5 TCK cycles in Run-Test/Idle between the
+Update-DR of one DBG_ACCESS scan and the Select-DR-Scan of the next, so that the next
+scan never reports BUSY. The access completes at most 13 clk cycles (135 ns) after
+Update-DR: up to three cycles in the request synchronizer (one for metastability), one
+to start, four behind an APB access that holds the bus, and five for the access. The
+acknowledge then needs up to three TCK edges through its synchronizer before Capture-DR,
+which comes two edges after Run-Test/Idle is left. Going straight from Update-DR to
+Select-DR-Scan always reports BUSY. At a slower TCK fewer cycles are needed.
+The count is of TCK cycles spent in Run-Test/Idle. OpenOCD's ``drscan`` already
+ends with one of them, so ``runtest 4`` after each scan meets the rule.
