@@ -791,8 +791,8 @@ Record types
 The time delta is the completion time minus the port's time base. The
 address delta is AxADDR minus the port's address base, modulo 2^32. The
 latency is the completion time minus the command's handshake time,
-saturating at 2^32 - 1. In a redacted record the address, the address delta
-and the data are zero, and no data word is added.
+saturating at 2^32 - 1. In a redacted record the address and the address delta
+are zero, and a data word, if the port adds one, is zero too.
 
 Blocks
 ~~~~~~
@@ -1346,7 +1346,10 @@ the bus, and when APB and the TAP wait in the same cycle, the side that was not 
 last goes first. After a debug reset the APB counts as served last, so the TAP wins the
 first tie. An access is never interrupted.
 
-Every access takes five cycles from grant to response. The request is on the bus in the
+Every access takes five cycles from grant to response. For a write whose APB
+transfer completes (PREADY high) in cycle k, the register bus carries it in cycle
+k-3, the register holds the new value from cycle k-2, the effective ``dbg_en``
+follows in cycle k-1, and an ``RC_CMD`` stop blocks the shells from cycle k. The request is on the bus in the
 cycle after the grant, every target answers two cycles later, and the ORed answer is
 registered once. For APB this means a transfer whose setup phase finds the bus free ends
 with PREADY in the fourth access cycle (three wait states). A transfer that loses the

@@ -1,0 +1,1177 @@
+#!/usr/bin/env python3
+"""Compare a top-level run's logs against the reference model."""
+
+import argparse
+import heapq
+import os
+import sys
+from dataclasses import dataclass, field
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import nd_model as m  # noqa: E402
+import nd_records as r  # noqa: E402
+
+NUM_PORTS = 16
+NUM_CLUSTERS = 4
+
+# Register blocks
+REG_DBG_CTRL = 0x0008
+REG_COMMIT = 0x0010
+REG_RC_CMD = 0x0100
+REG_RC_PORT_EN = 0x0104
+REG_RC_SRC_EN = 0x010C
+REG_RC_HALT_CTRL = 0x0110
+REG_RC_IRQ_EN = 0x0134
+REG_TIME_LO = 0x0138
+REG_RC_STOP_SRC = 0x0118
+REG_RC_STOP_TIME_LO = 0x011C
+REG_RC_STOP_TIME_HI = 0x0120
+REG_FN_CTRL = 0x0210
+REG_FN_LOSS = 0x0240
+REG_FN_RECORDS = 0x0280
+REG_SNK_RING_SIZE = 0x0414
+REG_PORT = 0x1000
+PORT_STRIDE = 0x200
+PORT_RC = 0x000
+PORT_TRACE = 0x008
+PORT_HIST = 0x00C
+PORT_UNTRACKED = 0x010
+FLT_BASE = 0x040
+FLT_STRIDE = 0x030
+EV_CTRL = 0x100
+EV_MATCH = 0x104
+EV_CYCLES_LO = 0x114
+EV_BUSY_LO = 0x11C
+EV_RLAT = 0x124
+EV_WLAT = 0x138
+EV_CRC = 0x14C
+EV_TRIG_STATUS = 0x150
+EV_RHIST = 0x180
+EV_WHIST = 0x1C0
+
+BUFFER_WORDS = 4096
+ID_VALUE = 0x4E440100
+
+# Register timing, in log cycles, for an APB transfer whose PREADY cycle is k: the
+# register bus request is in k - 3, a write acts on the inputs of k - 2, dbg_en
+# follows DBG_CTRL in k - 1 and an RC_CMD stop blocks the shells from k.
+REG_DELAY = -2
+DBG_EN_DELAY = -1
+COMMIT_DELAY = -1
+CMD_STOP_DELAY = 0
+PIN_DBG_DELAY = 3      # dbgen and spiden reach dbg_en three cycles after the sampling edge
+PIN_STOP_DELAY = 4     # halt and pin edges block two or three cycles after the merge
+SNAPSHOT_CUT = 6       # a snapshot written in PREADY cycle k holds handshakes up to k - 6
+CLEAR_CUT = 5          # a clear discards handshakes up to k - 5
+
+# Timing the specification leaves open
+COMMIT_DRAIN = 6       # cycles after a port's last activity before a commit can copy
+LOSS_WINDOW = 4        # cycles of slack when placing untracked and reset losses
+READ_SETTLE = 8        # live counters are compared only this far from any match
+SETTLE_LAG = 12        # event unit work runs this many cycles behind the replay
+
+
+class Mismatch(Exception):
+    def __init__(self, cycle, expected, seen, what=""):
+        super().__init__("%s" % what)
+        self.cycle = cycle
+        self.expected = expected
+        self.seen = seen
+        self.what = what
+
+
+@dataclass
+class PortRegs:
+    shadow: dict = field(default_factory=dict)
+    active: dict = field(default_factory=dict)
+    commit_at: int = -1
+    gran: int = 0
+
+
+class Env:
+    """Register state as the model sees it, in cycle order."""
+
+    def __init__(self):
+        self.ports = [PortRegs() for _ in range(NUM_PORTS)]
+        self.reset_regs()
+        self.dbgen_pin = 1
+        self.spiden_pin = 1
+        self.cache = {}
+
+    def reset_regs(self):
+        for regs in self.ports:
+            regs.shadow = {}
+            regs.active = {}
+            regs.commit_at = -1
+            regs.gran = 0
+        self.dbg_ctrl = 0
+        self.rc_port_en = 0xFFFF
+        self.rc_src_en = 0x3F
+        self.ring_size = 12
+        self.cache = {}
+
+    def dbg_en(self, cycle=None):
+        return bool(self.dbg_ctrl & 1) and bool(self.dbgen_pin)
+
+    def sec_en(self, cycle=None):
+        return self.dbg_en() and bool(self.dbg_ctrl & 2) and bool(self.spiden_pin)
+
+    def _value(self, port, offset):
+        return self.ports[port].active.get(offset, 0)
+
+    def filters(self, port, cycle=None):
+        if port in self.cache:
+            return self.cache[port]
+        trace = self._value(port, PORT_TRACE)
+        out = []
+        for f in range(m.NUM_FILTERS):
+            base = FLT_BASE + FLT_STRIDE * f
+            ctrl = self._value(port, base)
+            cfg = m.FilterConfig(
+                en=bool(ctrl & 1), addr_en=bool(ctrl & 2), data_en=bool(ctrl & 4),
+                id_en=bool(ctrl & 8), dir_en=bool(ctrl & 16), prot_en=bool(ctrl & 32),
+                dir_write=bool(ctrl & 64), prot_val=(ctrl >> 8) & 7, prot_mask=(ctrl >> 12) & 7,
+                id_val=(ctrl >> 16) & 0x3F, id_mask=(ctrl >> 24) & 0x3F,
+                addr_lo=self._value(port, base + 0x4), addr_hi=self._value(port, base + 0x8),
+                data_val=self._value(port, base + 0xC) | (self._value(port, base + 0x10) << 32),
+                data_mask=self._value(port, base + 0x14) | (self._value(port, base + 0x18) << 32),
+                thresh=self._value(port, base + 0x1C), action=self._value(port, base + 0x20) & 0xF,
+                trace_en=bool((trace >> f) & 1))
+            out.append(cfg)
+        self.cache[port] = out
+        return out
+
+    def trace_data(self, port):
+        return bool((self._value(port, PORT_TRACE) >> 4) & 1)
+
+    def stats(self, port, cycle=None):
+        trace = self._value(port, PORT_TRACE)
+        hist = self._value(port, PORT_HIST)
+        return bool((trace >> 5) & 1), (trace >> 6) & 3, hist & 0xFFFF, (hist >> 16) & 0xF
+
+    def write_port_reg(self, port, offset, data, mask=m.MASK32):
+        regs = self.ports[port]
+        if offset == PORT_RC:
+            regs.gran = ((regs.gran & ~mask) | data) & 3
+        elif offset in (PORT_TRACE, PORT_HIST) or FLT_BASE <= offset < FLT_BASE + 4 * FLT_STRIDE:
+            if offset >= FLT_BASE and (offset - FLT_BASE) % FLT_STRIDE > 0x20:
+                return
+            regs.shadow[offset] = (regs.shadow.get(offset, 0) & ~mask) | data
+
+    def commit(self, port):
+        regs = self.ports[port]
+        regs.active = dict(regs.shadow)
+        regs.commit_at = -1
+        self.cache.pop(port, None)
+
+
+def parse_int(text):
+    return int(text, 16)
+
+
+def read_lines(path):
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip() and not line.startswith("#")]
+
+
+class Checker:
+    def __init__(self, logdir, name):
+        self.logdir = logdir
+        self.name = name
+        self.env = Env()
+        self.ports = [m.PortModel(p, self.env) for p in range(NUM_PORTS)]
+        self.events = [m.EventModel(p, self.env) for p in range(NUM_PORTS)]
+        self.time_zero = 2          # log cycle with time 0 when the bench starts out of reset
+        self.notes = []
+        self.stop_requests = []     # (block cycle, source bit, kind) kind: stop/continue
+        self.dbg_changes = []       # (cycle, enabled)
+        self.sec_changes = []
+        self.reads = []             # (cycle, addr, data, err)
+        self.snapshots = [[] for _ in range(NUM_PORTS)]
+        self.cleared = [0] * NUM_PORTS
+        self.match_cycles = [[] for _ in range(NUM_PORTS)]
+        self.fn_resets = []
+        self.record_context = {}    # txn seq -> (sec_en, trace_data) at completion
+        self.loss_events = [[] for _ in range(NUM_PORTS)]
+        self.checked = {}
+        self.expected_reads = {}
+        self.last_cycle = 0
+        self.seen_matches = [0] * NUM_PORTS
+        self.port_en_changes = [(0, 0xFFFF)]
+        self.busy_cycle = [-1] * NUM_PORTS
+        self.enable_changes = {}
+        self.settle_queue = []
+
+        self.halt_triggers = []
+        self.raw_match_cycles = [[] for _ in range(NUM_PORTS)]
+        self.dbg_reset_cycle = 0
+        self.settle_seq = 0
+        self.time_origins = []
+        self.commit_noted = {}
+        self.fn_windows = []
+        self.seen_done = [0] * NUM_PORTS
+        self.writes_seen = []
+
+    def count(self, what, n=1):
+        self.checked[what] = self.checked.get(what, 0) + n
+
+    def time_of(self, cycle):
+        zero = 2
+        for release, start in self.time_origins:
+            if release > cycle:
+                break
+            zero = start
+        return (cycle - zero) & m.TIME_MASK
+
+    # log replay
+
+    def load(self):
+        ports = read_lines(os.path.join(self.logdir, "ports.log"))
+        cmds = read_lines(os.path.join(self.logdir, "cmds.log"))
+        if ports is None or cmds is None:
+            raise Mismatch(0, "ports.log and cmds.log", "missing in %s" % self.logdir, "logs")
+        self.port_lines = ports
+        self.cmd_lines = cmds
+        trace = read_lines(os.path.join(self.logdir, "trace.log"))
+        self.trace_present = trace is not None
+        self.trace_via = {}
+        for fields in trace or []:
+            if len(fields) == 2:
+                fields = ["APB"] + fields
+            self.trace_via.setdefault(fields[0], []).append((parse_int(fields[1]), parse_int(fields[2])))
+        via = "MEM" if "MEM" in self.trace_via else "APB" if "APB" in self.trace_via else "TAP"
+        self.trace_words = self.trace_via.get(via, [])
+        self.trace_kind = via
+        # an empty trace.log means the bench did not read the trace back
+        self.trace_present = bool(self.trace_words)
+
+    def _cmd_cycle(self, fields):
+        """Replay cycle of a cmds.log line: the cycle its effect starts."""
+        cycle = int(fields[0])
+        op = fields[1]
+        if op in ("APBW", "TAPW"):
+            addr = parse_int(fields[2])
+            if addr == REG_DBG_CTRL:
+                return cycle + DBG_EN_DELAY
+            if addr == REG_COMMIT:
+                return cycle + COMMIT_DELAY
+            return cycle + REG_DELAY
+        if op in ("DBGEN", "SPIDEN"):
+            return cycle + PIN_DBG_DELAY
+        return cycle
+
+    def settle(self, key, order, action):
+        """Queue work that must wait until no functional reset can take back its inputs."""
+        self.settle_seq += 1
+        heapq.heappush(self.settle_queue, (key, order, self.settle_seq, action))
+
+    def _run_settled(self, upto):
+        while self.settle_queue and self.settle_queue[0][0] <= upto:
+            heapq.heappop(self.settle_queue)[3]()
+
+    def run(self):
+        self.load()
+        actions = []
+        for order, fields in enumerate(self.cmd_lines):
+            if fields[1] in ("TEST", "MARK", "END"):
+                continue
+            actions.append((self._cmd_cycle(fields), 0, order, "cmd", fields))
+        for order, fields in enumerate(self.port_lines):
+            actions.append((int(fields[0]), 1, order, "port", fields))
+        actions.sort(key=lambda a: (a[0], a[1], self._port_order(a), a[2]))
+        cycle_now = None
+        cycle_events = {}
+        for cycle, _, _, kind, fields in actions:
+            if cycle != cycle_now:
+                if cycle_now is not None:
+                    self._end_cycle(cycle_now, cycle_events)
+                cycle_now = cycle
+                cycle_events = {}
+                self._run_settled(cycle - SETTLE_LAG)
+                self._try_commits(cycle)
+            self.last_cycle = cycle
+            if kind == "cmd":
+                self._command(int(fields[0]), cycle, fields)
+            else:
+                self._port_event(cycle, fields, cycle_events)
+        if cycle_now is not None:
+            self._end_cycle(cycle_now, cycle_events)
+        self._run_settled(1 << 62)
+
+    @staticmethod
+    def _port_order(action):
+        if action[3] != "port":
+            return 0
+        order = {"AW": 0, "AR": 1, "W": 2, "B": 3, "R": 4, "BLOCK": 5}
+        return order.get(action[4][2], 6)
+
+    def _try_commits(self, cycle):
+        for p in range(NUM_PORTS):
+            regs = self.env.ports[p]
+            if regs.commit_at < 0 or regs.commit_at > cycle:
+                continue
+            port = self.ports[p]
+            if not port.idle():
+                continue
+            gap = cycle - max(port.last_activity, regs.commit_at)
+            if port.last_activity + COMMIT_DRAIN <= cycle:
+                self.env.commit(p)
+                self.notes.append("port %x commit applied by cycle %d" % (p, cycle))
+            elif gap >= 2 and regs.commit_at not in self.commit_noted.setdefault(p, set()):
+                self.commit_noted[p].add(regs.commit_at)
+                self.notes.append("port %x idle gap of %d cycles at %d while a commit is pending, "
+                                  "the copy point is uncertain" % (p, gap, cycle))
+
+    def _set_dbg(self, cycle, value):
+        before = self.env.dbg_en()
+        before_sec = self.env.sec_en()
+        value()
+        after = self.env.dbg_en()
+        if after != before:
+            self.dbg_changes.append((cycle, after))
+        if self.env.sec_en() != before_sec:
+            self.sec_changes.append((cycle, self.env.sec_en()))
+
+    def _command(self, cycle, at, fields):
+        """cycle is the logged cycle, at the replay cycle of its effect."""
+        op = fields[1]
+        if op in ("APBW", "TAPW"):
+            addr = parse_int(fields[2])
+            data = parse_int(fields[3])
+            if op == "APBW":
+                strb, prot, err = parse_int(fields[4]), parse_int(fields[5]), int(fields[6])
+            else:
+                strb, prot, err = 0xF, 2, parse_int(fields[4])
+            if err:
+                return
+            mask = sum(0xFF << (8 * i) for i in range(4) if (strb >> i) & 1)
+            secure = op == "APBW" and not (prot >> 1) & 1
+            self.writes_seen.append((cycle, addr))
+            self._reg_write(cycle, at, addr, data, mask, secure)
+        elif op in ("APBR", "TAPR"):
+            addr = parse_int(fields[2])
+            data = parse_int(fields[3])
+            err = int(fields[5]) if op == "APBR" else parse_int(fields[4])
+            self.reads.append((cycle, op, addr, data, err))
+            if op == "APBR":
+                self._observe_read(cycle, addr)
+        elif op == "RST":
+            which, level = fields[2], int(fields[3])
+            if which == "DBG":
+                if level == 0:
+                    self._set_dbg(cycle, self._debug_reset)
+                else:
+                    self.time_zero = cycle + 2
+                    self.time_origins.append((cycle, cycle + 2))
+            elif which == "FN":
+                if level == 1:
+                    self.fn_windows.append((self.fn_resets[-1] if self.fn_resets else 0, cycle + 2))
+                if level == 0:
+                    self.fn_resets.append(cycle)
+                    for port in self.ports:
+                        before = len(port.reset_lost)
+                        port.on_fn_reset(cycle)
+                        for c, txn in port.reset_lost[before:]:
+                            self.loss_events[port.port].append((c, txn, True))
+        elif op == "PIN":
+            if int(fields[2]) == 1:
+                self._request(cycle + PIN_STOP_DELAY, 20, "stop", 5)
+        elif op == "HALT":
+            cluster, level = int(fields[2]), int(fields[3])
+            if level == 1:
+                self._request(cycle + PIN_STOP_DELAY, 16 + cluster, "stop", 1 + cluster)
+        elif op == "DBGEN":
+            self._set_dbg(at, lambda v=int(fields[2]): setattr(self.env, "dbgen_pin", v))
+        elif op == "SPIDEN":
+            self._set_dbg(at, lambda v=int(fields[2]): setattr(self.env, "spiden_pin", v))
+
+    def _request(self, block_cycle, bit, kind, enable_bit):
+        """A stop network request from an enabled source; the enable is sampled when it fires."""
+        if enable_bit is not None and not (self.env.rc_src_en >> enable_bit) & 1:
+            return
+        if not self.debug_enabled(block_cycle - 2):
+            return
+        self.stop_requests.append((block_cycle, bit, kind, None))
+
+    def port_enabled(self, port, cycle):
+        value = 0xFFFF
+        for when, mask in self.port_en_changes:
+            if when > cycle:
+                break
+            value = mask
+        return bool((value >> port) & 1)
+
+    def debug_enabled(self, cycle):
+        state = False
+        for when, enabled in self.dbg_changes:
+            if when > cycle:
+                break
+            state = enabled
+        return state
+
+    def _debug_reset(self):
+        self.dbg_reset_cycle = self.last_cycle
+        self.env.reset_regs()
+        self.port_en_changes.append((self.last_cycle, 0xFFFF))
+        for ev in self.events:
+            ev.clear()
+        self.cleared = [self.last_cycle] * NUM_PORTS
+
+    def _reg_write(self, written, cycle, addr, data, mask, secure):
+        """Apply a register write logged in cycle written, in the cycle it takes effect."""
+        env = self.env
+        data &= mask
+        if addr == REG_DBG_CTRL:
+            new = (env.dbg_ctrl & ~mask) | (data & 0x5)
+            new = (new & ~2) | ((data & 2) if secure and mask & 2 else env.dbg_ctrl & 2)
+            self._set_dbg(cycle, lambda: setattr(env, "dbg_ctrl", new))
+        elif addr == REG_COMMIT:
+            for p in range(NUM_PORTS):
+                if (data >> p) & 1:
+                    env.ports[p].commit_at = cycle
+        elif addr == REG_RC_CMD:
+            if data & 1:
+                self._request(written + CMD_STOP_DELAY, 21, "stop", None)
+            if data & 2:
+                self._request(written + CMD_STOP_DELAY, 21, "continue", None)
+            if data & 4:
+                self._request(written + CMD_STOP_DELAY, 21, "step", None)
+        elif addr == REG_RC_PORT_EN:
+            env.rc_port_en = ((env.rc_port_en & ~mask) | data) & 0xFFFF
+            self.port_en_changes.append((cycle, env.rc_port_en))
+        elif addr in (REG_RC_IRQ_EN, REG_RC_HALT_CTRL):
+            self.enable_changes.setdefault(addr, []).append((cycle, data & (0x3 if addr == REG_RC_IRQ_EN else 0xF)))
+        elif addr == REG_RC_SRC_EN:
+            env.rc_src_en = ((env.rc_src_en & ~mask) | data) & 0x3F
+        elif addr == REG_SNK_RING_SIZE:
+            env.ring_size = ((env.ring_size & ~mask) | data) & 0x1F
+        elif addr >= REG_PORT:
+            port = (addr - REG_PORT) // PORT_STRIDE
+            offset = (addr - REG_PORT) % PORT_STRIDE
+            if port >= NUM_PORTS:
+                return
+            if offset == EV_CTRL:
+                if data & 1:
+                    cut = written - SNAPSHOT_CUT
+                    self.settle(cut, 1, lambda c=cut, p=port: self._snapshot(c, p))
+                if data & 2:
+                    cut = written - CLEAR_CUT
+                    self.settle(cut, 2, lambda c=cut, p=port: self._clear(c, p))
+            elif offset < EV_CTRL:
+                env.write_port_reg(port, offset, data, mask)
+                env.cache.pop(port, None)
+
+    def _clear(self, cycle, port):
+        self.events[port].clear()
+        self.cleared[port] = cycle + 1
+
+    def _snapshot(self, cycle, port):
+        ev = self.events[port]
+        snap = {EV_CRC: ev.crc}
+        for base, stats in ((EV_RLAT, ev.read), (EV_WLAT, ev.write)):
+            snap[base] = stats.minimum
+            snap[base + 4] = stats.maximum
+            snap[base + 8] = stats.total & m.MASK32
+            snap[base + 12] = stats.total >> 32
+            snap[base + 16] = stats.count
+        for b in range(m.HIST_BINS):
+            snap[EV_RHIST + 4 * b] = ev.read.hist[b]
+            snap[EV_WHIST + 4 * b] = ev.write.hist[b]
+        snap["uncertain"] = ev.uncertain
+        snap["cycle"] = cycle
+        snap["busy"] = ev.busy
+        snap["cleared"] = self.cleared[port]
+        self.snapshots[port].append(snap)
+
+    def enabled_cycles(self, start, end):
+        """Cycles in [start, end) with debug enabled."""
+        total = 0
+        state = False
+        last = start
+        for when, enabled in self.dbg_changes:
+            when = max(when, start)
+            if when >= end:
+                break
+            if state:
+                total += when - last
+            last = when
+            state = enabled
+        if state:
+            total += end - last
+        return total
+
+    def _port_event(self, cycle, fields, cycle_events):
+        if fields[1] in ("snk", "top"):
+            return
+        port = int(fields[1], 16)
+        op = fields[2]
+        model = self.ports[port]
+        values = [parse_int(x) for x in fields[3:]] if op != "BLOCK" else fields[3:]
+        cycle_events.setdefault(port, []).append((op, values))
+        before = len(model.untracked_lost)
+        if op == "AW":
+            model.on_aw(cycle, *values[:6])
+        elif op == "AR":
+            model.on_ar(cycle, *values[:6])
+        elif op == "W":
+            model.on_w(cycle, values[0], values[1], values[2])
+        elif op == "R":
+            model.on_r(cycle, values[0], values[1], values[2], values[3])
+        elif op == "B":
+            model.on_b(cycle, values[0], values[1])
+        if op in ("W", "R") and self.env.dbg_en() and self.busy_cycle[port] != cycle:
+            self.busy_cycle[port] = cycle
+            self.settle(cycle, 0, lambda c=cycle, p=port: self.events[p].on_beat(c))
+        for c, txn in model.untracked_lost[before:]:
+            self.loss_events[port].append((c, txn, txn.tracked is False))
+
+    def _end_cycle(self, cycle, cycle_events):
+        for port, model in enumerate(self.ports):
+            if port not in cycle_events:
+                continue
+            matches = model.matches[self.seen_matches[port]:]
+            self.seen_matches[port] = len(model.matches)
+            if matches:
+                self.raw_match_cycles[port].append(cycle)
+            done = model.completions[self.seen_done[port]:]
+            self.seen_done[port] = len(model.completions)
+            done.sort(key=lambda t: (not t.write, t.seq))
+            for txn in done:
+                self.record_context[(port, txn.seq)] = (self.env.sec_en(), self.env.trace_data(port))
+            if matches or done:
+                self.settle(cycle, 0, lambda c=cycle, p=port, x=matches, d=done: self._deliver(c, p, x, d))
+
+    def _deliver(self, cycle, port, matches, done):
+        """Matches and completions of one handshake cycle reach the event unit."""
+        ev = self.events[port]
+        matches = [x for x in matches if not x.dropped]
+        if matches:
+            self.match_cycles[port].append(cycle)
+            before = len(ev.triggers)
+            ev.on_matches(cycle, matches)
+            for trig in ev.triggers[before:]:
+                if (trig.action >> m.ACT_STOP) & 1:
+                    self._request(cycle + m.STOP_LATENCY, port, "stop", 0)
+                if (trig.action >> m.ACT_HALT) & 1 and self.env.rc_src_en & 1 and self.debug_enabled(cycle + 4):
+                    self.halt_triggers.append(cycle + m.STOP_LATENCY)
+        for txn in done:
+            if not txn.lost and self.env_dbg_at(cycle):
+                ev.on_completion(cycle, txn)
+
+    def env_dbg_at(self, cycle):
+        return self.debug_enabled(cycle)
+
+    def _observe_read(self, cycle, addr):
+        """Record what the model predicts for a register read in this cycle."""
+        index = len(self.reads) - 1
+        expect = None
+        if addr == 0x0000:
+            expect = ("exact", ID_VALUE)
+        elif addr == 0x0004:
+            expect = ("exact", NUM_PORTS | (m.NUM_FILTERS << 8) | (NUM_CLUSTERS << 12) | (48 << 16))
+        elif addr == REG_DBG_CTRL and not self._recent_write(cycle, REG_DBG_CTRL):
+            expect = ("exact", self.env.dbg_ctrl & 7)
+        elif addr == REG_RC_PORT_EN and not self._recent_write(cycle, addr):
+            expect = ("exact", self.env.rc_port_en)
+        elif addr == REG_RC_SRC_EN and not self._recent_write(cycle, addr):
+            expect = ("exact", self.env.rc_src_en)
+        elif addr == REG_TIME_LO:
+            # sampled on the register bus a few cycles before PREADY
+            low, high = self.time_of(cycle - 6), self.time_of(cycle)
+            if low >> 32 == high >> 32:
+                expect = ("range", low & m.MASK32, high & m.MASK32)
+        elif addr in (REG_RC_STOP_SRC, REG_RC_STOP_TIME_LO, REG_RC_STOP_TIME_HI):
+            self.settle(cycle - READ_SETTLE, 3, lambda: self._set_expect(index, self._stop_source_expect(cycle, addr)))
+        elif REG_PORT <= addr < REG_PORT + NUM_PORTS * PORT_STRIDE:
+            port = (addr - REG_PORT) // PORT_STRIDE
+            offset = (addr - REG_PORT) % PORT_STRIDE
+            if offset == PORT_UNTRACKED:
+                since = self.dbg_reset_cycle
+                untracked = [t.issue for t in self.ports[port].maybe_untracked if t.issue >= since]
+                expect = ("range", sum(1 for c in untracked if c <= cycle - READ_SETTLE), len(untracked))
+            elif offset >= EV_MATCH:
+                self.settle(cycle - READ_SETTLE, 3, lambda: self._set_expect(index, self._event_expect(cycle, port, offset)))
+        if expect is not None:
+            self.expected_reads[index] = expect
+
+    def _set_expect(self, index, expect):
+        if expect is not None:
+            self.expected_reads[index] = expect
+
+    def _event_expect(self, cycle, port, offset):
+        """Event unit registers, evaluated once the inputs up to the read are settled."""
+        quiet = not any(cycle - READ_SETTLE < c <= cycle for c in self.raw_match_cycles[port])
+        ev = self.events[port]
+        if EV_MATCH <= offset < EV_MATCH + 4 * m.NUM_FILTERS:
+            f = (offset - EV_MATCH) // 4
+            if quiet:
+                return ("range", ev.counts[f], min(ev.counts[f] + ev.spare_counts[f], m.MASK32))
+            return None
+        if offset == EV_TRIG_STATUS:
+            return ("exact", ev.trig_status) if quiet and not any(ev.spare_counts) else None
+        if EV_CYCLES_LO <= offset < 0x200:
+            taken = [x for x in self.snapshots[port] if x["cycle"] <= cycle - READ_SETTLE]
+            if taken:
+                return ("snapshot", port, len(taken) - 1, offset)
+            return ("exact", 0xFFFFFFFF if offset in (EV_RLAT, EV_WLAT) else 0)
+        return None
+
+    def _recent_write(self, cycle, addr):
+        return any(c >= cycle - 2 * READ_SETTLE for c, a in self.writes_seen if a == addr)
+
+    def _stop_source_expect(self, cycle, addr):
+        """RC_STOP_SRC and RC_STOP_TIME: the merge cycle of the last running-to-stopped change.
+
+        Pin and halt edges reach the merge two or three cycles after the change, so
+        their requests are tried at both block cycles.
+        """
+        if any(cycle - READ_SETTLE < x[0] <= cycle + 2 for x in self.stop_requests):
+            return None
+        candidates = set()
+        for shift in (0, 1):
+            requests = [(x[0] + shift if 16 <= x[1] <= 20 else x[0],) + x[1:] for x in self.stop_requests]
+            when = self._last_transition(cycle - READ_SETTLE, requests)
+            if when is None:
+                candidates.add(0)
+            elif addr == REG_RC_STOP_SRC:
+                candidates.add(sum(1 << x[1] for x in {(x[0], x[1]) for x in requests
+                                                        if x[0] == when and x[2] == "stop"}))
+            elif addr == REG_RC_STOP_TIME_LO:
+                candidates.add(self.time_of(when) & m.MASK32)
+            else:
+                candidates.add(self.time_of(when) >> 32)
+        return ("set", candidates)
+
+    def _last_transition(self, cycle, requests):
+        """Block cycle of the last stop that found the network running, since the debug reset."""
+        releases = [(when + 1, 21, "continue", None) for when, enabled in self.dbg_changes if not enabled]
+        state = False
+        last = None
+        by_cycle = {}
+        for x in requests + releases:
+            if self.dbg_reset_cycle <= x[0] <= cycle:
+                by_cycle.setdefault(x[0], []).append(x)
+        for when in sorted(by_cycle):
+            kinds = {x[2] for x in by_cycle[when]}
+            if "stop" in kinds:
+                if not state:
+                    last = when
+                state = True
+            elif "continue" in kinds:
+                state = False
+        return last
+
+
+# comparisons
+
+def compare_reads(chk, failures):
+    """Registers the model predicts, checked against every read of them."""
+    for index, (cycle, op, addr, data, err) in enumerate(chk.reads):
+        expect = chk.expected_reads.get(index)
+        if expect is not None and expect[0] == "snapshot":
+            expect, why = snapshot_expect(chk, *expect[1:])
+            if expect is None:
+                chk.notes.append("cycle %d: %s %04x not compared, %s" % (cycle, op, addr, why))
+                continue
+        if expect is not None and not err:
+            chk.count("register reads")
+            kind = expect[0]
+            ok = (data == expect[1] if kind == "exact" else
+                  expect[1] <= data <= expect[2] if kind == "range" else data in expect[1])
+            if not ok:
+                if kind == "exact":
+                    want = "%08x" % expect[1]
+                elif kind == "range":
+                    want = "%x..%x" % (expect[1], expect[2])
+                else:
+                    want = "one of " + ",".join("%x" % v for v in sorted(expect[1]))
+                failures.append((cycle, "%s %04x = %s" % (op, addr, want), "%08x" % data))
+            continue
+
+def snapshot_expect(chk, port, index, offset):
+    """Expected value of a snapshot register, or a note when it is open."""
+    snap = chk.snapshots[port][index]
+    when = snap["cycle"]
+    model = chk.ports[port]
+    if offset in (EV_CYCLES_LO, EV_CYCLES_LO + 4):
+        lo = chk.enabled_cycles(snap["cleared"] + LOSS_WINDOW, when - LOSS_WINDOW)
+        hi = chk.enabled_cycles(snap["cleared"] - LOSS_WINDOW, when + LOSS_WINDOW)
+    elif offset in (EV_BUSY_LO, EV_BUSY_LO + 4):
+        near_before = len(set(c for c in model.beat_cycles if when - LOSS_WINDOW <= c < when))
+        near_after = len(set(c for c in model.beat_cycles if when <= c <= when + LOSS_WINDOW))
+        lo, hi = snap["busy"] - near_before, snap["busy"] + near_after
+    else:
+        if snap["uncertain"]:
+            return None, "tracking of some transaction is free"
+        if any(abs(t.done - when) <= LOSS_WINDOW for t in model.completions):
+            return None, "a completion falls next to the snapshot"
+        return ("exact", snap[offset]), None
+    if offset in (EV_CYCLES_LO, EV_BUSY_LO):
+        if lo >> 32 != hi >> 32:
+            return None, "the low word wraps inside the window"
+        return ("range", lo & m.MASK32, hi & m.MASK32), None
+    return ("range", lo >> 32, hi >> 32), None
+
+
+class TraceChecker:
+    """Per-port comparison of the decoded trace stream against the model."""
+
+    def __init__(self, chk):
+        self.chk = chk
+        self.failures = []
+        self.records = [[] for _ in range(NUM_PORTS)]
+        self.loss_total = [0] * NUM_PORTS
+        self.all_records = [0] * NUM_PORTS
+        self.traced = [(0, 0)] * NUM_PORTS
+        self.complete = True
+
+    def fail(self, cycle, expected, seen):
+        self.failures.append((cycle, expected, seen))
+
+    def decode(self):
+        chk = self.chk
+        words = chk.trace_words
+        size = BUFFER_WORDS
+        if chk.trace_kind == "MEM":
+            size = max(1, (1 << chk.env.ring_size) // 8)
+        for via, other in chk.trace_via.items():
+            if via == chk.trace_kind:
+                continue
+            mine = dict(words)
+            for index, word in other:
+                if index in mine and mine[index] != word:
+                    raise Mismatch(0, "%s word %x = %016x as read by %s" % (via, index, mine[index], chk.trace_kind),
+                                   "%016x" % word, "trace")
+        if not words:
+            return r.Stream(records=[])
+        indices = [i for i, _ in words]
+        start = indices[0]
+        if any((b - a) % size != 1 for a, b in zip(indices, indices[1:])):
+            raise Mismatch(0, "consecutive trace.log indices", "a gap in trace.log", "trace")
+        self.complete = start == 0 and len(words) < size
+        stream = r.decode_stream([w for _, w in words], start_index=start, aligned=start % r.BLOCK_WORDS == 0)
+        if stream.truncated:
+            self.complete = False
+        self.total_words = len(words)
+        return stream
+
+    def expected_for(self, port):
+        model = self.chk.ports[port]
+        txns = [t for t in model.completions if t.traced and t.tracked is not False and not t.lost]
+        txns.sort(key=lambda t: (t.done, not t.write, t.seq))
+        return txns
+
+    def run(self):
+        try:
+            stream = self.decode()
+        except r.RecordError as error:
+            self.fail(0, "well-formed trace stream", str(error))
+            return
+        by_port = [[] for _ in range(NUM_PORTS)]
+        for record in stream.records:
+            by_port[record.port].append(record)
+        quarter = BUFFER_WORDS // 4
+        if self.chk.env.ring_size:
+            quarter = max(1, (1 << self.chk.env.ring_size) // 8 // 4)
+        self.sync_budget = getattr(self, "total_words", 0) // quarter + 1
+        for port in range(NUM_PORTS):
+            self.check_port(port, by_port[port], self.expected_for(port))
+
+    def check_port(self, port, records, expected):
+        chk = self.chk
+        enc = m.EncoderModel(port, chk.time_of)
+        synced = self.complete
+        addr_known = self.complete
+        events = sorted(chk.loss_events[port], key=lambda e: e[0])
+        consumed = 0            # loss events already accounted
+        cursor = 0
+        stream_losses = 0
+        model_losses_lo = 0
+        model_losses_hi = 0
+        sync_extra = 0
+        delivered = 0
+        enables = [c for c, on in chk.dbg_changes if on]
+        last_ref = -1
+        last_full = -1
+        near_reset = set()
+        for reset in chk.fn_resets:
+            for t in expected:
+                if reset - 2 * LOSS_WINDOW <= t.done <= reset:
+                    near_reset.add(t.seq)
+        for record in records:
+            if not synced:
+                if record.kind != r.TYPE_FULL:
+                    continue
+                synced = True
+            ref = record.time + chk.time_zero if record.kind != r.TYPE_COMPACT else None
+            if ref is None:
+                ref = self._cycle_of(record, enc)
+            if any(last_ref < c <= ref for c in enables):
+                enc.enable()
+            last_ref = ref
+            if record.kind == r.TYPE_LOSS:
+                cycle = record.time + chk.time_zero
+                # transactions done well before a loss record can only have been lost
+                before = [t for t in expected[cursor:] if t.done + LOSS_WINDOW < cycle]
+                near = [t for t in expected[cursor + len(before):] if t.done - LOSS_WINDOW <= cycle]
+                cursor += len(before)
+                model_losses_lo += sum(1 for t in before if t.tracked is True and t.seq not in near_reset)
+                model_losses_hi += len(before)
+                lo = model_losses_lo + sum(1 for e in events[consumed:] if e[0] + LOSS_WINDOW < cycle and e[2])
+                hi = model_losses_hi + len(near) + sum(1 for e in events[consumed:] if e[0] - LOSS_WINDOW <= cycle)
+                stream_losses += record.tail
+                self._settle_losses(port, record, cycle, stream_losses, lo, hi)
+                excess = stream_losses - model_losses_hi
+                window_events = sum(1 for e in events[consumed:] if e[0] - LOSS_WINDOW <= cycle)
+                from_events = min(excess, window_events)
+                consumed = self._consume(events, consumed, from_events)
+                cursor += max(0, min(len(near), excess - from_events))
+                model_losses_lo = model_losses_hi = stream_losses
+                if record.time < enc.time_base:
+                    self.fail(cycle, "port %d loss record time >= %x" % (port, enc.time_base), record.describe())
+                enc.enter(record)
+                continue
+            found = None
+            for index in range(cursor, len(expected)):
+                txn = expected[index]
+                if self._same_txn(record, txn, enc):
+                    found = index
+                    break
+            if found is None:
+                self.fail(self._cycle_of(record, enc), "port %d record of a model transaction (next %s)" % (
+                    port, expected[cursor].describe() if cursor < len(expected) else "none"), record.describe())
+                return
+            skipped = expected[cursor:found]
+            txn = expected[found]
+            cursor = found + 1
+            certain_skips = sum(1 for t in skipped if t.tracked is True and t.seq not in near_reset)
+            model_losses_lo += certain_skips
+            model_losses_hi += len(skipped)
+            for _ in skipped:
+                enc.lose()
+            definite = [e for e in events[consumed:] if e[0] + LOSS_WINDOW < txn.done]
+            for e in definite:
+                if e[2]:
+                    enc.lose()
+            sec_en, trace_data = chk.record_context.get((port, txn.seq), (False, False))
+            # secure debug falling since the last full record asks for a full one
+            falls = [c for c, on in chk.sec_changes if not on and last_full < c <= txn.done + LOSS_WINDOW]
+            if any(c + LOSS_WINDOW < txn.done for c in falls):
+                enc.request_full()
+            sec_near = any(txn.done - LOSS_WINDOW <= c <= txn.done + 2 * LOSS_WINDOW for c, _ in chk.sec_changes)
+            sec_choices = [sec_en, not sec_en] if sec_near and txn.secure else [sec_en]
+            required = all(enc.full_required(txn, choice) for choice in sec_choices)
+            if not addr_known and record.kind == r.TYPE_COMPACT:
+                required = False
+            if record.kind == r.TYPE_COMPACT and required:
+                self.fail(txn.done, "port %d full record for %s" % (port, txn.describe()), record.describe())
+                return
+            if record.kind == r.TYPE_FULL and not required and not falls:
+                sync_extra += 1
+            if record.kind == r.TYPE_FULL:
+                lo = model_losses_lo + sum(1 for e in events[consumed:] if e[0] + LOSS_WINDOW < txn.done and e[2])
+                hi = model_losses_hi + sum(1 for e in events[consumed:] if e[0] - LOSS_WINDOW <= txn.done)
+                stream_losses += record.tail
+                self._settle_losses(port, record, txn.done, stream_losses, lo, hi)
+                consumed = self._consume(events, consumed, stream_losses - model_losses_lo)
+                model_losses_lo = model_losses_hi = stream_losses
+            # a redacted record may or may not keep a zeroed data word
+            wants = []
+            for choice in sec_choices:
+                for data_word in (False, True):
+                    want = enc.build(txn, record.kind == r.TYPE_FULL, choice, trace_data, data_word)
+                    if record.kind == r.TYPE_FULL:
+                        want.tail = record.tail
+                    if not addr_known and record.kind == r.TYPE_COMPACT:
+                        want.addr = record.addr
+                    wants.append(want)
+            chk.count("trace records")
+            if not any(record.words == r.encode(want) for want in wants):
+                self.fail(txn.done, "port %d %s" % (port, wants[0].describe()), record.describe())
+                return
+            if record.kind == r.TYPE_FULL:
+                last_full = txn.done
+            enc.enter(record, txn)
+            if record.kind == r.TYPE_FULL and not record.redacted:
+                addr_known = True
+            delivered += 1
+        if sync_extra > self.sync_budget:
+            self.fail(0, "port %d at most %d full records from sync requests" % (port, self.sync_budget),
+                      "%d" % sync_extra)
+        self.records[port] = delivered
+        self.all_records[port] = len(records)
+        self.loss_total[port] = stream_losses
+        traced_lo = sum(1 for t in expected if t.tracked is True and t.seq not in near_reset)
+        traced_lo += sum(1 for e in events if e[2])
+        traced_hi = len(expected) + len(events)
+        self.traced[port] = (traced_lo, traced_hi)
+        if self.complete:
+            chk.count("trace accounting")
+            if delivered + stream_losses > traced_hi:
+                self.fail(0, "port %d records %d + losses %d <= traced %d" % (
+                    port, delivered, stream_losses, traced_hi), "more")
+            elif delivered + stream_losses < traced_lo and not self.sink_may_stop():
+                self.fail(0, "port %d records %d + losses %d in stream = traced %d..%d" % (
+                    port, delivered, stream_losses, traced_lo, traced_hi), "fewer")
+
+    def sink_may_stop(self):
+        """The stream may end early: a trace trigger fired or the buffer filled."""
+        fired = any((t.action >> m.ACT_TRACE) & 1 for ev in self.chk.events for t in ev.triggers)
+        return fired or getattr(self, "total_words", 0) >= BUFFER_WORDS
+
+    def _consume(self, events, consumed, amount):
+        return min(len(events), consumed + max(0, amount))
+
+    def _settle_losses(self, port, record, cycle, total, lo, hi):
+        self.chk.count("loss counts")
+        if not lo <= total <= hi:
+            self.fail(cycle, "port %d cumulative losses in [%d, %d]" % (port, lo, hi),
+                      "%d after %s" % (total, record.describe()))
+
+    def _cycle_of(self, record, enc):
+        if record.kind == r.TYPE_FULL:
+            return record.time + self.chk.time_zero
+        return enc.time_base + record.tail + self.chk.time_zero
+
+    def _same_txn(self, record, txn, enc):
+        if (record.write != txn.write or record.ident != txn.ident or record.length != txn.length
+                or record.size != txn.size or record.burst != txn.burst or record.resp != txn.resp
+                or record.latency != txn.latency):
+            return False
+        done = self.chk.time_of(txn.done)
+        if record.kind == r.TYPE_FULL:
+            return record.time == done
+        return (enc.time_base + record.tail) & m.TIME_MASK == done
+
+
+def check_funnel_counts(chk, trace, failures):
+    """FN_LOSS and FN_RECORDS read after the traffic against the decoded stream."""
+    if not trace.complete or any(f[1] == "APBW" and parse_int(f[2]) == REG_FN_CTRL for f in chk.cmd_lines):
+        chk.notes.append("funnel counters not compared (stream incomplete or counters cleared)")
+        return
+    quiet_from = max((int(f[0]) for f in chk.port_lines), default=0) + 64
+    for cycle, op, addr, data, err in chk.reads:
+        if err or cycle < quiet_from:
+            continue
+        if REG_FN_RECORDS <= addr < REG_FN_RECORDS + 4 * NUM_PORTS:
+            port = (addr - REG_FN_RECORDS) // 4
+            chk.count("funnel counters")
+            if data != trace.all_records[port]:
+                failures.append((cycle, "FN_RECORDS[%d] = %x (records decoded)" % (port, trace.all_records[port]),
+                                 "%x" % data))
+        elif REG_FN_LOSS <= addr < REG_FN_LOSS + 4 * NUM_PORTS:
+            port = (addr - REG_FN_LOSS) // 4
+            lo, hi = trace.traced[port]
+            chk.count("funnel counters")
+            total = trace.records[port] + data
+            if not lo <= total <= hi or data < trace.loss_total[port]:
+                failures.append((cycle, "FN_LOSS[%d]: records %d + loss in [%d, %d] and loss >= %d in stream" % (
+                    port, trace.records[port], lo, hi, trace.loss_total[port]), "%x" % data))
+
+
+def value_at(changes, cycle, default=0):
+    value = default
+    for when, data in changes:
+        if when > cycle:
+            break
+        value = data
+    return value
+
+
+def predicted_halt(chk):
+    """Changes of halt_req as (cycle, value): set in the first blocked cycle, cleared by continue."""
+    halt_ctrl = chk.enable_changes.get(REG_RC_HALT_CTRL, [])
+    edits = []
+    for start, end in getattr(chk, "stop_intervals", []):
+        edits.append((start, 1, value_at(halt_ctrl, start - 1, 0xF00) & 0xF))
+        if end < 1 << 60:
+            edits.append((end, 0, 0xF))
+    for when in chk.halt_triggers:
+        edits.append((when, 1, (value_at(halt_ctrl, when - 1, 0xF00) >> 8) & 0xF))
+    for when, enabled in chk.dbg_changes:
+        if not enabled:
+            edits.append((when, 0, 0xF))
+    value = 0
+    changes = []
+    by_cycle = {}
+    for when, kind, mask in edits:
+        by_cycle.setdefault(when, []).append((kind, mask))
+    for when in sorted(by_cycle):
+        new = value
+        for kind, mask in by_cycle[when]:
+            if kind == 0:
+                new &= ~mask
+        for kind, mask in by_cycle[when]:
+            if kind == 1:
+                new |= mask
+        if new != value:
+            changes.append((when, new))
+            value = new
+    return changes
+
+
+def check_outputs(chk, failures):
+    """halt_req against its predicted changes, irq only for a cause."""
+    triggers = [t for ev in chk.events for t in ev.triggers]
+    stops = [start for start, _ in getattr(chk, "stop_intervals", [])]
+    seen_halt = []
+    for fields in chk.port_lines:
+        if fields[1] != "top" or fields[2] not in ("IRQ", "HALTREQ"):
+            continue
+        cycle = int(fields[0])
+        value = parse_int(fields[3])
+        if fields[2] == "HALTREQ":
+            if cycle > 1 or value:
+                seen_halt.append((cycle, value))
+            continue
+        if not value:
+            continue
+        chk.count("irq edges")
+        enable = value_at(chk.enable_changes.get(REG_RC_IRQ_EN, []), cycle - 1)
+        causes = [t.cycle for t in triggers if (t.action >> m.ACT_IRQ) & 1 and t.cycle < cycle]
+        causes += [s for s in stops if s <= cycle]
+        if not enable or not causes:
+            failures.append((cycle, "irq low (RC_IRQ_EN %x, %d causes)" % (enable, len(causes)), "irq 1"))
+            return
+    if not any(f[1] == "top" for f in chk.port_lines):
+        return
+    want = predicted_halt(chk)
+    # one cycle of slack each way on every change
+    chk.count("halt request changes", len(want))
+    for index in range(max(len(want), len(seen_halt))):
+        expected = want[index] if index < len(want) else None
+        seen = seen_halt[index] if index < len(seen_halt) else None
+        if expected is None or seen is None or expected[1] != seen[1] or abs(expected[0] - seen[0]) > 1:
+            where = (expected or seen)[0]
+            failures.append((where, "halt_req %s" % ("%x at %d" % (expected[1], expected[0]) if expected else "no change"),
+                             "%x at %d" % (seen[1], seen[0]) if seen else "no change"))
+            return
+
+
+def check_stops(chk, failures):
+    """Shell blocking against the predicted stop and continue points."""
+    # a fall of dbg_en releases every shell and clears the stop
+    releases = [(when + 1, 21, "continue", None) for when, enabled in chk.dbg_changes if not enabled]
+    requests = sorted(chk.stop_requests + releases, key=lambda x: x[0])
+    by_cycle = {}
+    for cycle, bit, kind, src in requests:
+        by_cycle.setdefault(cycle, []).append((bit, kind, src))
+    intervals = []
+    stopped_at = None
+    for cycle in sorted(by_cycle):
+        items = by_cycle[cycle]
+        enabled = [(b, k) for b, k, s in items if s is None or (chk.env.rc_src_en >> s) & 1]
+        stops = [b for b, k in enabled if k == "stop"]
+        conts = [b for b, k in enabled if k == "continue"]
+        if stops and stopped_at is None:
+            stopped_at = cycle
+        elif conts and not stops and stopped_at is not None:
+            intervals.append((stopped_at, cycle))
+            stopped_at = None
+    if stopped_at is not None:
+        intervals.append((stopped_at, 1 << 62))
+    chk.stop_intervals = intervals
+    lines = [f for f in chk.port_lines if f[1] not in ("snk", "top")]
+    for fields in lines:
+        if fields[2] != "BLOCK":
+            continue
+        cycle = int(fields[0])
+        port = int(fields[1], 16)
+        chk.count("block events")
+        if any(start <= cycle <= end for start, end in chk.fn_windows):
+            continue
+        legal = any(start <= cycle < end for start, end in intervals)
+        legal = legal and chk.port_enabled(port, cycle) and chk.debug_enabled(cycle)
+        if not legal:
+            failures.append((cycle, "port %d no BLOCK outside a stop (stops %s)" % (
+                port, ", ".join("%d-%d" % iv for iv in intervals[:4]) or "none"), "BLOCK %s" % fields[3]))
+            return
+    steps = [c for c, b, k, s in requests if k == "step"]
+    for start, end in intervals:
+        if any(start <= c < end for c in steps):
+            chk.notes.append("stop at %d has steps, handshake counts not checked" % start)
+            continue
+        for port in range(NUM_PORTS):
+            if not (chk.env.rc_port_en >> port) & 1:
+                continue
+            seen = {"AW": 0, "AR": 0}
+            first_block = None
+            # the continue point rests on an assumed command latency, so keep clear of it
+            for fields in lines:
+                cycle = int(fields[0])
+                if int(fields[1], 16) != port or not start <= cycle < end - 3:
+                    continue
+                if fields[2] in seen:
+                    seen[fields[2]] += 1
+                if fields[2] == "BLOCK" and first_block is None:
+                    first_block = cycle
+            chk.count("stopped ports")
+            gran = chk.env.ports[port].gran
+            if seen["AR"] > 1 or (gran == 0 and seen["AW"] > 1):
+                failures.append((start, "port %d at most one pending AW and AR after stop at %d" % (port, start),
+                                 "AW %d AR %d" % (seen["AW"], seen["AR"])))
+                return
+            if first_block is not None and first_block < start:
+                failures.append((first_block, "port %d first BLOCK >= %d" % (port, start), "%d" % first_block))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--logdir", required=True)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--verbose", action="store_true")
+    args = parser.parse_args()
+    chk = Checker(args.logdir, args.test)
+    failures = []
+    try:
+        chk.run()
+        errors = sorted(e for p in chk.ports for e in p.errors)
+        if errors:
+            failures.append((errors[0][0], "AXI4 legal traffic at the monitor", errors[0][1]))
+            chk.notes.append("%d protocol errors in ports.log" % len(errors))
+        compare_reads(chk, failures)
+        check_stops(chk, failures)
+        check_outputs(chk, failures)
+        if chk.trace_present:
+            trace = TraceChecker(chk)
+            trace.run()
+            failures.extend(trace.failures)
+            check_funnel_counts(chk, trace, failures)
+    except Mismatch as error:
+        failures.append((error.cycle, error.expected, error.seen))
+    paired = sum(len(p.completions) for p in chk.ports)
+    if paired:
+        chk.count("transactions paired", paired)
+    if args.verbose:
+        for port, model in enumerate(chk.ports):
+            ev = chk.events[port]
+            if not model.all_txns:
+                continue
+            print("port %x: %d commands, %d completed, %d untracked, matches %s, triggers %s" % (
+                port, len(model.all_txns), len(model.completions), len(model.maybe_untracked), ev.counts,
+                ["%d:f%d" % (t.cycle, t.filt) for t in ev.triggers][:8]))
+        for start, end in getattr(chk, "stop_intervals", []):
+            print("stop from cycle %d to %s" % (start, end if end < 1 << 60 else "end"))
+    if args.verbose or failures:
+        for key, value in sorted(chk.checked.items()):
+            print("checked %s: %d" % (key, value))
+        for note in chk.notes[:20]:
+            print("note: %s" % note)
+        if not chk.trace_present:
+            print("note: no trace.log, trace not compared")
+    if not chk.checked and not failures:
+        failures.append((0, "something to compare", "no checked item in %s" % args.logdir))
+    if failures:
+        failures.sort(key=lambda f: f[0])
+        cycle, expected, seen = failures[0]
+        print("RESULT FAIL %s cycle=%d expected %s seen %s" % (args.test, cycle, expected, seen))
+        return 1
+    print("RESULT PASS %s" % args.test)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,742 @@
+"""Hand-worked checks of the reference model."""
+
+import io
+import os
+import sys
+import tempfile
+import unittest
+import zlib
+from contextlib import redirect_stdout
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import nd_check as c  # noqa: E402
+import nd_model as m  # noqa: E402
+import nd_records as r  # noqa: E402
+
+
+class Env:
+    """Fixed configuration for the unit checks."""
+
+    def __init__(self, filters=None, dbg=True, sec=False, stats=(False, 0, 0, 0)):
+        self.cfg = filters or [m.FilterConfig() for _ in range(m.NUM_FILTERS)]
+        while len(self.cfg) < m.NUM_FILTERS:
+            self.cfg.append(m.FilterConfig())
+        self.dbg = dbg
+        self.sec = sec
+        self.stat = stats
+
+    def filters(self, port, cycle):
+        return self.cfg
+
+    def dbg_en(self, cycle):
+        return self.dbg
+
+    def sec_en(self, cycle):
+        return self.sec
+
+    def stats(self, port, cycle):
+        return self.stat
+
+
+def txn(write=False, ident=0, addr=0, length=0, size=3, burst=1, prot=2, issue=0, done=0):
+    t = m.Txn(0, write, ident, addr, length, size, burst, prot, issue)
+    t.done = done
+    return t
+
+
+class BeatAddresses(unittest.TestCase):
+    def test_incr_aligned(self):
+        self.assertEqual(m.beat_addresses(0x1000, 3, 3, m.BURST_INCR), [0x1000, 0x1008, 0x1010, 0x1018])
+
+    def test_incr_unaligned_start(self):
+        # first beat keeps the unaligned address, later beats are aligned
+        self.assertEqual(m.beat_addresses(0x1003, 2, 3, m.BURST_INCR), [0x1003, 0x1008, 0x1010])
+
+    def test_incr_narrow(self):
+        self.assertEqual(m.beat_addresses(0x2001, 3, 1, m.BURST_INCR), [0x2001, 0x2002, 0x2004, 0x2006])
+
+    def test_fixed(self):
+        self.assertEqual(m.beat_addresses(0x3004, 3, 2, m.BURST_FIXED), [0x3004] * 4)
+
+    def test_wrap4_of_8_bytes(self):
+        # 4 beats of 8 bytes wrap inside 0x20-byte container 0x40..0x5F
+        self.assertEqual(m.beat_addresses(0x50, 3, 3, m.BURST_WRAP), [0x50, 0x58, 0x40, 0x48])
+
+    def test_wrap_narrow(self):
+        # 8 beats of 2 bytes in 0x10-byte container 0x100..0x10F
+        self.assertEqual(m.beat_addresses(0x10C, 7, 1, m.BURST_WRAP),
+                         [0x10C, 0x10E, 0x100, 0x102, 0x104, 0x106, 0x108, 0x10A])
+
+    def test_wrap_start_at_lower(self):
+        self.assertEqual(m.beat_addresses(0x80, 1, 3, m.BURST_WRAP), [0x80, 0x88])
+
+
+class FilterRules(unittest.TestCase):
+    def test_address_inclusive(self):
+        cfg = m.FilterConfig(en=True, addr_en=True, addr_lo=0x100, addr_hi=0x1FF)
+        f = m.FilterModel(cfg)
+        self.assertTrue(f.address_ok(0x100))
+        self.assertTrue(f.address_ok(0x1FF))
+        self.assertFalse(f.address_ok(0x200))
+        self.assertFalse(f.address_ok(0xFF))
+
+    def test_any_beat_address_at_command(self):
+        # beats at 0xFF0, 0xFF8, 0x1000, 0x1008: the third is in range
+        cfg = m.FilterConfig(en=True, addr_en=True, addr_lo=0x1000, addr_hi=0x1FFF)
+        self.assertTrue(m.FilterModel(cfg).command_match(txn(addr=0x0FF0, length=3), True, True))
+        self.assertFalse(m.FilterModel(cfg).command_match(txn(addr=0x0FF0, length=1), True, True))
+        # a WRAP burst reaches back below its start address
+        wrap = txn(addr=0x1008, length=3, burst=m.BURST_WRAP)
+        low = m.FilterConfig(en=True, addr_en=True, addr_lo=0x1000, addr_hi=0x1000)
+        self.assertTrue(m.FilterModel(low).command_match(wrap, True, True))
+        fixed = txn(addr=0x0FF0, length=3, burst=m.BURST_FIXED)
+        self.assertFalse(m.FilterModel(cfg).command_match(fixed, True, True))
+
+    def test_enable_required(self):
+        cfg = m.FilterConfig(en=False)
+        self.assertFalse(m.FilterModel(cfg).command_match(txn(), True, True))
+        cfg.en = True
+        self.assertTrue(m.FilterModel(cfg).command_match(txn(), True, True))
+        self.assertFalse(m.FilterModel(cfg).command_match(txn(), False, True))
+
+    def test_id_prot_dir_masks(self):
+        cfg = m.FilterConfig(en=True, id_en=True, id_val=0x25, id_mask=0x0F,
+                             prot_en=True, prot_val=0b011, prot_mask=0b001,
+                             dir_en=True, dir_write=True)
+        f = m.FilterModel(cfg)
+        self.assertTrue(f.command_match(txn(write=True, ident=0x15, prot=0b111), True, True))
+        self.assertFalse(f.command_match(txn(write=True, ident=0x14, prot=0b111), True, True))
+        self.assertFalse(f.command_match(txn(write=True, ident=0x15, prot=0b110), True, True))
+        self.assertFalse(f.command_match(txn(write=False, ident=0x15, prot=0b111), True, True))
+
+    def test_data_mask_full_bus(self):
+        cfg = m.FilterConfig(en=True, data_en=True, data_val=0xDEAD00000000BEEF, data_mask=0xFFFF00000000FFFF)
+        f = m.FilterModel(cfg)
+        self.assertTrue(f.data_ok(0xDEAD12345678BEEF))
+        self.assertFalse(f.data_ok(0xDEAD12345678BEEE))
+
+    def test_secure_without_secure_debug(self):
+        addr_cfg = m.FilterConfig(en=True, addr_en=True, addr_lo=0, addr_hi=0xFFFFFFFF)
+        id_cfg = m.FilterConfig(en=True, id_en=True, id_mask=0)
+        secure = txn(prot=0b000)
+        self.assertFalse(m.FilterModel(addr_cfg).command_match(secure, True, False))
+        self.assertTrue(m.FilterModel(addr_cfg).command_match(secure, True, True))
+        self.assertTrue(m.FilterModel(id_cfg).command_match(secure, True, False))
+
+    def test_bundle_round_trip(self):
+        cfg = m.FilterConfig(en=True, addr_en=True, data_en=True, id_en=True, dir_en=True, prot_en=True,
+                             dir_write=True, prot_val=5, prot_mask=3, id_val=0x2A, id_mask=0x3F,
+                             addr_lo=0x1234, addr_hi=0xFFFF0000, data_val=0x0123456789ABCDEF,
+                             data_mask=0xFFFF0000FFFF0000, action=0b1011, thresh=7, trace_en=True)
+        value = cfg.to_bundle()
+        self.assertEqual((value >> 221) & 0xFFFFFFFF, 7)
+        self.assertEqual((value >> 253) & 1, 1)
+        self.assertEqual(m.FilterConfig.from_bundle(value), cfg)
+
+
+class Pairing(unittest.TestCase):
+    def test_match_at_command_and_data(self):
+        cmd = m.FilterConfig(en=True, dir_en=True, dir_write=False)
+        dat = m.FilterConfig(en=True, data_en=True, data_val=0x55, data_mask=0xFF)
+        port = m.PortModel(0, Env([cmd, dat]))
+        port.on_ar(10, 3, 0x100, 2, 3, m.BURST_INCR, 2)
+        port.on_r(14, 3, 0x11, 0, 0)
+        port.on_r(15, 3, 0x55, 0, 0)
+        port.on_r(16, 3, 0x55, 0, 1)
+        t = port.completions[0]
+        self.assertEqual(t.match_cycle[:2], [10, 15])
+        self.assertEqual(t.done, 16)
+        self.assertEqual(len([x for x in port.matches if x.filt == 1]), 1)
+
+    def test_early_write_matches_at_aw(self):
+        dat = m.FilterConfig(en=True, data_en=True, data_mask=0xFF, data_val=0x22,
+                             addr_en=True, addr_lo=0x208, addr_hi=0x208)
+        port = m.PortModel(0, Env([dat]))
+        port.on_w(5, 0x11, 0xFF, 0)
+        port.on_w(6, 0x22, 0xFF, 1)
+        port.on_aw(9, 1, 0x200, 1, 3, m.BURST_INCR, 2)
+        port.on_b(12, 1, 0)
+        self.assertEqual(port.completions[0].match_cycle[0], 9)
+        self.assertEqual(port.completions[0].first_data, 0x11)
+
+    def test_data_beat_address_checked(self):
+        dat = m.FilterConfig(en=True, data_en=True, data_mask=0xFF, data_val=0x22,
+                             addr_en=True, addr_lo=0x200, addr_hi=0x200)
+        port = m.PortModel(0, Env([dat]))
+        port.on_w(5, 0x11, 0xFF, 0)
+        port.on_w(6, 0x22, 0xFF, 1)
+        port.on_aw(9, 1, 0x200, 1, 3, m.BURST_INCR, 2)
+        self.assertIsNone(port.writes[0].match_cycle[0])
+
+    def test_w_in_aw_order_and_b_by_id(self):
+        port = m.PortModel(0, Env())
+        port.on_aw(1, 1, 0x0, 0, 3, 1, 2)
+        port.on_aw(2, 2, 0x8, 1, 3, 1, 2)
+        port.on_w(3, 0xA, 0xFF, 1)
+        port.on_w(4, 0xB, 0xFF, 0)
+        port.on_w(5, 0xC, 0xFF, 1)
+        port.on_b(7, 2, 1)
+        port.on_b(8, 1, 0)
+        first, second = port.completions
+        self.assertEqual((first.ident, first.first_data, first.done, first.resp), (2, 0xB, 7, 1))
+        self.assertEqual((second.ident, second.first_data, second.done), (1, 0xA, 8))
+
+    def test_r_oldest_with_id_interleaved(self):
+        port = m.PortModel(0, Env())
+        port.on_ar(1, 4, 0x0, 1, 3, 1, 2)
+        port.on_ar(2, 5, 0x100, 0, 3, 1, 2)
+        port.on_ar(3, 4, 0x200, 0, 3, 1, 2)
+        port.on_r(5, 4, 1, 0, 0)
+        port.on_r(6, 5, 2, 0, 1)
+        port.on_r(7, 4, 3, 0, 1)
+        port.on_r(8, 4, 4, 0, 1)
+        addrs = [(t.addr, t.done) for t in port.completions]
+        self.assertEqual(addrs, [(0x100, 6), (0x0, 7), (0x200, 8)])
+
+    def test_table_overflow_untracked(self):
+        cmd = m.FilterConfig(en=True, trace_en=True)
+        dat = m.FilterConfig(en=True, data_en=True, data_mask=0, trace_en=True)
+        port = m.PortModel(0, Env([cmd, dat]), num_outstanding=2)
+        port.on_ar(1, 1, 0, 0, 3, 1, 2)
+        port.on_ar(2, 1, 8, 0, 3, 1, 2)
+        port.on_ar(3, 1, 16, 0, 3, 1, 2)
+        self.assertEqual([t.tracked for t in port.reads], [True, True, False])
+        self.assertEqual([t.addr for _, t in port.untracked_lost], [16])
+        port.on_r(5, 1, 0, 0, 1)           # entry reusable from cycle 7
+        port.on_ar(6, 1, 24, 0, 3, 1, 2)
+        port.on_ar(7, 1, 32, 0, 3, 1, 2)
+        self.assertEqual([t.tracked for t in port.all_txns[3:]], [False, True])
+        for cycle in (8, 9, 10, 11):
+            port.on_r(cycle, 1, 0, 0, 1)
+        self.assertEqual([t.addr for t in port.completions], [0, 8, 16, 24, 32])
+        # the command filter matched all five, the data filter only the tracked three
+        per_filter = [sorted(x.txn.addr for x in port.matches if x.filt == f) for f in (0, 1)]
+        self.assertEqual(per_filter, [[0, 8, 16, 24, 32], [0, 8, 32]])
+        self.assertEqual([t.traced for t in port.completions], [True, True, False, False, True])
+
+    def test_aw_wins_last_entry(self):
+        port = m.PortModel(0, Env(), num_outstanding=1)
+        port.on_aw(4, 1, 0, 0, 3, 1, 2)
+        port.on_ar(4, 1, 0, 0, 3, 1, 2)
+        self.assertEqual((port.writes[0].tracked, port.reads[0].tracked), (True, False))
+
+    def test_early_bursts_four_slots(self):
+        port = m.PortModel(0, Env())
+        for burst in range(5):
+            port.on_w(10 + burst, burst, 0xFF, 1)
+        for burst in range(5):
+            port.on_aw(20 + burst, burst, 0x100 * burst, 0, 3, 1, 2)
+        self.assertEqual([t.tracked for t in port.writes], [True, True, True, True, False])
+
+    def test_early_beats_256(self):
+        port = m.PortModel(0, Env())
+        cycle = 1
+        for beat in range(200):
+            port.on_w(cycle, beat, 0xFF, beat == 199)
+            cycle += 1
+        for beat in range(100):
+            port.on_w(cycle, beat, 0xFF, beat == 99)
+            cycle += 1
+        port.on_aw(cycle, 1, 0, 199, 3, 1, 2)
+        port.on_aw(cycle + 1, 2, 0, 99, 3, 1, 2)
+        self.assertEqual([t.tracked for t in port.writes], [True, False])
+        # the first AW's 200 beats are free from the cycle after it, so a new burst fits
+        port.on_w(cycle + 2, 7, 0xFF, 1)
+        port.on_aw(cycle + 3, 3, 0, 0, 3, 1, 2)
+        self.assertTrue(port.writes[2].tracked)
+
+    def test_fn_reset_loses_traced(self):
+        cmd = m.FilterConfig(en=True, trace_en=True)
+        port = m.PortModel(0, Env([cmd]))
+        port.on_ar(1, 1, 0, 0, 3, 1, 2)
+        port.on_aw(1, 2, 0, 0, 3, 1, 2)
+        port.on_ar(8, 3, 0x40, 0, 3, 1, 2)    # two cycles before the reset edge
+        port.on_r(9, 1, 0, 0, 1)                # completion that never leaves the pipeline
+        port.on_fn_reset(10)
+        self.assertEqual(sorted(t.ident for _, t in port.reset_lost), [1, 2])
+        self.assertEqual(port.completions, [])
+        self.assertEqual([x.txn.ident for x in port.matches], [1, 2])
+        self.assertTrue(port.idle())
+
+
+class Events(unittest.TestCase):
+    def test_threshold_crossing(self):
+        cfg = m.FilterConfig(en=True, thresh=3, action=1 << m.ACT_STOP)
+        ev = m.EventModel(0, Env([cfg]))
+        hit = lambda c: m.Match(c, 0, 0, None)
+        ev.on_matches(10, [hit(10)])
+        ev.on_matches(11, [hit(11)])
+        self.assertEqual(ev.triggers, [])
+        ev.on_matches(12, [hit(12), hit(12)])
+        self.assertEqual([(t.cycle, t.filt) for t in ev.triggers], [(12, 0)])
+        ev.on_matches(13, [hit(13)])
+        self.assertEqual(len(ev.triggers), 1)
+        self.assertEqual((ev.counts[0], ev.trig_status), (5, 1))
+
+    def test_threshold_zero_never(self):
+        ev = m.EventModel(0, Env([m.FilterConfig(en=True, thresh=0, action=1)]))
+        ev.on_matches(1, [m.Match(1, 0, 0, None)])
+        self.assertEqual((ev.triggers, ev.trig_status), ([], 0))
+
+    def test_stop_latency(self):
+        stop = m.StopModel()
+        stop.trigger(m.Trigger(100, 3, 1, 1 << m.ACT_STOP))
+        stop.trigger(m.Trigger(100, 4, 1, 1 << m.ACT_IRQ))
+        self.assertEqual([(s.cycle, s.port) for s in stop.stops], [(106, 3)])
+
+    def test_hist_bins(self):
+        self.assertEqual(m.hist_bin(5, 10, 2), 0)
+        self.assertEqual(m.hist_bin(10, 10, 2), 0)
+        self.assertEqual(m.hist_bin(13, 10, 2), 0)
+        self.assertEqual(m.hist_bin(14, 10, 2), 1)
+        self.assertEqual(m.hist_bin(10 + 15 * 4, 10, 2), 15)
+        self.assertEqual(m.hist_bin(10 ** 6, 10, 2), 15)
+        self.assertEqual(m.hist_bin(7, 0, 0), 7)
+
+    def test_latency_stats_and_filter_select(self):
+        env = Env(stats=(True, 1, 0, 1))
+        ev = m.EventModel(0, env)
+        a = txn(issue=10, done=17)
+        a.match_cycle[1] = 10
+        b = txn(issue=10, done=40)
+        ev.on_completion(17, a)
+        ev.on_completion(40, b)
+        self.assertEqual((ev.read.minimum, ev.read.maximum, ev.read.total, ev.read.count), (7, 7, 7, 1))
+        self.assertEqual(ev.read.hist[3], 1)
+
+    def test_crc_matches_zlib(self):
+        self.assertEqual(zlib.crc32(b"123456789"), 0xCBF43926)
+        t = txn(write=True, ident=0x21, addr=0x80001000, length=3, size=3, burst=1, prot=2, issue=1, done=9)
+        t.beats.append((2, 0x1122334455667788))
+        t.match_cycle[2] = 1
+        # byte 6: resp 0, write, INCR, size 3 -> 0b00_1_01_011
+        expected = bytes([0x00, 0x10, 0x00, 0x80, 0x21, 0x03, 0x2B, 0x04,
+                          0x88, 0x77, 0x66, 0x55, 0x44, 0x33, 0x22, 0x11])
+        self.assertEqual(m.crc_bytes(t), expected)
+        u = txn(ident=0x3F, addr=0x10, length=0, size=2, burst=2, prot=2, issue=3, done=9)
+        u.resp = 2
+        u.beats.append((9, 0xFF))
+        u.match_cycle[0] = 3
+        u.match_cycle[3] = 3
+        second = bytes([0x10, 0, 0, 0, 0x3F, 0x00, 0x80 | 0x10 | 0x02, 0x09,
+                        0xFF, 0, 0, 0, 0, 0, 0, 0])
+        self.assertEqual(m.crc_bytes(u), second)
+        ev = m.EventModel(0, Env(sec=True))
+        ev.on_completion(9, t)
+        ev.on_completion(9, u)
+        self.assertEqual(ev.crc, zlib.crc32(expected + second))
+        self.assertEqual(ev.crc_count, 2)
+
+    def test_crc_skips_unmatched(self):
+        ev = m.EventModel(0, Env())
+        t = txn(done=4)
+        t.beats.append((4, 1))
+        ev.on_completion(4, t)
+        self.assertEqual((ev.crc, ev.crc_count, ev.read.count), (0, 0, 1))
+
+    def test_crc_secure_redacted(self):
+        t = txn(addr=0x1234, prot=0, done=3, ident=5)
+        t.beats.append((3, 0xFFFF))
+        t.match_cycle[0] = 0
+        got = m.crc_bytes(t, sec_en=False)
+        self.assertEqual(got[:4] + got[8:], bytes(12))
+        self.assertEqual(got[4], 5)
+        self.assertEqual(m.crc_bytes(t, sec_en=True)[8:10], bytes([0xFF, 0xFF]))
+
+
+class Records(unittest.TestCase):
+    def encode_sequence(self, txns, sec_en=False, trace_data=False):
+        enc = m.EncoderModel(2)
+        out = []
+        for t in txns:
+            record = enc.build(t, enc.full_required(t), sec_en, trace_data)
+            enc.enter(record, t)
+            out.append(record)
+        return out
+
+    def test_deltas(self):
+        a = txn(addr=0x1000, issue=90, done=100)
+        b = txn(addr=0x0FF8, issue=100, done=130, write=True)
+        first, second = self.encode_sequence([a, b])
+        self.assertEqual(first.kind, r.TYPE_FULL)
+        self.assertEqual((first.time, first.addr, first.latency, first.tail), (100, 0x1000, 10, 0))
+        self.assertEqual(second.kind, r.TYPE_COMPACT)
+        self.assertEqual((second.tail, second.addr, second.latency), (30, 0xFFFFFFF8, 30))
+        words = r.encode(second)
+        self.assertEqual(words[0], 1 | (2 << 4) | (1 << 8) | (1 << 11) | (3 << 24) | (1 << 27) | (30 << 35))
+        self.assertEqual(words[1], 0xFFFFFFF8 | (30 << 32))
+
+    def test_secure_redaction(self):
+        a = txn(addr=0x1000, done=10)
+        s = txn(addr=0x5000, prot=0, done=20)
+        s.beats.append((20, 0xABCD))
+        c = txn(addr=0x1010, done=30)
+        records = self.encode_sequence([a, s, c], sec_en=False, trace_data=True)
+        self.assertTrue(records[1].redacted)
+        self.assertFalse(records[1].secure)
+        self.assertFalse(records[1].has_data)
+        self.assertEqual(records[1].addr, 0)
+        self.assertEqual(records[2].addr, 0x10)  # base still 0x1000
+        records = self.encode_sequence([a, s], sec_en=True, trace_data=True)
+        self.assertTrue(records[1].secure)
+        self.assertEqual((records[1].addr, records[1].data, records[1].nwords()), (0x4000, 0xABCD, 3))
+
+    def test_address_base_rules(self):
+        # redacted first record: the next address-carrying record is still full
+        s = txn(addr=0x5000, prot=0, done=10)
+        a = txn(addr=0x1000, done=20)
+        b = txn(addr=0x1010, done=30)
+        kinds = [x.kind for x in self.encode_sequence([s, a, b], sec_en=False)]
+        self.assertEqual(kinds, [r.TYPE_FULL, r.TYPE_FULL, r.TYPE_COMPACT])
+        # a non-secure address never follows a secure base as a delta
+        c = txn(addr=0x2000, done=40)
+        s2 = txn(addr=0x9000, prot=0, done=50)
+        d = txn(addr=0x2010, done=60)
+        kinds = [x.kind for x in self.encode_sequence([c, s2, d], sec_en=True)]
+        self.assertEqual(kinds, [r.TYPE_FULL, r.TYPE_COMPACT, r.TYPE_FULL])
+
+    def test_full_every_256(self):
+        txns = [txn(addr=8 * i, done=10 + i) for i in range(600)]
+        kinds = [x.kind for x in self.encode_sequence(txns)]
+        fulls = [i for i, k in enumerate(kinds) if k == r.TYPE_FULL]
+        self.assertEqual(fulls, [0, 256, 512])
+
+    def test_time_delta_overflow_forces_full(self):
+        a = txn(done=10)
+        b = txn(done=10 + r.TAIL_MAX)
+        c = txn(done=11 + 2 * r.TAIL_MAX)
+        kinds = [x.kind for x in self.encode_sequence([a, b, c])]
+        self.assertEqual(kinds, [r.TYPE_FULL, r.TYPE_COMPACT, r.TYPE_FULL])
+
+    def test_loss_accounting(self):
+        enc = m.EncoderModel(1)
+        a, b, c, d = (txn(addr=0x40 * i, done=10 * i + 5) for i in range(4))
+        first = enc.build(a, enc.full_required(a), False, False)
+        enc.enter(first, a)
+        enc.lose()       # b did not fit
+        enc.lose(2)      # two untracked traced commands
+        third = enc.build(c, enc.full_required(c), False, False)
+        self.assertEqual((third.kind, third.tail, third.addr), (r.TYPE_FULL, 3, 0x80))
+        enc.enter(third, c)
+        fourth = enc.build(d, enc.full_required(d), False, False)
+        self.assertEqual((fourth.kind, fourth.tail, fourth.addr), (r.TYPE_COMPACT, 10, 0x40))
+
+
+class Stream(unittest.TestCase):
+    def test_round_trip_and_padding(self):
+        records = []
+        for i in range(40):
+            x = r.Record(kind=r.TYPE_FULL if i % 7 == 0 else r.TYPE_COMPACT, port=i % 16,
+                         write=bool(i & 1), has_data=bool(i % 3 == 0), resp=i & 3, length=i,
+                         size=3, burst=1, ident=i, tail=i * 3, addr=0x1000 + i, latency=i + 1,
+                         time=1000 + i, data=0xA5A5_0000_0000_0000 | i)
+            records.append(x)
+        records.append(r.Record(kind=r.TYPE_LOSS, port=5, tail=17, time=0xABCDEF))
+        words = r.pack_blocks(records)
+        stream = r.decode_stream(words)
+        self.assertEqual(len(stream.records), len(records))
+        for got, want in zip(stream.records, records):
+            self.assertEqual(r.encode(got), r.encode(want))
+        for got in stream.records:
+            self.assertLessEqual(got.index % 64 + got.nwords(), 64)
+        self.assertGreater(stream.pads, 0)
+
+    def test_decode_from_block_boundary(self):
+        records = [r.Record(kind=r.TYPE_COMPACT, port=1, tail=i, addr=i, latency=1) for i in range(100)]
+        words = r.pack_blocks(records)
+        stream = r.decode_stream(words[37:], start_index=37)
+        self.assertEqual(stream.skipped_words, 27)
+        self.assertEqual(stream.records[0].index, 64)
+        self.assertEqual(stream.records[0].tail, 32)
+
+    def test_crossing_record_rejected(self):
+        words = [r.encode(r.Record(kind=r.TYPE_COMPACT, tail=1))[0]] * 0
+        for _ in range(21):
+            words += r.encode(r.Record(kind=r.TYPE_FULL, tail=1, time=2))
+        words += r.encode(r.Record(kind=r.TYPE_FULL, tail=1, time=2))
+        with self.assertRaises(r.RecordError):
+            r.decode_stream(words)
+
+    def test_pad_then_record_rejected(self):
+        words = r.encode(r.Record(kind=r.TYPE_COMPACT, tail=1)) + [0] + r.encode(r.Record(kind=r.TYPE_COMPACT, tail=1))
+        with self.assertRaises(r.RecordError):
+            r.decode_stream(words)
+
+
+class Checker(unittest.TestCase):
+    """One read and one write on port 0, traced, with every value worked by hand."""
+
+    CMDS = [
+        "0 TEST hand 1",
+        "1 DBGEN 1",
+        "1 SPIDEN 0",
+        "3 RST DBG 1",
+        "10 APBW 1040 00000001 f 2 0",
+        "12 APBW 1008 00000001 f 2 0",
+        "14 APBW 0010 00000001 f 2 0",
+        "16 APBW 0008 00000001 f 2 0",
+        "60 APBR 1104 00000002 2 0",
+        "62 APBR 0000 4e440100 2 0",
+        "64 APBW 1100 00000001 f 2 0",
+        "80 APBR 1124 00000007 2 0",
+        "80 APBR 1138 00000005 2 0",
+        "82 APBR 114c {crc:08x} 2 0",
+    ]
+    PORTS = [
+        "30 0 AR 05 00001000 03 3 1 2",
+        "34 0 R 05 000000000000aaaa 0 0",
+        "35 0 R 05 0000000000000001 0 0",
+        "36 0 R 05 0000000000000002 0 0",
+        "37 0 R 05 0000000000000003 0 1",
+        "40 0 AW 01 00002000 00 3 1 2",
+        "40 0 W 0000000000001234 ff 1",
+        "45 0 B 01 0",
+    ]
+    # time 0 is cycle 5: the read completes at time 32 and the write at 40
+    TRACE = [0xAB030202, 32, 0x0000000700001000, 0x402B000901, 0x0000000500001000]
+    CRC = zlib.crc32(bytes([0x00, 0x10, 0, 0, 0x05, 0x03, 0x0B, 0x01, 0xAA, 0xAA, 0, 0, 0, 0, 0, 0,
+                            0x00, 0x20, 0, 0, 0x01, 0x00, 0x2B, 0x01, 0x34, 0x12, 0, 0, 0, 0, 0, 0]))
+
+    def run_checker(self, cmds, ports, trace):
+        with tempfile.TemporaryDirectory() as logdir:
+            with open(os.path.join(logdir, "cmds.log"), "w") as handle:
+                handle.write("\n".join(cmds) + "\n")
+            with open(os.path.join(logdir, "ports.log"), "w") as handle:
+                handle.write("\n".join(ports) + "\n")
+            with open(os.path.join(logdir, "trace.log"), "w") as handle:
+                handle.write("".join("APB %03x %016x\n" % (i, w) for i, w in enumerate(trace)))
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand"]
+            out = io.StringIO()
+            with redirect_stdout(out):
+                status = c.main()
+        return status, out.getvalue()
+
+    def cmds(self):
+        return [line.format(crc=self.CRC) for line in self.CMDS]
+
+    def test_pass(self):
+        status, out = self.run_checker(self.cmds(), self.PORTS, self.TRACE)
+        self.assertEqual(status, 0, out)
+        self.assertIn("RESULT PASS hand", out)
+
+    def test_wrong_time_delta(self):
+        trace = list(self.TRACE)
+        trace[3] += 1 << 35
+        status, out = self.run_checker(self.cmds(), self.PORTS, trace)
+        self.assertNotEqual(status, 0)
+        self.assertIn("RESULT FAIL hand", out)
+
+    def test_compact_first_record(self):
+        trace = [0xAB030201 & ~0x300 | 0x100, 0x0000000700001000] + self.TRACE[3:]
+        status, out = self.run_checker(self.cmds(), self.PORTS, trace)
+        self.assertNotEqual(status, 0, out)
+
+    def test_missing_record_without_loss(self):
+        status, out = self.run_checker(self.cmds(), self.PORTS, self.TRACE[3:])
+        self.assertNotEqual(status, 0, out)
+
+    def test_empty_trace_with_traced_transactions(self):
+        status, out = self.run_checker(self.cmds(), self.PORTS, [0] * 64)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("fewer", out)
+
+    def test_wrong_counter(self):
+        cmds = self.cmds()
+        cmds[8] = "60 APBR 1104 00000003 2 0"
+        status, out = self.run_checker(cmds, self.PORTS, self.TRACE)
+        self.assertIn("1104", out)
+        self.assertNotEqual(status, 0)
+
+    def test_wrong_crc(self):
+        cmds = self.cmds()
+        cmds[-1] = "82 APBR 114c %08x 2 0" % (self.CRC ^ 1)
+        status, out = self.run_checker(cmds, self.PORTS, self.TRACE)
+        self.assertNotEqual(status, 0, out)
+
+    def test_block_while_running(self):
+        status, out = self.run_checker(self.cmds(), self.PORTS + ["50 3 BLOCK AW"], self.TRACE)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("BLOCK", out)
+
+    def test_stop_trigger_allows_block(self):
+        cmds = self.cmds()[:8] + ["11 APBW 105c 00000001 f 2 0", "11 APBW 1060 00000001 f 2 0"] + self.cmds()[8:10]
+        cmds.sort(key=lambda line: int(line.split()[0]))
+        ports = self.PORTS + ["36 3 BLOCK AR"]
+        status, out = self.run_checker(cmds, ports, self.TRACE)
+        self.assertEqual(status, 0, out)
+        early = self.PORTS + ["35 3 BLOCK AR"]
+        status, out = self.run_checker(cmds, early, self.TRACE)
+        self.assertNotEqual(status, 0, out)
+
+    def test_stop_source_and_time(self):
+        cmds = self.cmds()[:8] + ["11 APBW 105c 00000001 f 2 0", "11 APBW 1060 00000001 f 2 0",
+                                  "70 APBR 0118 00000001 2 0", "75 APBR 011c 0000001f 2 0"]
+        cmds.sort(key=lambda line: int(line.split()[0]))
+        status, out = self.run_checker(cmds, self.PORTS, self.TRACE)
+        self.assertEqual(status, 0, out)
+        self.assertIn("RESULT PASS", out)
+        wrong = [line.replace("0118 00000001", "0118 00200000") for line in cmds]
+        status, out = self.run_checker(wrong, self.PORTS, self.TRACE)
+        self.assertNotEqual(status, 0, out)
+        late = [line.replace("011c 0000001f", "011c 00000020") for line in cmds]
+        status, out = self.run_checker(late, self.PORTS, self.TRACE)
+        self.assertNotEqual(status, 0, out)
+
+    def test_halt_request_on_stop(self):
+        cmds = self.cmds()[:8] + ["11 APBW 105c 00000001 f 2 0", "11 APBW 1060 00000001 f 2 0",
+                                  "13 APBW 0110 00000001 f 2 0"] + self.cmds()[8:10]
+        cmds.sort(key=lambda line: int(line.split()[0]))
+        ports = ["1 top HALTREQ 0"] + self.PORTS + ["36 top HALTREQ 1"]
+        ports.sort(key=lambda line: int(line.split()[0]))
+        status, out = self.run_checker(cmds, ports, self.TRACE)
+        self.assertEqual(status, 0, out)
+        late = [line.replace("36 top", "40 top") for line in ports]
+        late.sort(key=lambda line: int(line.split()[0]))
+        status, out = self.run_checker(cmds, late, self.TRACE)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("halt_req", out)
+
+
+def spec_records(port, txns, drops, time_zero, trace_data=True):
+    """Records of one port written straight from the record rules, with given drops.
+
+    txns are (done, issue, write, ident, addr, length, size, burst, resp, data),
+    drops the indices whose record does not fit. Returns (record words, loss
+    records) as lists of word lists in stream order.
+    """
+    out = []
+    time_base = 0
+    addr_base = 0
+    since_full = None
+    lost = 0
+    lost_since_full = False
+    for index, (done, issue, write, ident, addr, length, size, burst, resp, data) in enumerate(txns):
+        now = done - time_zero
+        full = since_full is None or since_full == 255 or lost_since_full or now - time_base >= 1 << 29
+        if index in drops or (lost_since_full and not full):
+            lost += 1
+            lost_since_full = True
+            continue
+        head = (2 if full else 1) | (port << 4) | ((3 if full else 2) + int(trace_data) - 1) << 8
+        head |= int(write) << 11 | int(trace_data) << 12 | resp << 14 | length << 16 | size << 24
+        head |= burst << 27 | ident << 29
+        latency = done - issue
+        if full:
+            words = [head | lost << 35, now, addr | latency << 32]
+            since_full = 0
+            lost = 0
+            lost_since_full = False
+        else:
+            words = [head | (now - time_base) << 35, ((addr - addr_base) & 0xFFFFFFFF) | latency << 32]
+            since_full += 1
+        if trace_data:
+            words.append(data)
+        out.append(words)
+        time_base = now
+        addr_base = addr
+    if lost:
+        out.append([3 | port << 4 | 1 << 8 | lost << 35, txns[-1][0] - time_zero + 50])
+    return out
+
+
+class RandomTraffic(unittest.TestCase):
+    """Random serial traffic on four ports, records from spec_records, checked end to end."""
+
+    def build(self, seed):
+        import random
+        rng = random.Random(seed)
+        cmds = ["0 TEST random %d" % seed, "1 DBGEN 1", "1 SPIDEN 1", "3 RST DBG 1"]
+        cycle = 10
+        for port in range(4):
+            base = 0x1000 + 0x200 * port
+            cmds.append("%d APBW %04x 00000001 f 2 0" % (cycle, base + 0x40))
+            cmds.append("%d APBW %04x 00000011 f 2 0" % (cycle + 2, base + 0x08))
+            cycle += 4
+        cmds.append("%d APBW 0010 0000000f f 2 0" % cycle)
+        cmds.append("%d APBW 0008 00000001 f 2 0" % (cycle + 2))
+        ports = []
+        per_port = {}
+        for port in range(4):
+            now = 40
+            w_free = 0
+            txns = []
+            for _ in range(rng.randint(20, 320)):
+                now += rng.randint(1, 6)
+                write = rng.random() < 0.5
+                ident = rng.randrange(64)
+                addr = rng.randrange(0, 1 << 20) * 8
+                length = rng.choice([0, 1, 3, 7])
+                size = 3
+                burst = rng.choice([0, 1])
+                data = [rng.getrandbits(64) for _ in range(length + 1)]
+                resp = rng.randrange(4)
+                issue = now
+                if write:
+                    early = rng.random() < 0.3
+                    beat_at = max(now - length - 1 if early else now, w_free)
+                    w_free = beat_at + length + 1
+                    for beat in range(length + 1):
+                        ports.append((beat_at + beat, port, "W %016x ff %d" % (data[beat], beat == length)))
+                    ports.append((now, port, "AW %02x %08x %02x %d %d 2" % (ident, addr, length, size, burst)))
+                    now = max(now, beat_at + length) + rng.randint(1, 4)
+                    ports.append((now, port, "B %02x %d" % (ident, resp)))
+                else:
+                    ports.append((now, port, "AR %02x %08x %02x %d %d 2" % (ident, addr, length, size, burst)))
+                    now += rng.randint(1, 3)
+                    for beat in range(length + 1):
+                        last = beat == length
+                        ports.append((now, port, "R %02x %016x %d %d" % (ident, data[beat], resp if last else 0, last)))
+                        now += 1
+                    now -= 1
+                txns.append((now, issue, write, ident, addr, length, size, burst, resp, data[0]))
+                if rng.random() < 0.02:
+                    now += rng.randint(1 << 29, 1 << 30)
+            per_port[port] = txns
+            end = now
+        order = {"AW": 0, "W": 1, "B": 2, "AR": 3, "R": 4}
+        ports.sort(key=lambda x: (x[0], x[1], order[x[2].split()[0]]))
+        port_lines = ["%d %x %s" % p for p in ports]
+        streams = []
+        for port in range(4):
+            txns = per_port[port]
+            drops = set(i for i in range(len(txns)) if rng.random() < 0.05)
+            streams.append(spec_records(port, txns, drops, 5))
+        words = []
+        queues = [list(s) for s in streams]
+        while any(queues):
+            port = rng.choice([p for p in range(4) if queues[p]])
+            record = queues[port].pop(0)
+            room = 64 - len(words) % 64
+            if len(record) > room:
+                words += [0] * room
+            words += record
+        cmds.append("%d END" % (max(p[0] for p in ports) + 100))
+        return cmds, port_lines, words
+
+    def run_case(self, seed, corrupt=None):
+        cmds, ports, words = self.build(seed)
+        if corrupt is not None:
+            index, bit = corrupt
+            words = list(words)
+            words[index] ^= 1 << bit
+        return Checker.run_checker(self, cmds, ports, words)
+
+    def test_random_pass_and_corruptions(self):
+        import random
+        for seed in range(1, 5):
+            status, out = self.run_case(seed)
+            self.assertEqual(status, 0, "seed %d: %s" % (seed, out))
+            _, _, words = self.build(seed)
+            rng = random.Random(100 + seed)
+            for _ in range(8):
+                index = rng.randrange(len(words))
+                if words[index] == 0 and index % 64 == 63:
+                    continue
+                bit = rng.randrange(64)
+                status, out = self.run_case(seed, (index, bit))
+                self.assertNotEqual(status, 0, "seed %d word %d bit %d undetected" % (seed, index, bit))
+
+
+if __name__ == "__main__":
+    unittest.main()
