@@ -130,6 +130,18 @@ def main():
                 state = "FAIL"
             print("%-5s %s/%s seed=%s %.1fs %s" % (state, unit, name, seed, secs, "" if ok else detail), flush=True)
 
+    # reference model self-tests
+    if not args.units or "model" in args.units:
+        proc = subprocess.run([sys.executable, "-m", "unittest", "dv/model/test_nd_model.py"],
+                              cwd=ROOT, capture_output=True, text=True)
+        ran = re.search(r"^Ran (\d+) tests?", proc.stderr, re.M)
+        ok = proc.returncode == 0 and ran is not None and int(ran.group(1)) > 0
+        if ok:
+            passed += 1
+        else:
+            failed += 1
+        print("%-5s model/selftest %s" % ("PASS" if ok else "FAIL", ran.group(0) if ran else "no tests ran"))
+
     print("%d known failures (listed in dv/tests/known_failures.txt)" % expected_fail)
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
