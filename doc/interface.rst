@@ -271,8 +271,8 @@ Everything else is withheld.
 =======  ==================================================================
 Channel  Passes while stopped when
 =======  ==================================================================
-AW       it is waiting, or W is waiting and no W is owed, or a step admits
-         it, or (burst and transaction) data is ahead
+AW       it is waiting, or a first W beat is waiting and no W is owed, or
+         a step admits it, or (burst and transaction) data is ahead
 W        it is waiting, or AW is waiting and its data has not started, or a
          step admits it, or (burst and transaction) W is owed or a burst is
          open

@@ -201,17 +201,25 @@ module nd_stop_network #(
   reg [NUM_CLUSTERS-1:0] rc_halt_req_q;
   reg rc_irq_q;
 
-  always @(posedge clk or negedge dbg_rst_n) begin
+  // The shells use these pulses combinationally in the cycle they arrive, so
+  // they take the debug reset at a clock edge to avoid a mid-cycle change.
+  always @(posedge clk) begin
     if (!dbg_rst_n) begin
       rc_stop_q     <= {NUM_PORTS{1'b0}};
       rc_continue_q <= {NUM_PORTS{1'b0}};
       rc_step_q     <= {NUM_PORTS{1'b0}};
-      rc_halt_req_q <= {NUM_CLUSTERS{1'b0}};
-      rc_irq_q      <= 1'b0;
     end else begin
       rc_stop_q     <= {NUM_PORTS{rc_stop_g_q & dbg_en}} & rc_port_en_q;
       rc_continue_q <= {NUM_PORTS{rc_continue_g_q & dbg_en}} & rc_port_en_q;
       rc_step_q     <= {NUM_PORTS{rc_step_g_q & dbg_en}} & rc_port_en_q & rc_step_mask_q;
+    end
+  end
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      rc_halt_req_q <= {NUM_CLUSTERS{1'b0}};
+      rc_irq_q      <= 1'b0;
+    end else begin
       if (!dbg_en) begin
         rc_halt_req_q <= {NUM_CLUSTERS{1'b0}};
       end else begin
