@@ -271,8 +271,9 @@ Everything else is withheld.
 =======  ==================================================================
 Channel  Passes while stopped when
 =======  ==================================================================
-AW       it is waiting, or a first W beat is waiting and no W is owed, or
-         a step admits it, or (burst and transaction) data is ahead
+AW       it is waiting, or a W beat is waiting whose own AW has not
+         passed (no W is owed), or a step admits it, or (burst and
+         transaction) data is ahead
 W        it is waiting, or AW is waiting and its data has not started, or a
          step admits it, or (burst and transaction) W is owed or a burst is
          open
@@ -316,9 +317,9 @@ and after a stop the write side.
 ===========  ==========================================  ===========
 Granularity  Write side, in order                        Read side
 ===========  ==========================================  ===========
-Beat         a W beat, except the first beat of a write  AR
-             beyond the next AW while data is ahead,
-             then an AW if no W is owed
+Beat         a W beat whose own AW has passed, then an   AR
+             AW if no W is owed (alone while data is
+             ahead of its address)
 Burst        AW                                          AR
 Transaction  AW                                          AR
 ===========  ==========================================  ===========
@@ -1267,6 +1268,9 @@ pointer in memory mode. STATUS.WRAPPED is set once the write pointer has gone
 past the end of the buffer or ring. STATUS.IDLE is high when the sink holds no
 word that still has to be written and, in memory mode, every staged word is
 acknowledged (or the sink is stopped by an error) with no burst outstanding.
+
+After a debug reset the sink behaves as if cleared with MODE 0 and STOP 0
+(buffer mode, wrap) until the first CLEAR.
 
 A CLEAR is accepted only if ENABLE was already low and the sink is idle,
 otherwise it is ignored. It resets the pointers, SNK_WORDS, SNK_ERR_ADDR, the

@@ -150,7 +150,7 @@ module nd_shell #(
 
   // what must still pass while stopped
   wire sh_aw_pass = sh_aw_pend_q
-                  | (sh_w_pend_q & ~sh_w_owed & ~sh_wb_open_q)
+                  | (sh_w_pend_q & ~sh_w_owed)
                   | sh_need_aw_q
                   | (~sh_rule_beat & sh_w_ahead);
   wire sh_w_pass = sh_w_pend_q | (sh_aw_pend_q & ~sh_w_ahead) | sh_need_w_q | (~sh_rule_beat & sh_w_due);
@@ -191,8 +191,9 @@ module nd_shell #(
   wire sh_cand_aw = s_awvalid & sh_block_aw;
   wire sh_cand_w = s_wvalid & sh_block_w;
   wire sh_cand_ar = s_arvalid & sh_block_ar;
-  wire sh_first_w_later = (|sh_wl_ahead_q) & ~sh_wb_open_q;
-  wire sh_write_pick_w = sh_rule_beat & sh_cand_w & ~sh_first_w_later;
+  // A beat step takes a W beat only once its own AW has passed. With data
+  // ahead it takes that AW alone, because a slave may hold the beat for it.
+  wire sh_write_pick_w = sh_rule_beat & sh_cand_w & ~sh_w_ahead;
   wire sh_write_pick_aw = ~sh_write_pick_w & sh_cand_aw & ~(sh_rule_beat & sh_w_owed);
   wire sh_take_ar = sh_cand_ar & (sh_read_turn_q | ~(sh_write_pick_w | sh_write_pick_aw));
   wire sh_pick_ar = sh_pick_en & sh_take_ar;

@@ -88,6 +88,19 @@ module tb_shell;
   int p_aw = 50, p_w = 60, p_ar = 50, p_bready = 70, p_rready = 70;
   int p_awready = 60, p_wready = 70, p_arready = 60, p_bvalid = 50, p_rvalid = 60;
 
+  // directed stimulus: the master raises no more than the limits (W in beats)
+  // and the slave takes its READY from the directed rules below
+  localparam int NO_HOLD = 1 << 30;
+  bit directed = 0;
+  int aw_limit = MAX_TXN;
+  int w_limit = MAX_TXN * 8;
+  int ar_limit = MAX_TXN;
+  bit dir_aw_ready = 1'b1;
+  bit dir_w_ready = 1'b1;
+  bit dir_ar_ready = 1'b1;
+  bit slv_aw_pair[MAX_TXN];  // AW taken only with or after its own first W beat
+  int slv_w_hold[MAX_TXN];  // beats from this one on taken only with or after their own AW
+
   // per-component random streams
   int unsigned rng_master, rng_slave, rng_ctrl;
   function automatic int unsigned next_rand(ref int unsigned state);
@@ -124,7 +137,7 @@ module tb_shell;
   int rd_len[MAX_TXN];
   int rd_id[MAX_TXN];
 
-  int mst_aw_next, mst_w_next, mst_w_beat, mst_ar_next;
+  int mst_aw_next, mst_w_next, mst_w_beat, mst_ar_next, mst_w_beats;
   bit traffic_on = 0;
   bit toggle_enables = 0;
 
@@ -138,7 +151,7 @@ module tb_shell;
   assign ar_len = rd_len[mst_ar_next];
 
   always @(posedge clk) begin
-    int aw_next, w_next, w_beat, ar_next, aw_raised;
+    int aw_next, w_next, w_beat, ar_next, aw_raised, w_beats;
     if (!fn_rst_n) begin
       s_awvalid <= 1'b0;
       s_wvalid <= 1'b0;
@@ -149,8 +162,10 @@ module tb_shell;
       mst_w_next <= 0;
       mst_w_beat <= 0;
       mst_ar_next <= 0;
+      mst_w_beats <= 0;
     end else begin
       aw_next = mst_aw_next;
+      w_beats = mst_w_beats;
       w_next = mst_w_next;
       w_beat = mst_w_beat;
       ar_next = mst_ar_next;
@@ -158,12 +173,13 @@ module tb_shell;
       // AW
       if (s_awvalid && s_awready) aw_next++;
       if (!(s_awvalid && !s_awready)) begin
-        s_awvalid <= traffic_on && aw_next < n_writes && chance_m(p_aw);
+        s_awvalid <= traffic_on && aw_next < n_writes && aw_next < aw_limit && chance_m(p_aw);
       end
       aw_raised = aw_next + ((s_awvalid && !s_awready) ? 1 : 0);
 
       // W in AW order, leading the raised AWs by at most w_lead writes
       if (s_wvalid && s_wready) begin
+        w_beats++;
         if (s_wlast) begin
           w_next++;
           w_beat = 0;
@@ -172,13 +188,14 @@ module tb_shell;
         end
       end
       if (!(s_wvalid && !s_wready)) begin
-        s_wvalid <= traffic_on && w_next < n_writes && w_next < aw_raised + w_lead && chance_m(p_w);
+        s_wvalid <= traffic_on && w_next < n_writes && w_next < aw_raised + w_lead
+            && w_beats < w_limit && chance_m(p_w);
       end
 
       // AR
       if (s_arvalid && s_arready) ar_next++;
       if (!(s_arvalid && !s_arready)) begin
-        s_arvalid <= traffic_on && ar_next < n_reads && chance_m(p_ar);
+        s_arvalid <= traffic_on && ar_next < n_reads && ar_next < ar_limit && chance_m(p_ar);
       end
 
       s_bready <= chance_m(p_bready);
@@ -187,6 +204,7 @@ module tb_shell;
       mst_w_next <= w_next;
       mst_w_beat <= w_beat;
       mst_ar_next <= ar_next;
+      mst_w_beats <= w_beats;
     end
   end
 
@@ -259,7 +277,7 @@ module tb_shell;
   // ---------------------------------------------------------------------
   // slave model, drives at the clock edge
   logic slv_awready_q, slv_wready_q, slv_arready_q;
-  int slv_aw_count, slv_wl_count, slv_b_next, slv_b_tag, slv_r_index, slv_r_id;
+  int slv_aw_count, slv_wl_count, slv_w_beat, slv_b_next, slv_b_tag, slv_r_index, slv_r_id;
   typedef struct {
     int id;
     int len;
@@ -268,15 +286,27 @@ module tb_shell;
   read_t slv_reads[$];
   logic [1:0] slv_write_seen[MAX_TXN];  // bit 0 AW, bit 1 whole burst
 
-  assign m_awready = slv_awready_q && (!joint || m_wvalid);
-  assign m_wready = slv_wready_q && (!joint || slv_wl_count < slv_aw_count
+  // Directed slave. A held AW or W beat waits only for a partner that has not
+  // arrived, otherwise a legal master could hang it without any shell.
+  logic dir_together, dir_w_started, dir_awready, dir_wready;
+  assign dir_together = m_awvalid && m_wvalid && slv_aw_count == slv_wl_count && dir_aw_ready
+      && dir_w_ready;
+  assign dir_w_started = slv_wl_count > slv_aw_count
+      || (slv_wl_count == slv_aw_count && slv_w_beat > 0);
+  assign dir_awready = dir_aw_ready && (!slv_aw_pair[slv_aw_count] || dir_w_started
+      || (dir_together && slv_w_beat == 0));
+  assign dir_wready = dir_w_ready && (slv_w_beat < slv_w_hold[slv_wl_count]
+      || slv_aw_count > slv_wl_count || dir_together);
+
+  assign m_awready = directed ? dir_awready : slv_awready_q && (!joint || m_wvalid);
+  assign m_wready = directed ? dir_wready : slv_wready_q && (!joint || slv_wl_count < slv_aw_count
       || (slv_wl_count == slv_aw_count && m_awvalid && m_awready));
-  assign m_arready = slv_arready_q;
+  assign m_arready = directed ? dir_ar_ready : slv_arready_q;
   assign b_id = wr_id[slv_b_tag];
   assign r_id = slv_r_id;
 
   always @(posedge clk) begin
-    int aw_count, wl_count, b_next, r_index;
+    int aw_count, wl_count, w_beat, b_next, r_index;
     if (!fn_rst_n) begin
       slv_awready_q <= 1'b0;
       slv_wready_q <= 1'b0;
@@ -286,6 +316,7 @@ module tb_shell;
       m_rlast <= 1'b0;
       slv_aw_count <= 0;
       slv_wl_count <= 0;
+      slv_w_beat <= 0;
       slv_b_next <= 0;
       slv_b_tag <= 0;
       slv_r_index <= -1;
@@ -295,6 +326,7 @@ module tb_shell;
     end else begin
       aw_count = slv_aw_count;
       wl_count = slv_wl_count;
+      w_beat = slv_w_beat;
       b_next = slv_b_next;
       r_index = slv_r_index;
       if (m_awvalid && m_awready) begin
@@ -307,6 +339,9 @@ module tb_shell;
         if (s_wlast) begin
           slv_write_seen[wl_count][1] = 1'b1;
           wl_count++;
+          w_beat = 0;
+        end else begin
+          w_beat++;
         end
       end
       if (m_arvalid && m_arready) begin
@@ -353,6 +388,7 @@ module tb_shell;
 
       slv_aw_count <= aw_count;
       slv_wl_count <= wl_count;
+      slv_w_beat <= w_beat;
       slv_b_next <= b_next;
       slv_r_index <= r_index;
       // a slave holds at most 16 writes and 16 reads
@@ -368,7 +404,7 @@ module tb_shell;
   // request channel in every cycle and the status outputs.
   int ref_en, ref_gran_cfg, ref_stopped, ref_gran, ref_gran_after;
   int ref_read_turn;
-  int held_first_w = 0;  // step picks that passed over a first W beat of a later write
+  int held_first_w = 0;  // step picks that passed over a W beat whose AW had not passed
   int ref_step, ref_close, ref_armed, ref_adm_aw, ref_adm_w, ref_adm_ar;
   int ref_pend_aw, ref_pend_w, ref_pend_ar;
   int ref_aw_count, ref_w_write, ref_w_beat, ref_wr_out, ref_rd_out;
@@ -439,7 +475,7 @@ module tb_shell;
     step_acc = ref_en && ref_stopped && rc_step && !rc_stop && !rc_continue && !ref_step;
     g_now = new_stop ? ref_gran_cfg : ref_gran;
     beat = (g_now == GRAN_BEAT);
-    pass_aw = ref_pend_aw || (ref_pend_w && !owed && ref_w_beat == 0) || ref_adm_aw || (!beat && ahead);
+    pass_aw = ref_pend_aw || (ref_pend_w && !owed) || ref_adm_aw || (!beat && ahead);
     pass_w = ref_pend_w || (ref_pend_aw && !ahead) || ref_adm_w || (!beat && (owed || ref_w_beat > 0));
     pass_ar = ref_pend_ar || ref_adm_ar;
     ref_blk_aw = stop_now && !pass_aw;
@@ -527,9 +563,9 @@ module tb_shell;
             cand_w = s_wvalid && ref_blk_w;
             cand_ar = s_arvalid && ref_blk_ar;
             // write side: W then AW, read side AR, the sides take turns
-            // no first W beat of a later write while data is ahead of its address
-            pick_w = beat && cand_w && !(ref_w_write > ref_aw_count && ref_w_beat == 0);
-            if (beat && cand_w && ref_w_write > ref_aw_count && ref_w_beat == 0) held_first_w++;
+            // no W beat whose own AW has not passed
+            pick_w = beat && cand_w && !ahead;
+            if (beat && cand_w && ahead) held_first_w++;
             pick_aw = !pick_w && cand_aw && !(beat && owed);
             pick_ar = cand_ar && (ref_read_turn || !(pick_w || pick_aw));
             if (pick_ar) begin
@@ -599,6 +635,42 @@ module tb_shell;
       cnt_w++;
     end
     if (m_arvalid && m_arready) cnt_ar++;
+  end
+
+  // A VALID raised downstream stays high until its handshake
+  bit dn_aw_wait = 0, dn_w_wait = 0, dn_ar_wait = 0;
+  always @(negedge clk) begin
+    if (fn_rst_n) begin
+      if (dn_aw_wait && !m_awvalid) fail("m_awvalid dropped before its handshake");
+      if (dn_w_wait && !m_wvalid) fail("m_wvalid dropped before its handshake");
+      if (dn_ar_wait && !m_arvalid) fail("m_arvalid dropped before its handshake");
+    end
+    dn_aw_wait = fn_rst_n && m_awvalid && !m_awready;
+    dn_w_wait = fn_rst_n && m_wvalid && !m_wready;
+    dn_ar_wait = fn_rst_n && m_arvalid && !m_arready;
+  end
+
+  // Handshake log of the directed tests. Writes are named A, B, C in AW order
+  // and their beats A1, A2, reads R0, R1; handshakes of one cycle are joined
+  // by "+" and cycles by a space.
+  string hs_log = "";
+
+  function automatic string write_name(int k);
+    return $sformatf("%c", 8'd65 + 8'(k));
+  endfunction
+
+  always @(negedge clk) begin
+    string entry;
+    entry = "";
+    if (directed && fn_rst_n) begin
+      if (m_awvalid && m_awready) entry = {entry, "+AW", write_name(aw_tag)};
+      if (m_wvalid && m_wready) entry = {entry, "+", write_name(w_tag), $sformatf("%0d", mst_w_beat + 1)};
+      if (m_arvalid && m_arready) entry = {entry, "+R", $sformatf("%0d", ar_tag)};
+      if (entry.len() > 0) begin
+        entry = entry.substr(1, entry.len() - 1);
+        hs_log = (hs_log.len() == 0) ? entry : {hs_log, " ", entry};
+      end
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -982,7 +1054,7 @@ module tb_shell;
       end
       pulse(0, 1, 0);
     end
-    if (held_first_w < 5) fail($sformatf("only %0d picks with a later first W beat", held_first_w));
+    if (held_first_w < 5) fail($sformatf("only %0d picks that passed over data ahead of its address", held_first_w));
     drain_and_check();
   endtask
 
@@ -1133,6 +1205,382 @@ module tb_shell;
   endtask
 
   // ---------------------------------------------------------------------
+  // Directed tests, one per counterexample of the Murphi model of the shell.
+  // Each replays the model's trace with the master limits and the directed
+  // slave, and checks the handshakes against the stopping and step rules.
+
+  task automatic mc_setup(int writes, int reads);
+    n_writes = writes;
+    n_reads = reads;
+    w_lead = 4;
+    p_aw = 100;
+    p_w = 100;
+    p_ar = 100;
+    p_bvalid = 100;
+    p_bready = 100;
+    p_rvalid = 100;
+    p_rready = 100;
+  endtask
+
+  task automatic allow(int aw, int w, int ar);
+    aw_limit = aw;
+    w_limit = w;
+    ar_limit = ar;
+  endtask
+
+  task automatic gap();
+    tick(1 + next_rand(rng_ctrl) % 4);
+  endtask
+
+  task automatic log_clear();
+    hs_log = "";
+  endtask
+
+  task automatic expect_log(string expected, string what);
+    if (hs_log != expected) begin
+      fail($sformatf("%s: handshakes '%s', expected '%s'", what, hs_log, expected));
+    end
+  endtask
+
+  task automatic expect_state(bit stopped, bit pending, bit settled, string what);
+    if (sh_stopped !== stopped || sh_step_pending !== pending || sh_settled !== settled) begin
+      fail($sformatf("%s: stopped, step pending, settled %b%b%b, expected %b%b%b", what, sh_stopped,
+                     sh_step_pending, sh_settled, stopped, pending, settled));
+    end
+  endtask
+
+  // raised upstream and withheld from the slave
+  task automatic expect_held(bit aw, bit w, bit ar, string what);
+    if (aw && !(s_awvalid && !m_awvalid)) fail($sformatf("%s: AW not withheld", what));
+    if (w && !(s_wvalid && !m_wvalid)) fail($sformatf("%s: W not withheld", what));
+    if (ar && !(s_arvalid && !m_arvalid)) fail($sformatf("%s: AR not withheld", what));
+  endtask
+
+  task automatic mc_drain();
+    allow(MAX_TXN, MAX_TXN * 8, MAX_TXN);
+    dir_aw_ready = 1'b1;
+    dir_w_ready = 1'b1;
+    dir_ar_ready = 1'b1;
+    drain_and_check();
+  endtask
+
+  // F1: a beat step never picks a W beat whose own AW has not passed
+  task automatic test_mc_f1();
+    bit aw_first;
+    mc_setup(3, 0);
+    wr_len[0] = 0;
+    wr_len[1] = 0;
+    wr_len[2] = 1;
+    slv_w_hold[1] = 0;
+    slv_w_hold[2] = 1;
+    cfg_gran = GRAN_BEAT;
+
+    // write A (1 beat) sends its data ahead of AW_A
+    allow(0, 1, 0);
+    tick(4);
+    expect_log("A1", "F1 data ahead");
+    gap();
+    pulse(1, 0, 0);
+    wait_settled(20);
+
+    // B1 raised, the step may only take AW_A, and waits for it
+    log_clear();
+    aw_first = next_rand(rng_ctrl) % 2;
+    if ($test$plusargs("trace")) $display("CHOICE AW_A raised before the step %0d", aw_first);
+    allow(aw_first ? 1 : 0, 2, 0);
+    tick(4);
+    expect_held(aw_first, 1, 0, "F1 before the step");
+    pulse(0, 0, 1);
+    tick(6);
+    if (!aw_first) begin
+      expect_log("", "F1 step with only B1 raised");
+      expect_state(1, 1, 0, "F1 step waiting for AW_A");
+      expect_held(0, 1, 0, "F1 step waiting for AW_A");
+      allow(1, 2, 0);
+      tick(6);
+    end
+    expect_log("AWA", "F1 step");
+    expect_state(1, 0, 1, "F1 after the step");
+    expect_held(0, 1, 0, "F1 after the step");
+
+    // next step takes B1 with AW_B, the slave holds B1 until AW_B comes
+    log_clear();
+    pulse(0, 0, 1);
+    tick(4);
+    expect_log("", "F1 step of write B before AW_B");
+    allow(2, 2, 0);
+    tick(6);
+    expect_log("AWB+B1", "F1 step of write B");
+    expect_state(1, 0, 1, "F1 after the step of write B");
+
+    // second form: C1 (of 2) goes ahead, the slave holds C2 for AW_C
+    pulse(0, 1, 0);
+    log_clear();
+    allow(2, 3, 0);
+    tick(4);
+    expect_log("C1", "F1 second form, data ahead");
+    gap();
+    pulse(1, 0, 0);
+    wait_settled(20);
+    log_clear();
+    aw_first = next_rand(rng_ctrl) % 2;
+    if ($test$plusargs("trace")) $display("CHOICE AW_C raised before the step %0d", aw_first);
+    allow(aw_first ? 3 : 2, 4, 0);
+    tick(4);
+    pulse(0, 0, 1);
+    tick(6);
+    if (!aw_first) begin
+      expect_log("", "F1 second form, step with only C2 raised");
+      allow(3, 4, 0);
+    end
+    tick(6);
+    expect_log("AWC", "F1 second form step");
+    expect_state(1, 0, 1, "F1 second form after the step");
+    log_clear();
+    pulse(0, 0, 1);
+    tick(6);
+    expect_log("C2", "F1 second form, step of the owed beat");
+    expect_state(1, 0, 1, "F1 second form after the owed beat");
+    mc_drain();
+  endtask
+
+  // F2: a beat step never picks AW while a W beat is owed
+  task automatic test_mc_f2();
+    bit b1_first;
+    mc_setup(3, 0);
+    wr_len[0] = 1;
+    wr_len[1] = 0;
+    wr_len[2] = 0;
+    for (int i = 0; i < 3; i++) slv_aw_pair[i] = 1'b1;
+    cfg_gran = GRAN_BEAT;
+    tick(2);
+    pulse(1, 0, 0);
+    wait_settled(20);
+
+    // AW_A with A1 is one unit
+    log_clear();
+    allow(1, 1, 0);
+    tick(4);
+    expect_log("", "F2 write A raised");
+    expect_held(1, 1, 0, "F2 write A raised");
+    pulse(0, 0, 1);
+    tick(6);
+    expect_log("AWA+A1", "F2 step of write A");
+    expect_state(1, 0, 1, "F2 after the step of write A");
+
+    // AW_B raised before A2: the step waits for A2 and takes only A2
+    log_clear();
+    allow(2, 1, 0);
+    gap();
+    expect_held(1, 0, 0, "F2 AW_B raised");
+    pulse(0, 0, 1);
+    tick(6);
+    expect_log("", "F2 step with only AW_B raised");
+    expect_state(1, 1, 0, "F2 step waiting for A2");
+    expect_held(1, 0, 0, "F2 step waiting for A2");
+    allow(2, 2, 0);
+    tick(6);
+    expect_log("A2", "F2 step of the owed beat");
+    expect_state(1, 0, 1, "F2 after the owed beat");
+    expect_held(1, 0, 0, "F2 after the owed beat");
+
+    // then AW_B with B1
+    log_clear();
+    b1_first = next_rand(rng_ctrl) % 2;
+    if ($test$plusargs("trace")) $display("CHOICE B1 raised before the step %0d", b1_first);
+    allow(2, b1_first ? 3 : 2, 0);
+    tick(3);
+    pulse(0, 0, 1);
+    tick(4);
+    if (!b1_first) begin
+      expect_log("", "F2 step of write B before B1");
+      allow(2, 3, 0);
+      tick(6);
+    end
+    expect_log("AWB+B1", "F2 step of write B");
+    expect_state(1, 0, 1, "F2 after the step of write B");
+    mc_drain();
+  endtask
+
+  // F3: a beat stop lets the owed W beats through while an AW waits for its data
+  task automatic test_mc_f3();
+    bit together;
+    mc_setup(3, 1);
+    wr_len[0] = 1;
+    wr_len[1] = 1;
+    wr_len[2] = 0;
+    for (int i = 0; i < 3; i++) slv_aw_pair[i] = 1'b1;
+    cfg_gran = GRAN_BEAT;
+    allow(1, 1, 0);
+    tick(4);
+    expect_log("AWA+A1", "F3 write A opens");
+
+    // AW_B waits downstream for B1, behind A2
+    allow(2, 1, 0);
+    tick(3);
+    if (m_awvalid !== 1'b1) fail("F3 AW_B not raised downstream");
+    log_clear();
+    pulse(1, 0, 0);
+    allow(2, 1, 1);
+    gap();
+    expect_log("", "F3 stopped, nothing raised");
+    expect_held(0, 0, 1, "F3 stopped");
+    if (m_awvalid !== 1'b1) fail("F3 AW_B not waiting after the stop");
+    expect_state(1, 0, 0, "F3 stopped with AW_B waiting");
+
+    // A2, then B1 with AW_B, and nothing more
+    together = next_rand(rng_ctrl) % 2;
+    if ($test$plusargs("trace")) $display("CHOICE A2 and B1 raised together %0d", together);
+    allow(2, together ? 3 : 2, 1);
+    tick(6);
+    if (!together) begin
+      expect_log("A2", "F3 owed beat after the stop");
+      if (m_awvalid !== 1'b1) fail("F3 AW_B not waiting after A2");
+      allow(2, 3, 1);
+      tick(6);
+    end
+    expect_log("A2 AWB+B1", "F3 after the stop");
+    allow(3, 5, 1);
+    tick(8);
+    expect_log("A2 AWB+B1", "F3 nothing else after the stop");
+    expect_held(1, 1, 1, "F3 settled");
+    expect_state(1, 0, 1, "F3 settled");
+    mc_drain();
+  endtask
+
+  // F4: a W beat waiting for its own AW keeps AW open, also with data ahead
+  task automatic test_mc_f4();
+    mc_setup(4, 1);
+    wr_len[0] = 0;
+    wr_len[1] = 0;
+    wr_len[2] = 0;
+    wr_len[3] = 1;
+    slv_w_hold[1] = 0;
+    slv_w_hold[3] = 1;
+    cfg_gran = GRAN_BEAT;
+
+    // A1 taken alone, B1 waits downstream for AW_B
+    allow(0, 1, 0);
+    tick(4);
+    expect_log("A1", "F4 data ahead");
+    allow(0, 2, 0);
+    tick(4);
+    expect_log("A1", "F4 B1 held by the slave");
+    if (m_wvalid !== 1'b1) fail("F4 B1 not waiting downstream");
+    log_clear();
+    pulse(1, 0, 0);
+    gap();
+    expect_log("", "F4 stopped");
+    expect_state(1, 0, 0, "F4 stopped with B1 waiting");
+
+    // AW_A and AW_B must pass, then the port settles
+    allow(2, 2, 1);
+    tick(8);
+    expect_log("AWA AWB+B1", "F4 after the stop");
+    expect_state(1, 0, 1, "F4 settled");
+    expect_held(0, 0, 1, "F4 settled");
+    allow(3, 3, 1);
+    tick(6);
+    expect_log("AWA AWB+B1", "F4 nothing else after the stop");
+    expect_held(1, 1, 1, "F4 nothing else after the stop");
+
+    // second form: D1 (of 2) taken alone, D2 waits downstream for AW_D
+    pulse(0, 1, 0);
+    tick(6);
+    log_clear();
+    allow(3, 4, 1);
+    tick(4);
+    expect_log("D1", "F4 second form, data ahead");
+    allow(3, 5, 1);
+    tick(3);
+    if (m_wvalid !== 1'b1) fail("F4 second form, D2 not waiting downstream");
+    log_clear();
+    pulse(1, 0, 0);
+    gap();
+    allow(4, 5, 1);
+    tick(8);
+    expect_log("AWD+D2", "F4 second form after the stop");
+    expect_state(1, 0, 1, "F4 second form settled");
+    mc_drain();
+  endtask
+
+  // F5: W stays open for a waiting AW at burst granularity too
+  task automatic test_mc_f5();
+    mc_setup(3, 1);
+    wr_len[0] = 0;
+    wr_len[1] = 1;
+    wr_len[2] = next_rand(rng_ctrl) % 3;
+    for (int i = 0; i < 3; i++) slv_aw_pair[i] = 1'b1;
+    cfg_gran = GRAN_BEAT;
+    allow(1, 1, 0);
+    tick(4);
+    expect_log("AWA+A1", "F5 write A");
+
+    // AW_B waits downstream, stop at beat, switch to burst
+    dir_aw_ready = 1'b0;
+    allow(2, 1, 0);
+    tick(3);
+    if (m_awvalid !== 1'b1) fail("F5 AW_B not raised downstream");
+    log_clear();
+    pulse(1, 0, 0);
+    cfg_gran = GRAN_BURST;
+    for (int n = 0; mst_b_done < 1; n++) begin
+      if (n > 20) fail("F5 no B for write A");
+      sync();
+    end
+    gap();
+    expect_state(1, 0, 0, "F5 stopped with AW_B waiting");
+
+    // closing step, then the port is left alone
+    pulse(0, 0, 1);
+    expect_state(1, 1, 0, "F5 closing step");
+    dir_aw_ready = 1'b1;
+    gap();
+    allow(2, 3, 1);
+    tick(10);
+    expect_log("AWB+B1 B2", "F5 closing step");
+    expect_state(1, 0, 1, "F5 after the closing step");
+    expect_held(0, 0, 1, "F5 after the closing step");
+
+    // burst granularity now applies
+    allow(3, 3 + wr_len[2] + 1, 1);
+    tick(3);
+    expect_held(1, 1, 1, "F5 write C raised");
+    pulse(0, 0, 1);
+    wait_step_done(50);
+    check_unit(GRAN_BURST);
+    expect_state(1, 0, 1, "F5 after a burst step");
+    mc_drain();
+  endtask
+
+  // F6: a burst stop lets the W burst owed to a passed AW through
+  task automatic test_mc_f6();
+    mc_setup(2, 1);
+    wr_len[0] = 1;
+    wr_len[1] = next_rand(rng_ctrl) % 3;
+    cfg_gran = GRAN_BURST;
+    allow(1, 0, 0);
+    tick(4);
+    expect_log("AWA", "F6 AW_A alone");
+    log_clear();
+    pulse(1, 0, 0);
+    tick(2);
+    expect_state(1, 0, 0, "F6 stopped with W owed");
+
+    // A1 and A2 pass, write B and the read are withheld
+    gap();
+    allow(2, 2 + wr_len[1] + 1, 1);
+    tick(10);
+    expect_log("A1 A2", "F6 after the stop");
+    expect_state(1, 0, 1, "F6 settled");
+    expect_held(1, 1, 1, "F6 settled");
+    pulse(0, 0, 1);
+    wait_step_done(50);
+    check_unit(GRAN_BURST);
+    mc_drain();
+  endtask
+
+  // ---------------------------------------------------------------------
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "pass_disabled";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1146,6 +1594,14 @@ module tb_shell;
       wr_id[i] = next_rand(rng_master) % NUM_IDS;
       rd_len[i] = next_rand(rng_master) % (max_len + 1);
       rd_id[i] = next_rand(rng_master) % NUM_IDS;
+    end
+    for (int i = 0; i < MAX_TXN; i++) begin
+      slv_aw_pair[i] = 1'b0;
+      slv_w_hold[i] = NO_HOLD;
+    end
+    if (test_name.len() > 3 && test_name.substr(0, 2) == "mc_") begin
+      directed = 1;
+      allow(0, 0, 0);
     end
     ref_reset_run();
     ref_reset_fn();
@@ -1184,6 +1640,12 @@ module tb_shell;
       "fn_reset": test_fn_reset();
       "dbg_reset": test_dbg_reset();
       "random_all": test_random_all();
+      "mc_f1": test_mc_f1();
+      "mc_f2": test_mc_f2();
+      "mc_f3": test_mc_f3();
+      "mc_f4": test_mc_f4();
+      "mc_f5": test_mc_f5();
+      "mc_f6": test_mc_f6();
       default: fail({"unknown test ", test_name});
     endcase
     pass_test();
