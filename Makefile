@@ -6,7 +6,7 @@ FLIST := rtl/$(TOP).f
 SMALL := -GNUM_PORTS=2 -GNUM_OUTSTANDING=4
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model formal synth pnr clean
+.PHONY: all lint test coverage elab model formal synth pnr clean
 
 all: lint elab test
 
@@ -19,6 +19,10 @@ lint:
 
 test:
 	python3 dv/run_tests.py --build $(BUILD)/test
+
+# line and branch coverage of rtl/ over the whole suite, plus the checkers' cover points
+coverage:
+	python3 dv/run_tests.py --coverage --build $(BUILD)/coverage && python3 dv/coverage.py $(BUILD)/coverage
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -14,6 +14,7 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "-O2", "--x-assign", "unique", "--x-initial", "unique"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 RUN_TIMEOUT = 900
 
 
@@ -44,10 +45,11 @@ def read_tests(units):
     return tests
 
 
-def build(unit, build_dir, jobs):
+def build(unit, build_dir, jobs, coverage=False):
     obj = os.path.join(build_dir, "obj_tb_" + unit)
     flist = os.path.join("dv", "tb", "tb_%s.f" % unit)
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs), "--top-module", "tb_" + unit,
+    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+    cmd = ["verilator"] + flags + ["-j", str(jobs), "--top-module", "tb_" + unit,
                                               "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit]
     log = os.path.join(build_dir, "build_%s.log" % unit)
     with open(log, "w") as out:
@@ -55,10 +57,17 @@ def build(unit, build_dir, jobs):
     return rc == 0, os.path.join(obj, "Vtb_" + unit), log
 
 
-def run_one(unit, name, seed, extra, binary, build_dir):
+def run_one(unit, name, seed, extra, binary, build_dir, coverage=False):
     run_dir = os.path.join(build_dir, "run", unit, "%s_%s" % (name, seed))
     os.makedirs(run_dir, exist_ok=True)
     cmd = [binary, "+test=" + name, "+seed=" + seed, "+logdir=" + run_dir]
+    if coverage:
+        # one data file per run, so parallel runs never share one, and no
+        # result of an earlier run may be taken for this one
+        for stale in ("coverage.dat", "sim.log", "model.log"):
+            if os.path.exists(os.path.join(run_dir, stale)):
+                os.remove(os.path.join(run_dir, stale))
+        cmd.append("+verilator+coverage+file+" + os.path.join(run_dir, "coverage.dat"))
     start = time.time()
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=RUN_TIMEOUT)
@@ -88,6 +97,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage and write coverage.dat per run")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build)
@@ -99,7 +110,7 @@ def main():
     binaries = {}
     passed = failed = expected_fail = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        jobs = {pool.submit(build, u, build_dir, 2): u for u in units}
+        jobs = {pool.submit(build, u, build_dir, 2, args.coverage): u for u in units}
         for fut in concurrent.futures.as_completed(jobs):
             unit = jobs[fut]
             ok, binary, log = fut.result()
@@ -111,7 +122,8 @@ def main():
         futures = {}
         for unit, name, seed, extra in tests:
             if binaries.get(unit):
-                futures[pool.submit(run_one, unit, name, seed, extra, binaries[unit], build_dir)] = (unit, name, seed)
+                futures[pool.submit(run_one, unit, name, seed, extra, binaries[unit], build_dir,
+                                    args.coverage)] = (unit, name, seed)
             else:
                 futures[pool.submit(lambda: (False, "testbench did not build", 0.0))] = (unit, name, seed)
         for fut in concurrent.futures.as_completed(futures):
