@@ -239,10 +239,16 @@ Granularity
 ~~~~~~~~~~~
 
 Each port has a granularity in ``PORT_RC.GRAN``: 0 beat, 1 burst, 2
-transaction (3 acts as transaction). It is not shadowed. A stop at beat
-granularity withholds every request channel at its next handshake, at burst
-and transaction granularity AW and AR at once and W at the next burst
-boundary. The tables below give the exact rules.
+transaction (3 acts as transaction). It is not shadowed. Roughly, a stop at
+beat granularity withholds every request channel at its next handshake, and
+at burst and transaction granularity AW and AR at once and W at the next
+burst boundary. The coupling of AW and W makes exceptions at every
+granularity: while an AW waits downstream for its data, W stays open until
+that AW's first beat has passed, so W beats still owed to earlier commands
+pass after the stop (for example, four remaining beats of a burst whose AW
+passed before the stop, when the next AW is already waiting downstream). The
+stopping table below gives the exact rule for each channel, and a testbench
+must predict stop points from it.
 
 Terms
 ~~~~~
