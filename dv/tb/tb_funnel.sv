@@ -408,6 +408,8 @@ module tb_funnel;
   task automatic check_fairness(real tolerance, bit use_bound);
     int wsum;
     longint checked;
+    real worst;
+    worst = 0.0;
     wsum = 0;
     for (int s = 0; s < P; s++) wsum += (weight[s] == 0) ? 1 : weight[s];
     checked = 0;
@@ -424,6 +426,7 @@ module tb_funnel;
         count = cum[s][t+WINDOW-1] - cum[s][t-1];
         expected = real'(total) * real'(w) / real'(wsum);
         err = (real'(count) > expected) ? real'(count) - expected : expected - real'(count);
+        if (expected > 0.0 && err / expected > worst) worst = err / expected;
         if (use_bound) begin
           if (err > real'(w) + 2.0) begin
             fail($sformatf("window at %0d: source %0d weight %0d got %0d, share %0.1f", t, s, w,
@@ -437,7 +440,8 @@ module tb_funnel;
       end
     end
     if (checked == 0) fail("no fairness window checked");
-    $display("fairness: %0d source windows checked", checked);
+    $display("fairness: %0d source windows checked, worst deviation %0.2f%% of the weight share",
+             checked, 100.0 * worst);
   endtask
 
   initial begin

@@ -459,7 +459,18 @@ module tb_sink;
       end
     end
     if (w_hs.size() <= limit) fail("too few beats to check the share");
-    $display("share %0d: %0d beats checked", share, w_hs.size());
+    begin
+      int most;
+      int j;
+      most = 0;
+      j = 0;
+      for (int i = 0; i < w_hs.size(); i++) begin
+        while (w_hs[i] - w_hs[j] >= WINDOW) j++;
+        if (i - j + 1 > most) most = i - j + 1;
+      end
+      $display("share %0d: %0d beats checked, most beats in any %0d-cycle window %0d", share,
+               w_hs.size(), WINDOW, most);
+    end
   endtask
 
   task automatic finish_memory();
