@@ -1,4 +1,5 @@
 +incdir+rtl/include
 rtl/nd_trace_funnel.v
 dv/checkers/nd_trace_funnel_checker.sv
+dv/checkers/nd_trace_funnel_formal_props.sv
 dv/tb/tb_funnel.sv
