@@ -1,0 +1,352 @@
+Verification
+============
+
+The block is verified in layers. A Murphi model checked the shell's stop and
+step protocol while its RTL was written. SymbiYosys proves the shell's
+handshake rules and the funnel's accounting at small sizes. Every unit that
+carries protocol or arithmetic has a testbench of its own with an
+independent reference model, and the top level is driven by a system bench
+whose port and command logs a Python transaction-level model reads. OpenOCD
+drives the TAP of the real top level over remote_bitbang. Expected values
+come from the models or from zlib, never from the design.
+
+Everything listed under "Tests" runs in ``make test``, which builds each
+testbench with Verilator (assertions on, unknown values randomized) and runs
+every test and seed listed in ``dv/tests/cases/<unit>.tests``. A test prints
+one ``RESULT PASS`` or ``RESULT FAIL`` line with the cycle and the expected
+and seen values, and every test has a cycle watchdog that fails it.
+
+Tests
+-----
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Unit
+     - Tests
+     - What they cover
+   * - shell
+     - ``pass_disabled``, ``stop_beat``, ``stop_burst``, ``stop_txn``,
+       ``step_beat``, ``step_burst``, ``step_txn``, ``read_interleave``,
+       ``gran_change``, ``joint_slave``, ``early_write``, ``joint_early``,
+       ``same_cycle``, ``fn_reset``, ``dbg_reset``, ``random_all``,
+       ``mc_f1`` to ``mc_f6``
+     - Wire identity with stops disabled. Stops and steps at every
+       granularity under random traffic, checked against the bench's model
+       of what the shell may and must admit, with a unit count per step.
+       Slaves that wait for both AWVALID and WVALID, write data ahead of its
+       address (also with a burst-granularity stop), beat steps on
+       interleaved read IDs, granularity changes while stopped, stop,
+       continue and step in one cycle, functional and debug resets in
+       mid-traffic with a handshake in the first cycle after release. The
+       ``mc_*`` tests replay the protocol model's counterexamples.
+   * - monitor
+     - ``b2b_beats``, ``single_read``, ``reuse``, ``full32``, ``overflow``,
+       ``id_reuse``, ``wlead256``, ``fnrst``, ``dbgrst``, ``random``,
+       ``random_lead``, ``random_overflow``, ``random_enables``
+     - Every match count, completion bundle and untracked count compared
+       each cycle with an independent model of beat addresses, attribution
+       and filter matches. Back-to-back matching beats, single-beat reads,
+       immediate reuse of a freed entry, exactly 32 outstanding with reissue
+       in the next cycle, overflow and resumption, ID reuse around an
+       overflow, a 256-beat write whose data leads its address, functional
+       and debug resets.
+   * - event_unit
+     - ``triggers``, ``clear``, ``snapshot``, ``statfilter``, ``secure``,
+       ``saturation``, ``random``
+     - Match counters, thresholds and trigger timing (two filters in one
+       cycle), latency statistics and histograms, the CRC against zlib's
+       ``crc32`` through DPI-C, snapshot consistency, clear during counting,
+       saturation.
+   * - encoder
+     - ``basic``, ``enable``, ``period``, ``loss``, ``saturate``,
+       ``secure``, ``securelate``, ``sync``, ``timejump``, ``fnreset``,
+       ``random``
+     - Every record decoded by an independent decoder: time and address
+       reconstruction, a full record every 256, loss records and counts,
+       records plus losses equal traced completions, saturated FIFOs that
+       still deliver transaction records, secure redaction and withdrawal,
+       sync requests, functional reset accounting.
+   * - funnel
+     - ``regs``, ``fair_equal``, ``fair_weights``, ``weights_random``,
+       ``bursty_stall``, ``one_word``, ``secure_withdraw``
+     - Whole records in order per source, no interleaving, no bubble, the 5 %
+       fairness target in every 8,192-cycle window (equal weights and 1 to
+       4), delivered plus lost equals offered, secure withdrawal.
+   * - sink
+     - ``regs``, ``buf_basic``, ``buf_wrap``, ``buf_stop``, ``post_trig``,
+       ``secure_lock``, ``mem_basic``, ``mem_share``, ``mem_refill_stall``,
+       ``mem_stop_full``, ``mem_fn_reset``, ``mem_dbg_reset``, ``mem_error``
+     - Every word in the buffer or in memory against the stream fed in,
+       padding at block ends, the regulator in every sliding 1,024-cycle
+       window (including a stall across a refill with a full bucket),
+       post-trigger fill, wrap and stop-on-full, a functional reset during
+       ring writes, a debug reset with WVALID raised, an error response,
+       secure lock of the buffer.
+   * - regs
+     - ``apb_basic``, ``arb``, ``commit``, ``secure``, ``dbg_reset``,
+       ``random``
+     - APB4 protocol with wait states, PSLVERR, PSTRB, secure and
+       non-secure writes of ``SEC_EN``, shadow registers and commit at the
+       idle boundary, APB and TAP requests in one cycle, a debug reset with
+       an access in the first cycle after it.
+   * - tap
+     - ``idcode``, ``bypass``, ``window``, ``busy``, ``dbg_reset``,
+       ``trst_phantom``
+     - The TAP at 24 MHz TCK against the 96 MHz clock: IDCODE, BYPASS,
+       window reads and writes, busy on an early scan, the stated
+       Run-Test/Idle count, a TAP reset alone after an odd number of
+       accesses with a scan right after it, a debug reset during an access.
+   * - stop_network
+     - ``latency``, ``two_triggers``, ``stop_continue``, ``halt_pin``,
+       ``step_mask``, ``irq``, ``time``, ``dbg_en_low``, ``random``
+     - Trigger to ``rc_stop`` latency on every port, two triggers in one
+       cycle, stop and continue in one cycle, halt inputs and the pin
+       through their synchronizers, step masks, interrupt status, stop time.
+   * - openocd
+     - ``flow``, ``reset_values``, ``trst_phantom``
+     - OpenOCD 0.12 over remote_bitbang on the real top level (two ports):
+       IDCODE, window accesses with 5 Run-Test/Idle cycles and no busy, a
+       filter that traces and stops the fabric, trace read back and decoded,
+       continue, unmapped addresses, register reset values, TAP resets in
+       the middle of accesses.
+   * - model
+     - ``selftest``
+     - The reference model's own hand-worked cases (beat addresses, matching,
+       redaction, deltas, full-record period, losses, CRC bytes against
+       zlib, histogram bins) and checker runs on hand-written logs with
+       planted faults.
+
+Protocol model
+--------------
+The stop and step protocol of ``nd_shell`` was checked with a Murphi model,
+written alongside the RTL, and its counterexamples became the shell tests
+``mc_f1`` to ``mc_f6``. The model puts one shell
+between an AXI4 master and an AXI4 slave and explores every interleaving of
+their handshakes with the debugger's stop, continue, step and granularity
+changes. It is untimed: each rule is one handshake, one VALID raised or seen
+waiting downstream, one shell decision or one debugger command. The shell
+side follows the gating of the RTL, with ``block`` a function of state only
+and a channel whose downstream VALID was seen and not accepted never blocked.
+
+The master may raise AWVALID, WVALID and ARVALID in any order and may send
+write data ahead of its address. It holds every VALID until its handshake and
+always accepts B and R. Two slaves are modelled. The paired slave takes an AW
+only with or after the first W beat of the same write, and that first W beat
+only with or after its AW. The mixed slave takes either alone, but it may
+also hold a waiting AW until WVALID, or a waiting W beat until AWVALID, and
+then it takes the two only together. It only waits for a partner that has
+not arrived yet: an AW whose first W beat is still to come, or a W beat of a
+write whose AW is still to come, even after earlier beats of that write went
+ahead. B and R are never blocked, same-ID responses come in order and reads
+of different IDs interleave beat by beat.
+
+The protocol text exists at two sizes, one per file, because Murphi has no
+include. ``nd_shell_write.m`` collides writes and ``nd_shell_read.m``
+collides reads. The files differ only in the size constants and in the
+covers that need the larger side. A single model at the larger size on both
+sides has 3.3 million states and runs for several minutes, which is too close
+to the limit below.
+
+=============================  ==================  ==================
+Parameter                      nd_shell_write.m    nd_shell_read.m
+=============================  ==================  ==================
+IDs                            2                   2
+open writes at the master      2                   1
+beats per write burst          1 or 2              1
+outstanding reads              1                   2
+beats per read burst           1                   1 or 2
+granularities                  all three           all three
+=============================  ==================  ==================
+
+Writes are counted as open from their first AW or W beat until B. The IDs
+are a scalarset, so Rumur folds the two ID permutations into one state.
+
+Checked properties
+~~~~~~~~~~~~~~~~~~
+
+==================================  ===========================================
+Property                            How it is checked
+==================================  ===========================================
+no raised VALID dropped             invariant, per channel: a VALID seen waiting
+                                    downstream is never blocked
+accepted transactions complete      invariants tie the shell's write, read and
+exactly once                        pairing counters to the master's table. A B
+                                    or a last R with nothing outstanding is an
+                                    error, and so is any handshake that the
+                                    current step did not pick
+W in AW order                       invariant over the master's table
+nothing new passes a stop           every handshake while stopped is checked:
+                                    at beat granularity only a waiting VALID or
+                                    its coupled partner, at burst and
+                                    transaction granularity only writes that
+                                    were already open
+one unit per step                   an observer counts units independently of
+                                    the shell (AW with its first W beat as one
+                                    at beat granularity, a command with its
+                                    whole W burst otherwise). It must reach
+                                    exactly one, and the port must be settled
+                                    when the step ends
+stopped port settles                liveness: once the debugger sends nothing
+                                    more, a settled state without a pending
+                                    step is reachable from every stopped state
+running port drains                 liveness: once the debugger sends nothing
+                                    more, an empty port is reachable from every
+                                    running state
+settled status                      invariant: the shell's settled output
+                                    equals the observer's definition at the
+                                    latched granularity
+==================================  ===========================================
+
+Cover properties show that the corner cases are reached: a beat step holding
+AW for its first W, a burst step with data ahead of its address, a
+transaction step waiting for quiescence, a step that closes a burst left open
+at beat granularity, a stop with data ahead of its address, a beat stop that
+lets owed W beats through for a waiting AW, the mixed slave holding a first W
+beat ahead of its address, and interleaved read IDs. A cover that is never
+hit fails the run.
+
+Running the model
+~~~~~~~~~~~~~~~~~
+
+``dv/murphi/run.sh <build folder>`` generates the verifier with Rumur
+(``--deadlock-detection off``, because a stopped and settled port with a
+debugger that sends nothing more legitimately has no move, and progress is
+checked by the two liveness properties instead), compiles it with
+``-O2 -mcx16`` and runs it with a limit of five minutes. It prints one PASS or
+FAIL line per model and exits nonzero on any error.
+
+================  ========  ===========  ========
+Model             States    Rules fired  Run time
+================  ========  ===========  ========
+nd_shell_write    255,486   1,444,686    7 s
+nd_shell_read     160,692   934,137      3 s
+================  ========  ===========  ========
+
+To be sure that the checks can fail, the write model was also run with each
+of these rules broken on purpose, and each run failed:
+
+==========================================================  =================================
+Broken rule                                                  Failure found
+==========================================================  =================================
+beat step may pick AW while a W beat is still owed           step admitted more than one unit
+beat step may pick a W beat whose AW has not passed          AW handshake outside the step unit
+W not kept open for a waiting AW                             stopped port settles (liveness)
+AW kept open only for the first W beat of the next write     stopped port settles (liveness)
+AW kept open only for a waiting first W beat                 stopped port settles (liveness)
+burst stop holds the W burst owed to a passed AW             stopped port settles (liveness)
+a waiting AR may be blocked                                  raised AR dropped
+==========================================================  =================================
+
+What the model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model has one port and no NoC, so a port that cannot settle because
+another port is stopped is not modelled. The liveness properties assume that
+the fabric can drain. Payloads, cycle timing and the six-cycle stop latency
+are left to the SymbiYosys proofs and the testbenches, as are functional and
+debug resets, the release of a port by ``dbg_en`` or ``cfg_stop_en``, stop
+and continue in the same cycle, and backpressure on B and R. Larger sizes
+(more IDs, more outstanding transactions, longer bursts, writes and reads
+both at two outstanding in one model) are not part of the run.
+
+Formal proofs
+-------------
+
+The shell and the trace funnel are proven with SymbiYosys. ``dv/formal/run.sh
+<build folder>`` runs every task of ``nd_shell.sby`` and
+``nd_trace_funnel.sby`` and prints one PASS or FAIL line per task. A task
+that times out or stays undecided counts as a failure. The harnesses read the
+RTL through ``read_slang`` and use immediate assertions over observer
+registers. The same properties are written as concurrent assertions in
+``dv/checkers/nd_shell_formal_props.sv`` and
+``dv/checkers/nd_trace_funnel_formal_props.sv``, which are bound into the RTL
+in the unit testbenches.
+
+Shell
+~~~~~
+
+The shell is proven per port with a master and a slave that are legal AXI4
+but otherwise free: VALIDs are held until their handshake, at most four
+writes and four reads are outstanding, write data may run up to four bursts
+ahead of its address, the slave answers only complete writes and issued
+reads, and READY on both sides is arbitrary. ``rc_stop``, ``rc_continue``,
+``rc_step``, ``dbg_en``, ``cfg_stop_en``, ``cfg_gran`` and the debug reset are
+free. The functional reset is applied only at the start, and the
+granularity register does not change in the cycle of a stop or a step. The
+step tasks also assume that a step is not sent in the cycle after one in
+which a step was pending, because a step in that cycle cannot be told from
+an ignored one at the ports.
+
+=================  =================================================  ==========
+Task               Properties                                         Engine
+=================  =================================================  ==========
+handshake          a handshake on one side is a handshake on the      abc pdr
+                   other, no VALID or READY appears that the other
+                   side did not raise, a VALID waiting downstream is
+                   never dropped, B and R pass unchanged
+complete           accepted writes and reads, pairing and open        abc pdr
+                   bursts are the same on both sides, a completion
+                   is only passed for an accepted transaction, at
+                   most four outstanding, and the status bits
+                   (``sh_wait``, ``sh_quiescent``) match the
+                   observer's counts
+stop               a stopped port outside a step passes only waiting  abc pdr
+                   VALIDs, their coupled partners and, above beat
+                   granularity, what closes an open burst.
+                   ``sh_settled`` matches the observer
+coupling           a waiting AW keeps W open until its first beat     abc pdr
+                   has passed, a waiting first W beat keeps AW open
+                   until its AW has passed
+coupling_later     a waiting later W beat of a write whose AW has     abc pdr
+                   not passed keeps AW open
+step               a step on a settled port admits exactly one unit   abc pdr
+                   (beat: one handshake, an AW with the first beat
+                   of its own burst counting once; burst: one
+                   command and its whole W burst; transaction: the
+                   same, then nothing until quiescent), a step that
+                   follows a granularity change admits no new unit,
+                   and every step ends settled
+cover              the corner cases above are reachable               smtbmc, 24
+=================  =================================================  ==========
+
+Trace funnel
+~~~~~~~~~~~~
+
+The funnel is proven with two sources at its own FIFO size (16 words per
+source), with free record pushes, lengths, secure tags, sink READY, secure
+debug enable and register bus.
+
+=========  =====================================================  ============
+Task       Properties                                             Engine
+=========  =====================================================  ============
+fair       while a source is backlogged and not flushed, the      abc pdr
+           other source gets at most its weight of grants before
+           this one is granted. Weights 1 to 4, the count starts
+           again after a register write. The arbiter is proven for
+           any backlog, flush and arbitration timing (cut points)
+fair_bmc   as fair                                                smtbmc, 40
+count      per source, records offered minus records delivered    abc pdr
+           and drops reported is never negative, equals the
+           records still inside (not granted, granted, in the
+           output stage, or dropped and not yet reported), and is
+           zero whenever the funnel is idle
+count_bmc  as count                                               smtbmc, 12
+cover      waiting, flush with records queued, a drop, idle       smtbmc, 20
+           after traffic
+=========  =====================================================  ============
+
+The bounded tasks hold only up to the stated depth. The full proofs of the
+funnel (fair, count) did not converge within their time limit, so they are
+reported as failures until they do.
+
+Known issues
+------------
+
+Tests that fail on the current design stay in the suite and are listed in
+``dv/tests/known_failures.txt``. ``make test`` reports them but does not
+fail on them.
