@@ -327,14 +327,15 @@ Task       Properties                                             Engine
 fair       while a source is backlogged and not flushed, the      abc pdr
            other source gets at most its weight of grants before
            this one is granted. Weights 1 to 4, the count starts
-           again after a register write. The arbiter is proven for
-           any backlog, flush and arbitration timing (cut points)
+           again after a register write. The arbiter is
+           proven for any backlog, flush and arbitration
+           timing (cut points)
 fair_bmc   as fair                                                smtbmc, 40
 count      per source, records offered minus records delivered    abc pdr
            and drops reported is never negative, equals the
            records still inside (not granted, granted, in the
-           output stage, or dropped and not yet reported), and is
-           zero whenever the funnel is idle
+           output stage, or dropped and not yet reported),
+           and is zero whenever the funnel is idle
 count_bmc  as count                                               smtbmc, 12
 cover      waiting, flush with records queued, a drop, idle       smtbmc, 20
            after traffic
