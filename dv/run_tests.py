@@ -110,7 +110,7 @@ def main():
     binaries = {}
     passed = failed = expected_fail = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        jobs = {pool.submit(build, u, build_dir, 2, args.coverage): u for u in units}
+        jobs = {pool.submit(build, u, build_dir, args.jobs, args.coverage): u for u in units}
         for fut in concurrent.futures.as_completed(jobs):
             unit = jobs[fut]
             ok, binary, log = fut.result()
