@@ -12,7 +12,11 @@ module nd_event_unit_checker (
     input logic ev_clear_e0,
     input logic [3:0] trig,
     input logic [3:0] trig_status,
-    input logic [127:0] match_counts
+    input logic [127:0] match_counts,
+    input logic [3:0] fire,
+    input logic w_tracked,
+    input logic r_tracked,
+    input logic [11:0] match_inc
 );
 
   // register bus: answer exactly two cycles after a request, quiet otherwise
@@ -51,6 +55,16 @@ module nd_event_unit_checker (
       trig_status
   ));
 
+  // cover points
+  c_two_filters_fire :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) $countones(fire) > 1);
+
+  c_read_write_complete :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) w_tracked && r_tracked);
+
+  c_clear_with_increment :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) ev_clear_e0 && dbg_en && (|match_inc));
+
 endmodule
 
 bind nd_event_unit nd_event_unit_checker u_event_unit_checker (
@@ -66,5 +80,9 @@ bind nd_event_unit nd_event_unit_checker u_event_unit_checker (
     .ev_clear_e0(ev_clear_e0),
     .trig({ev_trig_trace, ev_trig_irq, ev_trig_halt, ev_trig_stop}),
     .trig_status(ev_trig_status_q),
-    .match_counts({ev_match_q[3], ev_match_q[2], ev_match_q[1], ev_match_q[0]})
+    .match_counts({ev_match_q[3], ev_match_q[2], ev_match_q[1], ev_match_q[0]}),
+    .fire(ev_fire),
+    .w_tracked(ev_w_tracked),
+    .r_tracked(ev_r_tracked),
+    .match_inc(mon_match_count)
 );

@@ -30,7 +30,18 @@ module nd_port_monitor_checker #(
     input wire [223:0] mon_cplw,
     input wire mon_cplr_valid,
     input wire [223:0] mon_cplr,
-    input wire mon_idle
+    input wire mon_idle,
+    input wire aw_early_s2,
+    input wire [F-1:0] early_hit,
+    input wire [1:0] w_owner_s2,
+    input wire [IDX_W-1:0] w_idx_s2,
+    input wire [F-1:0] w_match_raw,
+    input wire r_entry_s2,
+    input wire r_done_s2,
+    input wire [IDX_W-1:0] r_idx_s2,
+    input wire [7:0] r_beat_s2,
+    input wire [F-1:0] r_match_raw,
+    input wire mon_fnrst_lost_valid
 );
 
   // allocation
@@ -77,6 +88,47 @@ module nd_port_monitor_checker #(
   assert property (@(posedge clk) disable iff (!dbg_rst_n) (mon_cplr_valid && mon_cplr[0]) |-> mon_cplr[3]);
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!fn_rst_n) mon_idle |-> (busy_q == {ENTRIES{1'b0}}));
+
+  // cover points
+  localparam logic [1:0] W_ENTRY = 2'd1;
+
+  logic w_hit, r_hit;
+  logic [ENTRIES-1:0] busy_d1, busy_d2;
+  assign w_hit = (w_owner_s2 == W_ENTRY) && (|w_match_raw);
+  assign r_hit = r_entry_s2 && (|r_match_raw);
+
+  always_ff @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
+      busy_d1 <= '0;
+      busy_d2 <= '0;
+    end else begin
+      busy_d1 <= busy_q;
+      busy_d2 <= busy_d1;
+    end
+  end
+
+  c_untracked_cmd :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) aw_untracked || ar_untracked);
+
+  c_early_burst_match :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) aw_early_s2 && (|early_hit));
+
+  c_b2b_match_beats :
+  cover property (@(posedge clk) disable iff (!fn_rst_n)
+      (w_hit && $past(w_hit) && w_idx_s2 == $past(w_idx_s2))
+      || (r_hit && $past(r_hit) && r_idx_s2 == $past(r_idx_s2)));
+
+  // last beat is beat 0, so the burst had one beat
+  c_single_read_match :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) r_hit && r_done_s2 && r_beat_s2 == 8'd0);
+
+  c_entry_quick_reuse :
+  cover property (@(posedge clk) disable iff (!fn_rst_n)
+      (aw_alloc && (busy_d1[aw_idx] || busy_d2[aw_idx]))
+      || (ar_alloc && (busy_d1[ar_idx] || busy_d2[ar_idx])));
+
+  c_fnrst_lost :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) mon_fnrst_lost_valid);
 
 endmodule
 

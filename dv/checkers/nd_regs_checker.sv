@@ -15,7 +15,10 @@ module nd_regs_checker (
     input        tap_rsp_valid,
     input        rb_valid,
     input        apb_active,
-    input        tap_active
+    input        tap_active,
+    input        apb_wait,
+    input        tap_wait,
+    input        commit_waiting
 );
 
   // Slave side
@@ -55,6 +58,15 @@ module nd_regs_checker (
   a_tap_fixed_latency :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) $rose(tap_active) |-> ##3 tap_rsp_valid);
 
+  // cover points
+  c_apb_tap_same_cycle :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) apb_wait && tap_wait);
+
+  // still pending two cycles on, so the copy waited for idle
+  c_commit_waits_idle :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n)
+                  commit_waiting ##1 commit_waiting ##1 commit_waiting);
+
 endmodule
 
 bind nd_config_regs nd_regs_checker u_regs_checker (
@@ -73,5 +85,8 @@ bind nd_config_regs nd_regs_checker u_regs_checker (
     .tap_rsp_valid(tap_rsp_valid),
     .rb_valid     (rb_valid),
     .apb_active   (cfg_apb_active_q),
-    .tap_active   (cfg_tap_active_q)
+    .tap_active   (cfg_tap_active_q),
+    .apb_wait     (cfg_apb_wait),
+    .tap_wait     (cfg_tap_wait),
+    .commit_waiting(|(commit_pending & ~commit))
 );

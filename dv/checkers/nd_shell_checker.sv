@@ -36,7 +36,21 @@ module nd_shell_checker #(
     input logic [COUNT_W-1:0] wr_count,
     input logic [COUNT_W-1:0] rd_count,
     input logic [COUNT_W-1:0] aw_owed,
-    input logic [COUNT_W-1:0] wl_ahead
+    input logic [COUNT_W-1:0] wl_ahead,
+    input logic rc_stop,
+    input logic rc_continue,
+    input logic active,
+    input logic stop_q,
+    input logic [1:0] gran_cfg,
+    input logic [1:0] gran,
+    input logic step_q,
+    input logic step_cmd,
+    input logic armed,
+    input logic need_any,
+    input logic need_w,
+    input logic aw_pend,
+    input logic w_ahead,
+    input logic quiescent
 );
 
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
@@ -170,6 +184,41 @@ module nd_shell_checker #(
   as_pair_matches :
   assert property (@(posedge clk) disable iff (!fn_rst_n) pair == (int'(aw_owed) - int'(wl_ahead)));
 
+  // cover points
+  localparam logic [1:0] GRAN_BEAT = 2'd0;
+  localparam logic [1:0] GRAN_BURST = 2'd1;
+  localparam logic [1:0] GRAN_TXN = 2'd2;
+
+  logic held_back;
+  assign held_back = (s_awvalid && block_aw) || (s_wvalid && block_w) || (s_arvalid && block_ar);
+
+  c_stop_beat_holds :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) stop_q && gran == GRAN_BEAT && held_back);
+  c_stop_burst_holds :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) stop_q && gran == GRAN_BURST && held_back);
+  c_stop_txn_holds :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) stop_q && gran == GRAN_TXN && held_back);
+
+  // AW already passed by the step, its first W beat not yet raised
+  c_beat_step_aw_waits_w :
+  cover property (@(posedge clk) disable iff (!fn_rst_n)
+      step_q && gran == GRAN_BEAT && aw_pend && need_w && !s_wvalid);
+
+  c_burst_stop_data_ahead :
+  cover property (@(posedge clk) disable iff (!fn_rst_n)
+      stop_q && gran == GRAN_BURST && w_ahead && m_awvalid);
+
+  // unit passed, step still open for the responses
+  c_txn_step_waits_idle :
+  cover property (@(posedge clk) disable iff (!fn_rst_n)
+      step_q && gran == GRAN_TXN && !armed && !need_any && !quiescent);
+
+  c_gran_change_close_step :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) step_cmd && gran_cfg != gran);
+
+  c_stop_continue_same_cycle :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) active && rc_stop && rc_continue);
+
 endmodule
 
 bind nd_shell nd_shell_checker #(
@@ -208,5 +257,19 @@ bind nd_shell nd_shell_checker #(
     .wr_count(sh_wr_count_q),
     .rd_count(sh_rd_count_q),
     .aw_owed(sh_aw_owed_q),
-    .wl_ahead(sh_wl_ahead_q)
+    .wl_ahead(sh_wl_ahead_q),
+    .rc_stop(rc_stop),
+    .rc_continue(rc_continue),
+    .active(sh_active_q),
+    .stop_q(sh_stop_q),
+    .gran_cfg(sh_gran_cfg_q),
+    .gran(sh_gran_q),
+    .step_q(sh_step_q),
+    .step_cmd(sh_step_cmd),
+    .armed(sh_armed_q),
+    .need_any(sh_need_any),
+    .need_w(sh_need_w_q),
+    .aw_pend(sh_aw_pend_q),
+    .w_ahead(sh_w_ahead),
+    .quiescent(sh_idle)
 );

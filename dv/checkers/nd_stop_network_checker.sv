@@ -10,7 +10,12 @@ module nd_stop_network_checker #(
     input [NUM_PORTS-1:0] rc_stop,
     input [NUM_PORTS-1:0] rc_continue,
     input [NUM_PORTS-1:0] rc_step,
-    input [NUM_PORTS-1:0] rc_port_en
+    input [NUM_PORTS-1:0] rc_port_en,
+    input [NUM_PORTS-1:0] trig_stop,
+    input                 halt_rise,
+    input                 pin_rise,
+    input                 merge_stop,
+    input                 cmd_continue
 );
 
   // Nothing leaves with debug disabled
@@ -48,6 +53,19 @@ module nd_stop_network_checker #(
       rc_port_en
   ));
 
+  // cover points
+  c_two_port_triggers :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) $countones(trig_stop) > 1);
+
+  c_halt_input_stop :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) dbg_en && halt_rise);
+
+  c_pin_stop :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) dbg_en && pin_rise);
+
+  c_stop_beats_continue :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) merge_stop && cmd_continue);
+
 endmodule
 
 bind nd_stop_network nd_stop_network_checker #(
@@ -61,5 +79,10 @@ bind nd_stop_network nd_stop_network_checker #(
     .rc_stop     (rc_stop),
     .rc_continue (rc_continue),
     .rc_step     (rc_step),
-    .rc_port_en  (rc_port_en)
+    .rc_port_en  (rc_port_en),
+    .trig_stop   (rc_trig_stop),
+    .halt_rise   (|rc_halt_rise),
+    .pin_rise    (rc_pin_rise),
+    .merge_stop  (rc_merge_stop),
+    .cmd_continue(rc_cmd_continue_q)
 );

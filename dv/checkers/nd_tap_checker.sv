@@ -11,7 +11,9 @@ module nd_tap_checker (
     input        clk_ack_toggle,
     input        tap_req_valid,
     input [48:0] tap_req_payload,
-    input        tap_rsp_valid
+    input        tap_rsp_valid,
+    input        trst_n,
+    input        busy_capture
 );
 
   // tck side, nothing moves while an access is open
@@ -57,6 +59,13 @@ module nd_tap_checker (
       tck_req_payload
   ));
 
+  // cover points, tck-side state sampled on clk
+  c_busy_scan :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) busy_capture);
+
+  c_trst_access_in_flight :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) !trst_n && tck_busy);
+
 endmodule
 
 bind nd_tap nd_tap_checker u_tap_checker (
@@ -71,5 +80,7 @@ bind nd_tap nd_tap_checker u_tap_checker (
     .clk_ack_toggle (clk_ack_toggle_q),
     .tap_req_valid  (tap_req_valid),
     .tap_req_payload({tap_req_write, tap_req_addr, tap_req_wdata}),
-    .tap_rsp_valid  (tap_rsp_valid)
+    .tap_rsp_valid  (tap_rsp_valid),
+    .trst_n         (trst_n),
+    .busy_capture   ((tap_state_q == ST_CAPTURE_DR) && tap_sel_access && tck_busy)
 );

@@ -14,7 +14,11 @@ module nd_trace_encoder_checker #(
     input logic queue_drops,
     input logic queue_takes,
     input logic need_full,
-    input logic [28:0] loss_count
+    input logic [28:0] loss_count,
+    input logic push_full,
+    input logic sync_q,
+    input logic sync_req,
+    input logic first_q
 );
   logic [63:0] header;
   logic [ 3:0] rtype;
@@ -72,6 +76,23 @@ module nd_trace_encoder_checker #(
   a_idle :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) enc_idle |-> !enc_rec_valid);
 
+  // cover points
+  c_full_with_loss :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid && rtype == 4'd2 && header[63:35] != 0);
+
+  c_loss_record :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) enc_rec_valid && rtype == 4'd3);
+
+  // sync is the reason, not a first record or a loss
+  c_sync_full :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n)
+      push_full && (sync_q || sync_req) && !first_q && !need_full);
+
+  c_redacted :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid && rtype != 4'd3 && header[13]);
+
 endmodule
 
 bind nd_trace_encoder nd_trace_encoder_checker #(
@@ -89,5 +110,9 @@ bind nd_trace_encoder nd_trace_encoder_checker #(
     .queue_drops(u_queue.enc_drops != 2'd0),
     .queue_takes(u_queue.enc_takes != 3'd0),
     .need_full(enc_need_full_q),
-    .loss_count(enc_loss_q)
+    .loss_count(enc_loss_q),
+    .push_full(enc_push_full),
+    .sync_q(enc_sync_q),
+    .sync_req(snk_sync_req),
+    .first_q(enc_first_q)
 );

@@ -15,7 +15,9 @@ module nd_trace_funnel_checker #(
     input logic snk_ready,
     input logic fn_idle,
     input logic cur_more_q,
-    input logic nxt_valid_q
+    input logic nxt_valid_q,
+    input logic [NUM_PORTS-1:0] src_backlog,
+    input logic [NUM_PORTS-1:0] src_flush
 );
 
   logic chk_in_rec;
@@ -63,6 +65,17 @@ module nd_trace_funnel_checker #(
   assert property (@(posedge clk) disable iff (!dbg_rst_n)
     fn_idle |-> !fn_valid && !cur_more_q && !nxt_valid_q);
 
+  // cover points
+  c_all_backlogged :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) &src_backlog);
+
+  c_one_word_back_to_back :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n)
+    fn_valid && snk_ready && fn_sop && fn_eop ##1 fn_valid && fn_sop && fn_eop);
+
+  c_secure_flush :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) |src_flush);
+
 endmodule
 
 bind nd_trace_funnel nd_trace_funnel_checker #(
@@ -81,5 +94,7 @@ bind nd_trace_funnel nd_trace_funnel_checker #(
     .snk_ready        (snk_ready),
     .fn_idle          (fn_idle),
     .cur_more_q       (cur_more_q),
-    .nxt_valid_q      (nxt_valid_q)
+    .nxt_valid_q      (nxt_valid_q),
+    .src_backlog      (src_backlog),
+    .src_flush        (src_flush)
 );

@@ -19,7 +19,12 @@ module nd_trace_sink_checker (
     input logic [2:0] ax_ahead_q,
     input logic [5:0] reg_tokens_q,
     input logic [5:0] reg_depth,
-    input logic reg_unlimited
+    input logic reg_unlimited,
+    input logic rec_pad,
+    input logic wrap,
+    input logic beat_withheld,
+    input logic refill_tick,
+    input logic b_err
 );
 
   // raised VALIDs are held with their payload
@@ -67,6 +72,28 @@ module nd_trace_sink_checker (
   assert property (@(posedge clk) disable iff (!fn_rst_n)
     snk_wvalid |-> (snk_wlast == (chk_beat == 4'd15)));
 
+  // cover points
+  c_block_end_pad :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) rec_pad);
+
+  c_wrap :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) wrap);
+
+  c_regulator_holds :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) beat_withheld);
+
+  // the stalled beat keeps its token, so the tick adds nothing
+  c_stall_refill_full :
+  cover property (@(posedge clk) disable iff (!fn_rst_n)
+    snk_wvalid && !snk_wready && refill_tick && !reg_unlimited &&
+    ({1'b0, reg_tokens_q} + 7'd1) == {1'b0, reg_depth});
+
+  c_b_error :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) b_err);
+
+  c_dbg_reset_wvalid :
+  cover property (@(posedge clk) disable iff (!fn_rst_n) !dbg_rst_n && snk_wvalid);
+
 endmodule
 
 bind nd_trace_sink nd_trace_sink_checker u_checker (
@@ -89,5 +116,10 @@ bind nd_trace_sink nd_trace_sink_checker u_checker (
     .ax_ahead_q   (u_axi.ax_ahead_q),
     .reg_tokens_q (u_axi.u_regulator.reg_tokens_q),
     .reg_depth    (u_axi.u_regulator.depth),
-    .reg_unlimited(u_axi.u_regulator.reg_unlimited)
+    .reg_unlimited(u_axi.u_regulator.reg_unlimited),
+    .rec_pad      (frm_take && fn_sop && rec_cross),
+    .wrap         (wr_wrap),
+    .beat_withheld(u_axi.queue_nonempty && (!u_axi.ax_wvalid_q || snk_wready) && !u_axi.reg_allow),
+    .refill_tick  (u_axi.u_regulator.refill_tick),
+    .b_err        (ax_b_err)
 );
