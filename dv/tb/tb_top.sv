@@ -1,0 +1,605 @@
+// Top-level testbench of nd_fabric_debug
+`timescale 1ps / 1ps
+
+module tb_top;
+  import nd_tb_pkg::*;
+
+  localparam int P = 16;
+  localparam int CLUSTERS = 4;
+  localparam int CLK_HALF_PS = 5208;
+  localparam int STOP_LATENCY = 6;
+
+  localparam int CH_AW = 0;
+  localparam int CH_W = 1;
+  localparam int CH_B = 2;
+  localparam int CH_AR = 3;
+  localparam int CH_R = 4;
+
+  // clock and cycle count
+  logic clk = 1'b0;
+  always #(CLK_HALF_PS) clk = ~clk;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // pins
+  logic dbg_rst_n;
+  logic fn_rst_n;
+  logic [CLUSTERS-1:0] halt_in;
+  logic dbg_req;
+  logic dbgen;
+  logic spiden;
+  wire [CLUSTERS-1:0] halt_req;
+  wire irq;
+  wire fn_rst_req;
+
+  // The models leave reset one cycle ahead of the shells' synchronized functional reset, so
+  // their first VALID falls in the first cycle after the shells release.
+  logic model_rst_n;
+  logic copy_b_on;
+  wire model_rst_b_n = model_rst_n && copy_b_on;
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) model_rst_n <= 1'b0;
+    else model_rst_n <= 1'b1;
+  end
+
+  // system copy A around the subsystem, copy B joined by wires
+  wire [P-1:0] a_s_awvalid;
+  wire [P-1:0] a_s_awready;
+  wire [P*6-1:0] a_s_awid;
+  wire [P*32-1:0] a_s_awaddr;
+  wire [P*8-1:0] a_s_awlen;
+  wire [P*3-1:0] a_s_awsize;
+  wire [P*2-1:0] a_s_awburst;
+  wire [P-1:0] a_s_awlock;
+  wire [P*4-1:0] a_s_awcache;
+  wire [P*3-1:0] a_s_awprot;
+  wire [P*4-1:0] a_s_awqos;
+  wire [P-1:0] a_s_wvalid;
+  wire [P-1:0] a_s_wready;
+  wire [P*64-1:0] a_s_wdata;
+  wire [P*8-1:0] a_s_wstrb;
+  wire [P-1:0] a_s_wlast;
+  wire [P-1:0] a_s_bvalid;
+  wire [P-1:0] a_s_bready;
+  wire [P*6-1:0] a_s_bid;
+  wire [P*2-1:0] a_s_bresp;
+  wire [P-1:0] a_s_arvalid;
+  wire [P-1:0] a_s_arready;
+  wire [P*6-1:0] a_s_arid;
+  wire [P*32-1:0] a_s_araddr;
+  wire [P*8-1:0] a_s_arlen;
+  wire [P*3-1:0] a_s_arsize;
+  wire [P*2-1:0] a_s_arburst;
+  wire [P-1:0] a_s_arlock;
+  wire [P*4-1:0] a_s_arcache;
+  wire [P*3-1:0] a_s_arprot;
+  wire [P*4-1:0] a_s_arqos;
+  wire [P-1:0] a_s_rvalid;
+  wire [P-1:0] a_s_rready;
+  wire [P*6-1:0] a_s_rid;
+  wire [P*64-1:0] a_s_rdata;
+  wire [P*2-1:0] a_s_rresp;
+  wire [P-1:0] a_s_rlast;
+  wire [P-1:0] a_m_awvalid;
+  wire [P-1:0] a_m_awready;
+  wire [P*6-1:0] a_m_awid;
+  wire [P*32-1:0] a_m_awaddr;
+  wire [P*8-1:0] a_m_awlen;
+  wire [P*3-1:0] a_m_awsize;
+  wire [P*2-1:0] a_m_awburst;
+  wire [P-1:0] a_m_awlock;
+  wire [P*4-1:0] a_m_awcache;
+  wire [P*3-1:0] a_m_awprot;
+  wire [P*4-1:0] a_m_awqos;
+  wire [P-1:0] a_m_wvalid;
+  wire [P-1:0] a_m_wready;
+  wire [P*64-1:0] a_m_wdata;
+  wire [P*8-1:0] a_m_wstrb;
+  wire [P-1:0] a_m_wlast;
+  wire [P-1:0] a_m_bvalid;
+  wire [P-1:0] a_m_bready;
+  wire [P*6-1:0] a_m_bid;
+  wire [P*2-1:0] a_m_bresp;
+  wire [P-1:0] a_m_arvalid;
+  wire [P-1:0] a_m_arready;
+  wire [P*6-1:0] a_m_arid;
+  wire [P*32-1:0] a_m_araddr;
+  wire [P*8-1:0] a_m_arlen;
+  wire [P*3-1:0] a_m_arsize;
+  wire [P*2-1:0] a_m_arburst;
+  wire [P-1:0] a_m_arlock;
+  wire [P*4-1:0] a_m_arcache;
+  wire [P*3-1:0] a_m_arprot;
+  wire [P*4-1:0] a_m_arqos;
+  wire [P-1:0] a_m_rvalid;
+  wire [P-1:0] a_m_rready;
+  wire [P*6-1:0] a_m_rid;
+  wire [P*64-1:0] a_m_rdata;
+  wire [P*2-1:0] a_m_rresp;
+  wire [P-1:0] a_m_rlast;
+  wire [P-1:0] b_s_awvalid;
+  wire [P-1:0] b_s_awready;
+  wire [P*6-1:0] b_s_awid;
+  wire [P*32-1:0] b_s_awaddr;
+  wire [P*8-1:0] b_s_awlen;
+  wire [P*3-1:0] b_s_awsize;
+  wire [P*2-1:0] b_s_awburst;
+  wire [P-1:0] b_s_awlock;
+  wire [P*4-1:0] b_s_awcache;
+  wire [P*3-1:0] b_s_awprot;
+  wire [P*4-1:0] b_s_awqos;
+  wire [P-1:0] b_s_wvalid;
+  wire [P-1:0] b_s_wready;
+  wire [P*64-1:0] b_s_wdata;
+  wire [P*8-1:0] b_s_wstrb;
+  wire [P-1:0] b_s_wlast;
+  wire [P-1:0] b_s_bvalid;
+  wire [P-1:0] b_s_bready;
+  wire [P*6-1:0] b_s_bid;
+  wire [P*2-1:0] b_s_bresp;
+  wire [P-1:0] b_s_arvalid;
+  wire [P-1:0] b_s_arready;
+  wire [P*6-1:0] b_s_arid;
+  wire [P*32-1:0] b_s_araddr;
+  wire [P*8-1:0] b_s_arlen;
+  wire [P*3-1:0] b_s_arsize;
+  wire [P*2-1:0] b_s_arburst;
+  wire [P-1:0] b_s_arlock;
+  wire [P*4-1:0] b_s_arcache;
+  wire [P*3-1:0] b_s_arprot;
+  wire [P*4-1:0] b_s_arqos;
+  wire [P-1:0] b_s_rvalid;
+  wire [P-1:0] b_s_rready;
+  wire [P*6-1:0] b_s_rid;
+  wire [P*64-1:0] b_s_rdata;
+  wire [P*2-1:0] b_s_rresp;
+  wire [P-1:0] b_s_rlast;
+  wire [P-1:0] b_m_awvalid;
+  wire [P-1:0] b_m_awready;
+  wire [P*6-1:0] b_m_awid;
+  wire [P*32-1:0] b_m_awaddr;
+  wire [P*8-1:0] b_m_awlen;
+  wire [P*3-1:0] b_m_awsize;
+  wire [P*2-1:0] b_m_awburst;
+  wire [P-1:0] b_m_awlock;
+  wire [P*4-1:0] b_m_awcache;
+  wire [P*3-1:0] b_m_awprot;
+  wire [P*4-1:0] b_m_awqos;
+  wire [P-1:0] b_m_wvalid;
+  wire [P-1:0] b_m_wready;
+  wire [P*64-1:0] b_m_wdata;
+  wire [P*8-1:0] b_m_wstrb;
+  wire [P-1:0] b_m_wlast;
+  wire [P-1:0] b_m_bvalid;
+  wire [P-1:0] b_m_bready;
+  wire [P*6-1:0] b_m_bid;
+  wire [P*2-1:0] b_m_bresp;
+  wire [P-1:0] b_m_arvalid;
+  wire [P-1:0] b_m_arready;
+  wire [P*6-1:0] b_m_arid;
+  wire [P*32-1:0] b_m_araddr;
+  wire [P*8-1:0] b_m_arlen;
+  wire [P*3-1:0] b_m_arsize;
+  wire [P*2-1:0] b_m_arburst;
+  wire [P-1:0] b_m_arlock;
+  wire [P*4-1:0] b_m_arcache;
+  wire [P*3-1:0] b_m_arprot;
+  wire [P*4-1:0] b_m_arqos;
+  wire [P-1:0] b_m_rvalid;
+  wire [P-1:0] b_m_rready;
+  wire [P*6-1:0] b_m_rid;
+  wire [P*64-1:0] b_m_rdata;
+  wire [P*2-1:0] b_m_rresp;
+  wire [P-1:0] b_m_rlast;
+  assign b_m_awvalid = b_s_awvalid;
+  assign b_s_awready = b_m_awready;
+  assign b_m_awid = b_s_awid;
+  assign b_m_awaddr = b_s_awaddr;
+  assign b_m_awlen = b_s_awlen;
+  assign b_m_awsize = b_s_awsize;
+  assign b_m_awburst = b_s_awburst;
+  assign b_m_awlock = b_s_awlock;
+  assign b_m_awcache = b_s_awcache;
+  assign b_m_awprot = b_s_awprot;
+  assign b_m_awqos = b_s_awqos;
+  assign b_m_wvalid = b_s_wvalid;
+  assign b_s_wready = b_m_wready;
+  assign b_m_wdata = b_s_wdata;
+  assign b_m_wstrb = b_s_wstrb;
+  assign b_m_wlast = b_s_wlast;
+  assign b_s_bvalid = b_m_bvalid;
+  assign b_m_bready = b_s_bready;
+  assign b_s_bid = b_m_bid;
+  assign b_s_bresp = b_m_bresp;
+  assign b_m_arvalid = b_s_arvalid;
+  assign b_s_arready = b_m_arready;
+  assign b_m_arid = b_s_arid;
+  assign b_m_araddr = b_s_araddr;
+  assign b_m_arlen = b_s_arlen;
+  assign b_m_arsize = b_s_arsize;
+  assign b_m_arburst = b_s_arburst;
+  assign b_m_arlock = b_s_arlock;
+  assign b_m_arcache = b_s_arcache;
+  assign b_m_arprot = b_s_arprot;
+  assign b_m_arqos = b_s_arqos;
+  assign b_s_rvalid = b_m_rvalid;
+  assign b_m_rready = b_s_rready;
+  assign b_s_rid = b_m_rid;
+  assign b_s_rdata = b_m_rdata;
+  assign b_s_rresp = b_m_rresp;
+  assign b_s_rlast = b_m_rlast;
+  nd_tb_system #(
+      .P(P),
+      .COPY(0)
+  ) u_sys_a (
+      .clk(clk),
+      .rst_n(model_rst_n),
+      .s_awvalid(a_s_awvalid),
+      .s_awready(a_s_awready),
+      .s_awid(a_s_awid),
+      .s_awaddr(a_s_awaddr),
+      .s_awlen(a_s_awlen),
+      .s_awsize(a_s_awsize),
+      .s_awburst(a_s_awburst),
+      .s_awlock(a_s_awlock),
+      .s_awcache(a_s_awcache),
+      .s_awprot(a_s_awprot),
+      .s_awqos(a_s_awqos),
+      .s_wvalid(a_s_wvalid),
+      .s_wready(a_s_wready),
+      .s_wdata(a_s_wdata),
+      .s_wstrb(a_s_wstrb),
+      .s_wlast(a_s_wlast),
+      .s_bvalid(a_s_bvalid),
+      .s_bready(a_s_bready),
+      .s_bid(a_s_bid),
+      .s_bresp(a_s_bresp),
+      .s_arvalid(a_s_arvalid),
+      .s_arready(a_s_arready),
+      .s_arid(a_s_arid),
+      .s_araddr(a_s_araddr),
+      .s_arlen(a_s_arlen),
+      .s_arsize(a_s_arsize),
+      .s_arburst(a_s_arburst),
+      .s_arlock(a_s_arlock),
+      .s_arcache(a_s_arcache),
+      .s_arprot(a_s_arprot),
+      .s_arqos(a_s_arqos),
+      .s_rvalid(a_s_rvalid),
+      .s_rready(a_s_rready),
+      .s_rid(a_s_rid),
+      .s_rdata(a_s_rdata),
+      .s_rresp(a_s_rresp),
+      .s_rlast(a_s_rlast),
+      .m_awvalid(a_m_awvalid),
+      .m_awready(a_m_awready),
+      .m_awid(a_m_awid),
+      .m_awaddr(a_m_awaddr),
+      .m_awlen(a_m_awlen),
+      .m_awsize(a_m_awsize),
+      .m_awburst(a_m_awburst),
+      .m_awlock(a_m_awlock),
+      .m_awcache(a_m_awcache),
+      .m_awprot(a_m_awprot),
+      .m_awqos(a_m_awqos),
+      .m_wvalid(a_m_wvalid),
+      .m_wready(a_m_wready),
+      .m_wdata(a_m_wdata),
+      .m_wstrb(a_m_wstrb),
+      .m_wlast(a_m_wlast),
+      .m_bvalid(a_m_bvalid),
+      .m_bready(a_m_bready),
+      .m_bid(a_m_bid),
+      .m_bresp(a_m_bresp),
+      .m_arvalid(a_m_arvalid),
+      .m_arready(a_m_arready),
+      .m_arid(a_m_arid),
+      .m_araddr(a_m_araddr),
+      .m_arlen(a_m_arlen),
+      .m_arsize(a_m_arsize),
+      .m_arburst(a_m_arburst),
+      .m_arlock(a_m_arlock),
+      .m_arcache(a_m_arcache),
+      .m_arprot(a_m_arprot),
+      .m_arqos(a_m_arqos),
+      .m_rvalid(a_m_rvalid),
+      .m_rready(a_m_rready),
+      .m_rid(a_m_rid),
+      .m_rdata(a_m_rdata),
+      .m_rresp(a_m_rresp),
+      .m_rlast(a_m_rlast)
+  );
+
+  nd_tb_system #(
+      .P(P),
+      .COPY(1)
+  ) u_sys_b (
+      .clk(clk),
+      .rst_n(model_rst_b_n),
+      .s_awvalid(b_s_awvalid),
+      .s_awready(b_s_awready),
+      .s_awid(b_s_awid),
+      .s_awaddr(b_s_awaddr),
+      .s_awlen(b_s_awlen),
+      .s_awsize(b_s_awsize),
+      .s_awburst(b_s_awburst),
+      .s_awlock(b_s_awlock),
+      .s_awcache(b_s_awcache),
+      .s_awprot(b_s_awprot),
+      .s_awqos(b_s_awqos),
+      .s_wvalid(b_s_wvalid),
+      .s_wready(b_s_wready),
+      .s_wdata(b_s_wdata),
+      .s_wstrb(b_s_wstrb),
+      .s_wlast(b_s_wlast),
+      .s_bvalid(b_s_bvalid),
+      .s_bready(b_s_bready),
+      .s_bid(b_s_bid),
+      .s_bresp(b_s_bresp),
+      .s_arvalid(b_s_arvalid),
+      .s_arready(b_s_arready),
+      .s_arid(b_s_arid),
+      .s_araddr(b_s_araddr),
+      .s_arlen(b_s_arlen),
+      .s_arsize(b_s_arsize),
+      .s_arburst(b_s_arburst),
+      .s_arlock(b_s_arlock),
+      .s_arcache(b_s_arcache),
+      .s_arprot(b_s_arprot),
+      .s_arqos(b_s_arqos),
+      .s_rvalid(b_s_rvalid),
+      .s_rready(b_s_rready),
+      .s_rid(b_s_rid),
+      .s_rdata(b_s_rdata),
+      .s_rresp(b_s_rresp),
+      .s_rlast(b_s_rlast),
+      .m_awvalid(b_m_awvalid),
+      .m_awready(b_m_awready),
+      .m_awid(b_m_awid),
+      .m_awaddr(b_m_awaddr),
+      .m_awlen(b_m_awlen),
+      .m_awsize(b_m_awsize),
+      .m_awburst(b_m_awburst),
+      .m_awlock(b_m_awlock),
+      .m_awcache(b_m_awcache),
+      .m_awprot(b_m_awprot),
+      .m_awqos(b_m_awqos),
+      .m_wvalid(b_m_wvalid),
+      .m_wready(b_m_wready),
+      .m_wdata(b_m_wdata),
+      .m_wstrb(b_m_wstrb),
+      .m_wlast(b_m_wlast),
+      .m_bvalid(b_m_bvalid),
+      .m_bready(b_m_bready),
+      .m_bid(b_m_bid),
+      .m_bresp(b_m_bresp),
+      .m_arvalid(b_m_arvalid),
+      .m_arready(b_m_arready),
+      .m_arid(b_m_arid),
+      .m_araddr(b_m_araddr),
+      .m_arlen(b_m_arlen),
+      .m_arsize(b_m_arsize),
+      .m_arburst(b_m_arburst),
+      .m_arlock(b_m_arlock),
+      .m_arcache(b_m_arcache),
+      .m_arprot(b_m_arprot),
+      .m_arqos(b_m_arqos),
+      .m_rvalid(b_m_rvalid),
+      .m_rready(b_m_rready),
+      .m_rid(b_m_rid),
+      .m_rdata(b_m_rdata),
+      .m_rresp(b_m_rresp),
+      .m_rlast(b_m_rlast)
+  );
+
+  // trace sink memory port
+  wire snk_awvalid;
+  wire snk_awready;
+  wire [5:0] snk_awid;
+  wire [31:0] snk_awaddr;
+  wire [7:0] snk_awlen;
+  wire [2:0] snk_awsize;
+  wire [1:0] snk_awburst;
+  wire [3:0] snk_awcache;
+  wire [2:0] snk_awprot;
+  wire snk_wvalid;
+  wire snk_wready;
+  wire [63:0] snk_wdata;
+  wire [7:0] snk_wstrb;
+  wire snk_wlast;
+  wire snk_bvalid;
+  wire snk_bready;
+  wire [5:0] snk_bid;
+  wire [1:0] snk_bresp;
+
+  nd_tb_ddr_port u_ddr_port (
+      .clk(clk),
+      .rst_n(model_rst_n),
+      .awvalid(snk_awvalid),
+      .awready(snk_awready),
+      .awid(snk_awid),
+      .awaddr(snk_awaddr),
+      .awlen(snk_awlen),
+      .awsize(snk_awsize),
+      .awburst(snk_awburst),
+      .wvalid(snk_wvalid),
+      .wready(snk_wready),
+      .wdata(snk_wdata),
+      .wstrb(snk_wstrb),
+      .wlast(snk_wlast),
+      .bvalid(snk_bvalid),
+      .bready(snk_bready),
+      .bid(snk_bid),
+      .bresp(snk_bresp)
+  );
+
+  // APB and TAP
+  wire psel;
+  wire penable;
+  wire pwrite;
+  wire [15:0] paddr;
+  wire [31:0] pwdata;
+  wire [3:0] pstrb;
+  wire [2:0] pprot;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire tck;
+  wire trst_n;
+  wire tms;
+  wire tdi;
+  wire tdo;
+  wire tdo_en;
+
+  nd_apb_master u_apb (
+      .clk(clk),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  nd_jtag_driver u_jtag (
+      .tck(tck),
+      .trst_n(trst_n),
+      .tms(tms),
+      .tdi(tdi),
+      .tdo(tdo),
+      .tdo_en(tdo_en)
+  );
+
+  nd_fabric_debug #(
+      .NUM_PORTS(P),
+      .NUM_OUTSTANDING(32),
+      .WAHEAD_BEATS(256),
+      .NUM_CLUSTERS(CLUSTERS)
+  ) u_dut (
+      .clk(clk),
+      .dbg_rst_n(dbg_rst_n),
+      .fn_rst_n(fn_rst_n),
+      .s_awvalid(a_s_awvalid),
+      .s_awready(a_s_awready),
+      .s_awid(a_s_awid),
+      .s_awaddr(a_s_awaddr),
+      .s_awlen(a_s_awlen),
+      .s_awsize(a_s_awsize),
+      .s_awburst(a_s_awburst),
+      .s_awlock(a_s_awlock),
+      .s_awcache(a_s_awcache),
+      .s_awprot(a_s_awprot),
+      .s_awqos(a_s_awqos),
+      .s_wvalid(a_s_wvalid),
+      .s_wready(a_s_wready),
+      .s_wdata(a_s_wdata),
+      .s_wstrb(a_s_wstrb),
+      .s_wlast(a_s_wlast),
+      .s_bvalid(a_s_bvalid),
+      .s_bready(a_s_bready),
+      .s_bid(a_s_bid),
+      .s_bresp(a_s_bresp),
+      .s_arvalid(a_s_arvalid),
+      .s_arready(a_s_arready),
+      .s_arid(a_s_arid),
+      .s_araddr(a_s_araddr),
+      .s_arlen(a_s_arlen),
+      .s_arsize(a_s_arsize),
+      .s_arburst(a_s_arburst),
+      .s_arlock(a_s_arlock),
+      .s_arcache(a_s_arcache),
+      .s_arprot(a_s_arprot),
+      .s_arqos(a_s_arqos),
+      .s_rvalid(a_s_rvalid),
+      .s_rready(a_s_rready),
+      .s_rid(a_s_rid),
+      .s_rdata(a_s_rdata),
+      .s_rresp(a_s_rresp),
+      .s_rlast(a_s_rlast),
+      .m_awvalid(a_m_awvalid),
+      .m_awready(a_m_awready),
+      .m_awid(a_m_awid),
+      .m_awaddr(a_m_awaddr),
+      .m_awlen(a_m_awlen),
+      .m_awsize(a_m_awsize),
+      .m_awburst(a_m_awburst),
+      .m_awlock(a_m_awlock),
+      .m_awcache(a_m_awcache),
+      .m_awprot(a_m_awprot),
+      .m_awqos(a_m_awqos),
+      .m_wvalid(a_m_wvalid),
+      .m_wready(a_m_wready),
+      .m_wdata(a_m_wdata),
+      .m_wstrb(a_m_wstrb),
+      .m_wlast(a_m_wlast),
+      .m_bvalid(a_m_bvalid),
+      .m_bready(a_m_bready),
+      .m_bid(a_m_bid),
+      .m_bresp(a_m_bresp),
+      .m_arvalid(a_m_arvalid),
+      .m_arready(a_m_arready),
+      .m_arid(a_m_arid),
+      .m_araddr(a_m_araddr),
+      .m_arlen(a_m_arlen),
+      .m_arsize(a_m_arsize),
+      .m_arburst(a_m_arburst),
+      .m_arlock(a_m_arlock),
+      .m_arcache(a_m_arcache),
+      .m_arprot(a_m_arprot),
+      .m_arqos(a_m_arqos),
+      .m_rvalid(a_m_rvalid),
+      .m_rready(a_m_rready),
+      .m_rid(a_m_rid),
+      .m_rdata(a_m_rdata),
+      .m_rresp(a_m_rresp),
+      .m_rlast(a_m_rlast),
+      .snk_awvalid(snk_awvalid),
+      .snk_awready(snk_awready),
+      .snk_awid(snk_awid),
+      .snk_awaddr(snk_awaddr),
+      .snk_awlen(snk_awlen),
+      .snk_awsize(snk_awsize),
+      .snk_awburst(snk_awburst),
+      .snk_awcache(snk_awcache),
+      .snk_awprot(snk_awprot),
+      .snk_wvalid(snk_wvalid),
+      .snk_wready(snk_wready),
+      .snk_wdata(snk_wdata),
+      .snk_wstrb(snk_wstrb),
+      .snk_wlast(snk_wlast),
+      .snk_bvalid(snk_bvalid),
+      .snk_bready(snk_bready),
+      .snk_bid(snk_bid),
+      .snk_bresp(snk_bresp),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .tck(tck),
+      .trst_n(trst_n),
+      .tms(tms),
+      .tdi(tdi),
+      .tdo(tdo),
+      .tdo_en(tdo_en),
+      .halt_in(halt_in),
+      .halt_req(halt_req),
+      .dbg_req(dbg_req),
+      .irq(irq),
+      .dbgen(dbgen),
+      .spiden(spiden),
+      .fn_rst_req(fn_rst_req)
+  );
+
+`include "nd_tb_checks.sv"
+`include "nd_tb_tests.sv"
+
+endmodule
