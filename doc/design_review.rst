@@ -37,7 +37,8 @@ model and proof runs (``make model``, ``make formal``).
      - ``stopped`` is local and set at the fixed latency. ``settled`` is
        separate, and the wait bits show what is open. A commit waits for
        continue.
-     - ``shell/stop_burst``, ``shell/stop_txn``, ``stop_network/latency``
+     - ``shell/stop_burst``, ``shell/stop_txn``, ``stop_network/latency``,
+       ``top/stop_latency``
    * - R3
      - Match flags are read in the lookup stage and written in the compare
        stage. Two back-to-back matching beats of one burst count twice, and a

@@ -114,12 +114,137 @@ Unit testbenches
        filter that traces and stops the fabric, trace read back and decoded,
        continue, unmapped addresses, register reset values, TAP resets in
        the middle of accesses.
+   * - top
+     - ``passthrough``, ``stop_latency``, ``e2e_trace``
+     - The full-size block in the system bench, each run also checked by
+       the Python model. ``passthrough`` compares every handshake of every
+       port with the wire copy each cycle for 100,000 cycles with stops
+       disabled. ``stop_latency`` triggers stops from filter matches under
+       random traffic at beat granularity and checks that every enabled
+       shell withholds in the predicted cycle, the same on all 16 ports.
+       ``e2e_trace`` traces one port into the buffer and reads the records
+       back through APB and through the TAP.
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,
        redaction, deltas, full-record period, losses, CRC bytes against
        zlib, histogram bins) and checker runs on hand-written logs with
        planted faults.
+
+System bench and logs
+---------------------
+
+The system bench (``tb_top``) puts the full-size block between eight AXI4
+initiator models (four clusters, two DMA engines, the SpaceWire bridge and
+the radar front end) and eight target models (two SRAM banks, DDR, boot
+flash and four peripheral groups) joined by a NoC model, with a second DDR
+port for the trace sink, an APB4 master and a JTAG driver. The initiators
+issue every burst type, size and alignment with up to 32 outstanding
+transactions, 6-bit IDs and write data ahead of its address, and some
+targets wait for both AWVALID and WVALID. For the no-change test a second
+copy of the system runs from the same seed with plain wires in place of the
+block. The bench writes three logs, which ``dv/model/nd_check.py`` reads to
+predict every record, counter and stop point.
+
+Conventions
+~~~~~~~~~~~
+
+- Numbers are hex without 0x, zero-padded to their field width (id 2, addr 8, len 2, size 1, burst 1,
+  prot 1, data 16, strb 2, resp 1, APB addr 4, APB data 8), except where noted as decimal.
+- ``<cycle>`` is decimal: the number of the rising clk edge at which the event is sampled. The first
+  rising edge of the simulation is cycle 1. A handshake logged at cycle c is VALID & READY sampled at
+  edge c (it belongs to the clock cycle that ends at edge c).
+- An input change logged at cycle c (resets, pins, TAP reset) is applied between edge c-1 and edge c,
+  so edge c is the first edge that samples the new level.
+- Lines of a file are in cycle order. Inside one cycle, ports.log is ordered by port (0..15, then
+  ``snk``, then ``top``), and by channel AW, W, B, AR, R, BLOCK inside a port.
+- With the rule in the specification ("the cycle after release is the first cycle in which the
+  synchronized reset is high, which starts with the second rising edge at which the input is sampled
+  high"): if ``RST DBG 1`` is logged at cycle c, time 0 is the clock cycle that ends at edge c+2, so an
+  event logged at cycle k has time k - c - 2. The same holds for the functional reset.
+
+ports.log
+~~~~~~~~~
+
+Every handshake at the master (downstream, ``m_*``) side of each port, which is what the monitor sees:
+
+::
+
+    <cycle> <port> AW <id> <addr> <len> <size> <burst> <prot>
+    <cycle> <port> W <data> <strb> <last>
+    <cycle> <port> B <id> <resp>
+    <cycle> <port> AR <id> <addr> <len> <size> <burst> <prot>
+    <cycle> <port> R <id> <data> <resp> <last>
+    <cycle> <port> BLOCK <chan>
+
+``<port>`` is one hex digit 0..f. ``BLOCK <chan>`` (chan = AW, W or AR) is logged at the first cycle of
+every episode in which the shell withholds a handshake on that channel: upstream VALID high and
+downstream VALID low, or downstream READY high and upstream READY low, sampled at edge c, when that
+was not the case at edge c-1. Withholding during a functional reset is logged the same way.
+
+Trace sink memory port (only the DUT copy has it):
+
+::
+
+    <cycle> snk AW <id> <addr> <len> <size> <burst> <cache> <prot>
+    <cycle> snk W <data> <strb> <last>
+    <cycle> snk B <id> <resp>
+
+Top-level outputs, logged at cycle 1 and whenever the value sampled at edge c differs from edge c-1:
+
+::
+
+    <cycle> top HALTREQ <hex, bit k = cluster k>
+    <cycle> top IRQ <0|1>
+    <cycle> top FNRSTREQ <0|1>
+
+cmds.log
+~~~~~~~~
+
+::
+
+    0 TEST <name> <seed decimal>
+    <cycle> APBW <addr> <data> <pstrb> <pprot> <pslverr>
+    <cycle> APBR <addr> <data> <pprot> <pslverr>
+    <cycle> TAPW <addr> <data> <status>
+    <cycle> TAPR <addr> <data> <status>
+    <cycle> RST DBG <0|1>
+    <cycle> RST FN <0|1>
+    <cycle> RST TRST <0|1>
+    <cycle> PIN <0|1>
+    <cycle> HALT <cluster decimal> <0|1>
+    <cycle> DBGEN <0|1>
+    <cycle> SPIDEN <0|1>
+    <cycle> MARK <word>
+    <cycle> END
+
+- APBW/APBR: cycle of the edge at which PSEL, PENABLE and PREADY are sampled high (the completing
+  edge). The setup phase was sampled at an earlier edge, exactly one cycle before the first access
+  cycle. A write with pslverr 1 changed nothing. The bench never overlaps two APB accesses and leaves
+  at least one idle cycle between them.
+- TAPW/TAPR: logged when the scan that returned the result has reached Run-Test/Idle again
+  (the access itself was issued by the previous DBG_ACCESS scan, about 60 TCK cycles earlier).
+  ``<status>`` is decimal {BUSY, ERROR} as captured (0 = good). The register bus cycle of a TAP access
+  is not predictable to the cycle (asynchronous crossing), so the model should use TAP accesses only
+  for values that are stable (the trace window read after the sink is disabled and idle) and compare
+  them with the APB path.
+- RST, PIN, HALT, DBGEN, SPIDEN: input level change applied before that edge (see conventions). The
+  initial levels are logged at cycle 1 (all resets 0 at cycle 1, released later).
+- MARK names a test phase (for example ``MARK weights_1_to_4``), so the model can check per phase.
+- END is the last line: the last cycle the bench ran.
+
+trace.log
+~~~~~~~~~
+
+::
+
+    <via> <index> <word64>
+
+``<via>`` is ``APB``, ``TAP`` or ``MEM``. For APB and TAP, ``<index>`` is the buffer word address written to
+``SNK_BUF_ADDR`` (hex, 0..fff); for MEM, ``<index>`` is the word offset from ``SNK_RING_BASE`` (hex). Lines
+come in the order the bench read them, which is oldest first as computed from the sink's pointer
+registers (the pointer reads are in cmds.log). The same word read through APB and TAP appears twice,
+once per via.
 
 Protocol model
 --------------
