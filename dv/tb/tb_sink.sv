@@ -610,6 +610,34 @@ module tb_sink;
         if (word !== exp_stream[1]) fail("non-secure read after clear");
       end
 
+      "enable_no_clear": begin
+        int target;
+        // ENABLE straight after the debug reset, so the reset fill policy is in use
+        valid_pct = 90;
+        target = 5000 + $urandom_range(3000);
+        expect_reg(R_STATUS, 32'h80, "STATUS before enable");
+        wr(R_CTRL, C_ENABLE);
+        last_accept_cycle = cycle;
+        gen_run = 1'b1;
+        while (accepted < target) begin
+          @(posedge clk);
+          if (cycle - last_accept_cycle > 200) begin
+            fail($sformatf("sink stopped taking words after %0d words, expected wrap up to %0d",
+                           accepted, target));
+          end
+        end
+        rd(R_STATUS, data);
+        if (!data[S_WRAPPED] || data[S_FULL]) begin
+          fail($sformatf("STATUS %h while capturing past the buffer end, expected WRAPPED and not FULL",
+                         data));
+        end
+        stop_source();
+        wait_status(S_IDLE, 100, "idle");
+        rd(R_STATUS, data);
+        if (data[S_FULL]) fail("FULL set in the reset fill policy");
+        check_buffer();
+      end
+
       "mem_basic", "mem_share": begin
         int share;
         share = 256;

@@ -528,6 +528,28 @@ module tb_stop_network;
     end
   endtask
 
+  // Edge at which the debug reset was released, time 0 runs until the next one
+  int release_edge;
+
+  task automatic test_time_hi_first();
+    bit [31:0] lo, hi;
+    int read_edge;
+    // Nothing captured yet, so TIME_HI still holds its reset value
+    rb_read_reg(ND_REG_TIME_HI, hi);
+    if (hi !== 32'd0) fail($sformatf("TIME_HI before any TIME_LO read %h expected 0", hi));
+    rb_read_reg(ND_REG_TIME_HI, hi);
+    if (hi !== 32'd0) fail($sformatf("second TIME_HI before any TIME_LO read %h expected 0", hi));
+    for (int i = 0; i < 10; i++) begin
+      wait_cycles($urandom_range(0, 40));
+      read_edge = edge_now();
+      rb_read_reg(ND_REG_TIME_LO, lo);
+      if (lo !== 32'(read_edge - release_edge))
+        fail($sformatf("TIME_LO %0d expected %0d", lo, read_edge - release_edge));
+      rb_read_reg(ND_REG_TIME_HI, hi);
+      if (hi !== 32'd0) fail($sformatf("TIME_HI %h expected 0", hi));
+    end
+  endtask
+
   task automatic test_random(int count);
     fork
       begin
@@ -635,6 +657,7 @@ module tb_stop_network;
     rb_wstrb = 0;
     repeat (3) @(posedge clk);
     #1ps dbg_rst_n = 1;
+    release_edge = edge_now();
     repeat (4) @(posedge clk);
     #1ps dbg_en = 1;
     @(posedge clk);
@@ -646,6 +669,7 @@ module tb_stop_network;
       "step_mask": test_step_mask();
       "irq": test_irq();
       "time": test_time();
+      "time_hi_first": test_time_hi_first();
       "dbg_en_low": test_dbg_en_low();
       "random": test_random(1500);
       default: fail({"unknown test ", test_name});

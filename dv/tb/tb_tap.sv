@@ -144,6 +144,9 @@ module tb_tap;
 
   int clk_cycles;
   int clk_requests;
+  int clk_responses;
+  int bus_writes[int];
+  int open_under_trst;
   bit last_req_valid;
 
   always @(posedge clk) begin
@@ -151,6 +154,9 @@ module tb_tap;
     if ($realtime > WATCHDOG_NS) fail("watchdog");
     if (tap_req_valid && !last_req_valid) clk_requests++;
     last_req_valid = tap_req_valid;
+    if (tap_req_valid && tap_rsp_valid) clk_responses++;
+    if (rb_valid && rb_write) bus_writes[rb_addr] = bus_writes.exists(rb_addr) ? bus_writes[rb_addr] + 1 : 1;
+    if (!trst_n && dbg_rst_n && tap_issued != clk_responses) open_under_trst++;
   end
 
   // ---------------------------------------------------------------------
@@ -458,6 +464,55 @@ module tb_tap;
     end
   endtask
 
+  task automatic test_trst_in_flight();
+    bit [3:0] captured;
+    bit busy, err;
+    bit [31:0] rdata;
+    int open_before;
+    for (int round = 0; round < 8; round++) begin
+      bit [15:0] a = 16'h1000 + 16'(round * 4);
+      bit [31:0] d = $urandom;
+      scan_ir(IR_ACCESS, captured);
+      window_collect();
+      clk_requests = 0;
+      clk_responses = 0;
+      tap_issued = 0;
+      open_before = open_under_trst;
+
+      // Write, one TCK edge in Run-Test/Idle so the request toggles
+      window_write(a, d, 1);
+      if (round % 2 == 1) begin
+        while (!tap_req_valid && clk_responses == 0) @(posedge clk);
+        repeat ($urandom_range(0, 2)) @(posedge clk);
+      end else begin
+        #(($urandom_range(0, 20)) * 1ns);
+      end
+      if (clk_responses != 0) fail("write answered before the TAP reset, the case was missed");
+
+      // Long resets let the answer arrive while the TAP is still held
+      trst_n = 0;
+      #(($urandom_range(15, 250)) * 1ns);
+      trst_n = 1;
+      if (open_under_trst == open_before) fail("no clk edge saw the access open under trst_n");
+
+      // Scan again at once, the reset selected IDCODE
+      in_update = 0;
+      jtag_tms(0);
+      scan_ir(IR_ACCESS, captured);
+      window_scan(1, 0, a, 0, RTI_CYCLES, busy, err, rdata);
+      if (busy) fail("first scan after the TAP reset reported busy");
+      window_collect();
+      repeat (20) @(posedge clk);
+      if (clk_requests != 2 || tap_issued != 2)
+        fail($sformatf("%0d requests on clk side for %0d scans, expected 2", clk_requests,
+                       tap_issued));
+      if (!bus_writes.exists(a) || bus_writes[a] != 1)
+        fail($sformatf("register %h written %0d times, expected once", a,
+                       bus_writes.exists(a) ? bus_writes[a] : 0));
+      random_gap();
+    end
+  endtask
+
   task automatic test_dbg_reset();
     bit [3:0] captured;
     bit busy, err;
@@ -530,6 +585,7 @@ module tb_tap;
       "window": test_window(250);
       "busy": test_busy();
       "trst_phantom": test_trst_phantom();
+      "trst_in_flight": test_trst_in_flight();
       "dbg_reset": test_dbg_reset();
       default: fail({"unknown test ", test_name});
     endcase
