@@ -1723,7 +1723,9 @@ Rules:
      - 31:0
      - RO
      - 0
-     - Global time, bits 31:0. A read captures bits 47:32 for TIME_HI.
+     - Global time, bits 31:0, of the cycle in which the read request is on
+       the register bus. The read captures bits 47:32 of that cycle for
+       TIME_HI.
    * - 0x13C
      - TIME_HI
      - 15:0
