@@ -54,7 +54,7 @@ change READY and VALID in the middle of a cycle on live traffic.
 Monitor
 ~~~~~~~
 
-The monitor registers every handshake of the five channels on the m_ side
+The monitor registers every handshake of the five channels on the ``m_`` side
 (cycle 0). In cycle 1 it looks up the transaction and computes the beat
 address, in cycle 2 it runs the four filter compares, and at the end of
 cycle 2 it hands the per-filter match counts to the event unit. The event
@@ -69,15 +69,17 @@ write that still expects data (W follows AW order), an R beat looks up the
 oldest read with its ID (R may interleave IDs) and B and the last R beat
 free. Per-ID age order is kept in the table, so no lookup searches a RAM.
 
-The table has spare entries beyond ``NUM_OUTSTANDING``. A completion stays
+The table has six spare entries beyond ``NUM_OUTSTANDING`` (38 in all). An
+entry can be reused two cycles after its B or last R beat. A completion stays
 in the pipeline for a few cycles after its handshake, and an entry is not
 reallocated while an update for it is still in flight. Without spares, an
 initiator that keeps exactly 32 transactions outstanding and reissues in the
 cycle after a completion would find the table full.
 
 Write data may arrive before its address. The monitor keeps, for up to
-``WAHEAD_BEATS`` such beats, the per-filter data-compare results and the first
-data beat of each early burst. When the AW arrives, the early beats are
+``WAHEAD_BEATS`` such beats in up to four early bursts, the per-filter
+data-compare results (not the data) and the first data beat of each early
+burst. When the AW arrives, the early beats are
 judged in the AW's pipeline slot, so they match at the AW handshake.
 
 A command that finds the table full is left untracked. It is still counted
@@ -142,7 +144,9 @@ Trace funnel
 
 The funnel has one 16-word FIFO per port and serves them by deficit
 round-robin with a cost of one per record, interleaving the service within a
-round. Fairness is stated in records, so cost is counted in records. It
+round: in pass *r* of a round every waiting source whose weight is at least
+*r* sends one record. With weights 1, 3 and 2 a round sends sources 0, 1, 2,
+1, 2, 1. Fairness is stated in records, so cost is counted in records. It
 never interleaves two records and leaves no bubble between records of
 different ports, which needs the next grant to be ready while the current
 record streams.
@@ -158,8 +162,9 @@ writes the abandoned bursts again and nothing is lost. No record crosses a
 64-word block, so a decoder can start at any block boundary, which it needs
 after a wrap.
 
-A token bucket keeps the sink's W handshakes within the programmed share of
-every sliding 1,024-cycle window. A beat that is raised but not yet accepted
+A token bucket keeps the sink's W handshakes within the programmed share S
+of every sliding 1,024-cycle window. Its depth is S/16 and it is refilled by
+the rest of S every 1,024 cycles, so depth plus refill never exceed S. A beat that is raised but not yet accepted
 still holds its token, because otherwise a refill during a memory stall
 would let one beat too many into the window.
 
