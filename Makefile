@@ -28,6 +28,10 @@ elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
+# deliberate one-line faults in copies of rtl/, for units whose own tests pass
+mutants:
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --build $(BUILD)/mutants --jobs 6
+
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi
 

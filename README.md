@@ -62,20 +62,35 @@ issues in `doc/verification.rst`. Software sees the register map through
 | `make lint` | Verilator `-Wall` and slang on the full-size and the two-port build |
 | `make test` | every unit and top-level test listed in `dv/tests/cases`, with assertions on |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy of `rtl/`, against the test named for it |
+| `make coverage` | line and branch coverage of the RTL over the whole suite, and the cover points of the bound checkers |
 | `make model` | the Murphi model of the shell's stop and step protocol (rumur) |
 | `make formal` | the SymbiYosys proofs |
 | `make synth` | full-size synthesis and timing with the stock OpenROAD flow (outside CI) |
 
-The test command is `.ci/run`, which installs what the flow needs and runs
-`make lint`, `make elab` and `make test`.
+The test command is `.ci/run`, which installs what the flow needs (Debian
+packages `make`, `zlib1g-dev`, `python3` and `openocd`; Verilator, slang
+and Yosys come with the machine image) and runs `make lint`, `make elab`,
+`make test` and `make mutants`. `make model` needs the Debian package
+`rumur`, and `make synth` the OpenROAD flow scripts and the IHP SG13G2 PDK
+(`FLOW_HOME`, `PDK_ROOT`).
 
 ## Measured results
 
-Figures appear here only once the named target has measured them.
-
-| Figure | Target | Measured | Make target |
+| Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
+| Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (3 seeds, 12 stops each) | `make test` (`top/stop_latency`) |
+| Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports, 100,098 cycles, 1,925,805 handshakes | `make test` (`top/passthrough`) |
+| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst 0.19 % with equal weights, 0.50 % with weights 1 to 4 (funnel testbench, not yet at the top level) | `make test` (`funnel/fair_equal`, `funnel/fair_weights`) |
+| Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any window at the default share, with a stall across a refill; 40 at share 40, 497 at share 512 (sink testbench, not yet at the top level) | `make test` (`sink/mem_refill_stall`, `sink/mem_share`) |
+| RTL line and branch coverage | 90 % | 99.6 % of lines, 98.0 % of branches over the unit testbenches (top-level runs not yet included) | `make coverage` |
+| Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
+| Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) | `make formal` |
 
 ## Known issues
 
-See `doc/verification.rst`.
+The list, with a reason for each, is at the end of `doc/verification.rst`.
+The main ones: the funnel's full proofs stay undecided (only bounded proofs
+pass), the fairness, sink-share, reset, secure and corner-case tests at the
+top level are not all written yet, and `make synth` has not produced timing
+figures yet.
