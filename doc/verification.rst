@@ -470,6 +470,205 @@ The bounded tasks hold only up to the stated depth. The full proofs of the
 funnel (fair, count) did not converge within their time limit, so they are
 reported as failures until they do.
 
+Mutation testing
+----------------
+We check the unit testbenches by planting one-line faults (mutants) in the
+RTL and running the test that should notice each one. The faults are
+deliberate test bugs. They are applied to a copy of ``rtl/`` in the build
+folder and never to the RTL itself, and no switch in the product enables
+them.
+
+Drawing the mutants
+~~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/draw.py`` lists the candidate lines of ``rtl/*.v``. A candidate
+is a statement line: declarations without an assignment, module port lists,
+instance port lists, functions, comments, blank lines, ``begin``/``end`` lines,
+``always`` headers and loop headers are left out. Loop headers only unroll,
+and a changed bound would index outside the array, which Verilog leaves
+undefined. A net declaration with an assignment (``wire a = b & c;``) counts
+as a statement.
+
+Each candidate is classed as control or data. Control lines hold an ``if``,
+``case`` or comparison, or assign a signal whose name marks it as a valid,
+ready, enable, state, request or similar flag. Every other line is data.
+
+The fault of a line is the first operator of this fixed list that applies to
+it. The operator changes its first occurrence on the line, outside comments.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Original
+     - Mutant
+   * - 1 to 4
+     - ``==``, ``!=``, ``&&``, ``||``
+     - ``!=``, ``==``, ``||``, ``&&``
+   * - 5, 6
+     - ``&``, ``|`` (binary or reduction)
+     - ``|``, ``&``
+   * - 7 to 10
+     - ``<``, ``<=`` (comparison), ``>``, ``>=``
+     - ``<=``, ``<``, ``>=``, ``>``
+   * - 11, 12
+     - ``+ 1``, ``- 1`` (not in a select or a replication count)
+     - ``- 1``, ``+ 1``
+   * - 13, 14
+     - ``~x``, ``!x``
+     - ``x``
+   * - 15, 16
+     - ``1'b1``, ``1'b0``
+     - ``1'b0``, ``1'b1``
+   * - 17
+     - ``^``
+     - ``|``
+   * - 18, 19
+     - constant bit index ``[n]``, part select ``[h:l]``
+     - shifted by one bit
+   * - 20
+     - ``c ? a : b``
+     - ``c ? b : a``
+
+Lines to which no operator applies are not candidates. The script draws 15
+control and 15 data lines with ``shuf -n 15 --random-source=<file>``. The
+random source is 64 KiB derived from SHA-256 of a fixed string with the round
+number, so the draw repeats exactly. ``draw.py`` refuses to overwrite an
+existing table. A later draw (``draw.py --add <control> <data>``) uses the next
+round's random source, skips lines that already have a row and appends new
+rows.
+
+The table
+~~~~~~~~~
+
+``dv/mutants/mutants.tsv`` has one row per mutant with these columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Meaning
+   * - ``id``
+     - M01, M02 and so on, never reused
+   * - ``unit``
+     - unit testbench that contains the file (``top`` for files that only
+       the top-level testbench contains)
+   * - ``file``, ``line``
+     - place of the drawn line at the time of the draw
+   * - ``class``
+     - control or data
+   * - ``old``, ``new``
+     - line text without indentation, before and after the fault
+   * - ``test``
+     - unit, test name and seed from the unit's ``.tests`` list that is
+       expected to catch the fault, chosen from the test list and testbench
+       as the test closest to the line
+   * - ``status``
+     - pending, killed, survived, timeout, build-error, line-gone,
+       equivalent or waived
+
+The table was committed before the first run. A row leaves the count only if
+its mutant does not build or its line is gone (build-error, line-gone), and
+it then stays in the file as a record. Replacements come from a later draw.
+A survivor needs a new test, a proof of equivalence with eqy, or one of at
+most two waivers, each with its reason below.
+
+Running
+~~~~~~~
+
+``dv/mutants/run.py`` handles every selected row in its own folder under
+``build/mutants/<id>``. It looks for the ``old`` text at the drawn line or
+within 40 lines of it and reports line-gone if the text is not there. It
+copies ``rtl/``, replaces that line in the copy with the ``new`` text, writes
+a file list in which the ``rtl/`` entries point to the copy, builds the unit
+testbench with the same Verilator options as ``dv/run_tests.py`` and runs the
+named test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Status
+   * - ``RESULT FAIL``, an assertion failure or any nonzero exit, including
+       the cycle watchdog
+     - killed
+   * - ``RESULT PASS`` and exit 0
+     - survived
+   * - build fails
+     - build-error
+   * - wall-clock limit reached (build 900 s, run 600 s)
+     - timeout, which is not a kill
+
+A killed mutant counts as a pass and a survivor or time-out as a failure. The
+script ends with ``N passed, N failed``. A survivor whose row is already marked
+equivalent or waived counts as neither. For example::
+
+   python3 dv/mutants/run.py --units dv/mutants/ci_units.txt
+   python3 dv/mutants/run.py --ids M14 --sweep
+
+``--units`` takes unit names or a file of them, and
+``dv/mutants/ci_units.txt`` names the units whose own tests pass, so CI runs
+only their rows. ``--record`` writes the outcomes into the status column.
+``--sweep`` runs every test of the unit on a mutant and only prints the
+outcomes, which we use to see whether another test already catches a survivor.
+Four mutants are built and run at a time, and a monitor mutant takes about
+three minutes, most of it in the build.
+
+Results
+~~~~~~~
+
+All 30 rows of the first draw were run. Every unit passed its own tests
+before its rows were run. No row had a build error, a time-out or a lost
+line. The shell and the stop network changed after their first run, so their
+rows were run again on the new RTL, with the same outcomes. Five mutants
+survived the test first named for them and are caught by another test of the
+suite, which the table now names (M12, M13, M14), or by a test added for
+them (M09 by ``sink/enable_no_clear``, M25 by ``stop_network/time_hi_first``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Rows
+   * - killed
+     - 26
+   * - equivalent (eqy)
+     - 2 (M08, M27)
+   * - waived
+     - 1 (M24)
+   * - survived
+     - 1 (M26)
+
+The draw placed no row in funnel, tap, event_unit or the top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - Outcome
+   * - M08 (regs)
+     - reset polarity in the single-stage branch of ``nd_sync``
+     - Equivalent. Every instance uses two stages, so the branch is never
+       elaborated. eqy proves ``nd_sync`` with two stages equivalent.
+   * - M27 (regs)
+     - reset value of ``cfg_own_rdata_s1_q`` in ``nd_config_regs``
+     - Equivalent. The value reaches the response mux only in a cycle in
+       which no access is in its second bus cycle, so no output loads it.
+       eqy proves ``nd_config_regs`` equivalent at its ports.
+   * - M24 (monitor)
+     - reset value of ``desc_ahead_q`` in ``nd_port_monitor_early``
+     - Waived. A descriptor slot is read only while it is between head and
+       tail, and every slot is written when it is allocated, so the reset
+       value is never read. eqy cannot show this, because the output
+       property needs an invariant on which slots were written since reset,
+       which its partitions cannot express.
+   * - M26 (monitor)
+     - ``ar_traced`` with ``|`` instead of ``&``
+     - Survived every monitor test. In ``fnrst`` every read matches a traced
+       filter, so the lost count is the same. A functional reset with open
+       reads that match no traced filter catches it.
+
 Known issues
 ------------
 
