@@ -472,6 +472,7 @@ reported as failures until they do.
 
 Mutation testing
 ----------------
+
 We check the unit testbenches by planting one-line faults (mutants) in the
 RTL and running the test that should notice each one. The faults are
 deliberate test bugs. They are applied to a copy of ``rtl/`` in the build
