@@ -89,6 +89,7 @@
   localparam int RUN_ANY = 0;  // no expectation
   localparam int RUN_FREE = 1;  // no port withholds anything
   localparam int RUN_STOPPED = 2;  // beat-granularity stop in force on every port
+  localparam int RUN_STOPPED_BURST = 3;  // burst-granularity stop in force on every port
 
   int run_state = RUN_ANY;
   bit checks_on = 1'b0;
@@ -116,6 +117,7 @@
   bit stable_ok_prev = 1'b0;
 
   // statistics
+  longint unsigned fn_quiet_checks = 0;
   longint unsigned handshakes_a[P];
   longint unsigned compared_handshakes = 0;
   longint unsigned compared_cycles = 0;
@@ -221,6 +223,43 @@
           end
           if (now() == stop_cycle && (withhold[CH_AW] || withhold[CH_W] || withhold[CH_AR])) stop_ports_at_t++;
         end
+        if (run_state == RUN_STOPPED_BURST) begin
+          logic [4:0] open;
+          bit owed;
+          bit ahead;
+          owed = aw_count[p] > wb_count[p];
+          ahead = wb_count[p] > aw_count[p] || (wb_count[p] == aw_count[p] && w_open[p]);
+          open = pend_prev[p];
+          if (pend_prev[p][CH_W] && aw_count[p] <= wb_count[p]) open[CH_AW] = 1'b1;
+          if (ahead) open[CH_AW] = 1'b1;
+          if (pend_prev[p][CH_AW] && (wb_count[p] < aw_count[p] || (wb_count[p] == aw_count[p] && !w_open[p])))
+            open[CH_W] = 1'b1;
+          if (owed || w_open[p]) open[CH_W] = 1'b1;
+          foreach (open[ch]) begin
+            if (ch == CH_AW || ch == CH_W || ch == CH_AR) begin
+              if (open[ch]) begin
+                if (dv[ch] != sv[ch] || sr[ch] != dr[ch])
+                  fail($sformatf("port %0d: %s held at burst granularity although it may pass (AW %0d W bursts %0d open %0d, pending before %b)",
+                                 p, chan_name(ch), aw_count[p], wb_count[p], w_open[p], pend_prev[p]));
+              end else begin
+                stop_blocked_checks += sv[ch];
+                if (dv[ch] || sr[ch])
+                  fail($sformatf("port %0d: %s not withheld at burst granularity (valid/ready src %b%b dst %b%b, pending before %b, AW %0d W bursts %0d open %0d)",
+                                 p, chan_name(ch), sv[ch], sr[ch], dv[ch], dr[ch], pend_prev[p], aw_count[p],
+                                 wb_count[p], w_open[p]));
+              end
+            end
+          end
+        end
+
+        // functional reset: nothing raised on either side of any channel
+        if (!fn_rst_n || !fn_sync2) begin
+          fn_quiet_checks++;
+          if ((sv | sr | dv | dr) != 5'b0)
+            fail($sformatf("port %0d: VALID or READY high during the functional reset (valid/ready src %b%b dst %b%b)",
+                           p, sv, sr, dv, dr));
+        end
+
         if (stop_match_cycle != 0 && stop_first_withhold == 0 && now() > stop_match_cycle &&
             (withhold[CH_AW] || withhold[CH_W] || withhold[CH_AR]))
           stop_first_withhold = now();
@@ -332,5 +371,63 @@
       dv_prev[p] = '0;
       dr_prev[p] = '0;
       handshakes_a[p] = 0;
+    end
+  end
+
+  // ports with write data ahead of its address (pairing view)
+  function automatic logic [P-1:0] data_ahead_ports();
+    logic [P-1:0] m;
+    m = '0;
+    for (int p = 0; p < P; p++) m[p] = wb_count[p] > aw_count[p] || (wb_count[p] == aw_count[p] && w_open[p]);
+    return m;
+  endfunction
+
+  // first command handshake on two watched ports
+  bit pair_armed = 1'b0;
+  int unsigned pair_port[2];
+  int unsigned pair_first[2];
+
+  always @(posedge clk) begin
+    if (pair_armed) begin
+      for (int k = 0; k < 2; k++) begin
+        int p;
+        p = int'(pair_port[k]);
+        if (pair_first[k] == 0 && ((a_m_awvalid[p] && a_m_awready[p]) || (a_m_arvalid[p] && a_m_arready[p])))
+          pair_first[k] = now();
+      end
+    end
+  end
+
+  // commands seen on one port, for record checks
+  typedef struct {
+    bit write;
+    bit secure;
+    cmd_t c;
+    int unsigned cycle;
+  } seen_cmd_t;
+
+  bit seen_on = 1'b0;
+  int unsigned seen_port = 0;
+  seen_cmd_t seen_cmds[$];
+
+  always @(posedge clk) begin
+    if (seen_on) begin
+      int p;
+      seen_cmd_t e;
+      p = int'(seen_port);
+      if (a_m_awvalid[p] && a_m_awready[p]) begin
+        e.write = 1'b1;
+        e.c = aw_cmd_a(p);
+        e.secure = !e.c.prot[1];
+        e.cycle = now();
+        seen_cmds.push_back(e);
+      end
+      if (a_m_arvalid[p] && a_m_arready[p]) begin
+        e.write = 1'b0;
+        e.c = ar_cmd_a(p);
+        e.secure = !e.c.prot[1];
+        e.cycle = now();
+        seen_cmds.push_back(e);
+      end
     end
   end

@@ -9,11 +9,19 @@
   // ------------------------------------------------------------------
   // pins and resets, applied between two edges and logged for the next one
 
+  // cycle of the last debug reset release as logged; time t of cycle k is k - dbg_release - 2
+  int unsigned dbg_release = 0;
+
   task automatic set_dbg_rst(input logic level);
     @(negedge clk);
     dbg_rst_n = level;
     log_cmd($sformatf("RST DBG %0d", level));
+    if (level) dbg_release = now();
   endtask
+
+  function automatic longint unsigned time_of(int unsigned cycle);
+    return longint'(cycle) - longint'(dbg_release) - 2;
+  endfunction
 
   task automatic set_fn_rst(input logic level);
     @(negedge clk);
@@ -495,6 +503,719 @@
       fail($sformatf("records %0d plus losses %0d, expected %0d matching transactions", records, loss, e2e_matches));
   endtask
 
+
+  // ------------------------------------------------------------------
+  // shared pieces of the later tests
+
+  function automatic logic [15:0] ev_reg(int p, logic [15:0] offset);
+    return port_reg(p, offset);
+  endfunction
+
+  task automatic wait_reg(input logic [15:0] addr, input logic [31:0] mask, input logic [31:0] value,
+                          input int timeout, input string what);
+    logic [31:0] seen;
+    int start;
+    start = int'(now());
+    forever begin
+      reg_read(addr, seen);
+      if ((seen & mask) == value) break;
+      if (int'(now()) - start > timeout) begin
+        fail($sformatf("%s: %04h reads %08h after %0d cycles, expected %08h under mask %08h", what, addr, seen,
+                       timeout, value, mask));
+        break;
+      end
+      wait_cycles(10);
+    end
+  endtask
+
+  // an APB read whose setup phase falls in the cycle after the current edge; returns the completing cycle
+  task automatic timed_read(input logic [15:0] addr, output logic [31:0] data, output int unsigned done);
+    reg_read(addr, data);
+    done = now();
+  endtask
+
+  task automatic traffic_drain(input int cycles);
+    traffic_enable(1'b0);
+    wait_cycles(cycles);
+    for (int i = 0; i < NUM_INIT; i++) begin
+      int unsigned left;
+      case (i)
+        0: left = u_sys_a.g_init[0].u_master.open_count;
+        1: left = u_sys_a.g_init[1].u_master.open_count;
+        2: left = u_sys_a.g_init[2].u_master.open_count;
+        3: left = u_sys_a.g_init[3].u_master.open_count;
+        4: left = u_sys_a.g_init[4].u_master.open_count;
+        5: left = u_sys_a.g_init[5].u_master.open_count;
+        6: left = u_sys_a.g_init[6].u_master.open_count;
+        default: left = u_sys_a.g_init[7].u_master.open_count;
+      endcase
+      if (left != 0) fail($sformatf("initiator %0d still has %0d transactions open after %0d cycles", i, left, cycles));
+    end
+  endtask
+
+  // sink off, wait idle, read the buffer from index 0 up to the write pointer through APB
+  task automatic sink_dump(output logic [63:0] words[$]);
+    logic [31:0] status;
+    logic [31:0] wrptr;
+    words.delete();
+    reg_write(ND_REG_SNK_CTRL, 32'h0);
+    for (int k = 0; k < 100; k++) begin
+      reg_read(ND_REG_SNK_STATUS, status);
+      if (status[7]) break;
+      wait_cycles(10);
+    end
+    if (!status[7]) fail("sink never became idle after disable");
+    if (status[4]) fail("trace buffer wrapped, the test needs less traffic");
+    reg_read(ND_REG_SNK_WRPTR, wrptr);
+    reg_write(ND_REG_SNK_BUF_ADDR, 32'h0);
+    for (int k = 0; k < int'(wrptr); k++) begin
+      logic [31:0] lo_half;
+      logic [31:0] hi_half;
+      reg_read(ND_REG_SNK_BUF_DATA_LO, lo_half);
+      reg_read(ND_REG_SNK_BUF_DATA_HI, hi_half);
+      words.push_back({hi_half, lo_half});
+      $fdisplay(fd_trace, "APB %03h %016h", k, {hi_half, lo_half});
+    end
+  endtask
+
+  typedef struct {
+    logic [63:0] w[4];
+    int unsigned n;
+    int unsigned index;
+  } rec_t;
+
+  // split the buffer into records of one port; loss records add to losses
+  task automatic parse_records(input logic [63:0] words[$], input int port, output rec_t recs[$],
+                               output int unsigned losses);
+    int unsigned idx;
+    recs.delete();
+    losses = 0;
+    idx = 0;
+    while (idx < words.size()) begin
+      logic [63:0] h;
+      rec_t r;
+      h = words[idx];
+      if (h == 64'h0) begin
+        idx++;
+        continue;
+      end
+      r.n = h[9:8] + 1;
+      r.index = idx;
+      for (int k = 0; k < 4; k++) r.w[k] = (idx + k < words.size()) ? words[idx+k] : 64'h0;
+      if (h[7:4] != 4'(port)) fail($sformatf("record at %0d from port %0d, only port %0d traces", idx, h[7:4], port));
+      if ((idx % 64) + r.n > 64) fail($sformatf("record at %0d crosses a block boundary", idx));
+      case (h[3:0])
+        ND_REC_COMPACT, ND_REC_FULL: recs.push_back(r);
+        ND_REC_LOSS: losses += h[63:35];
+        default: fail($sformatf("word %0d: record type %0d", idx, h[3:0]));
+      endcase
+      idx += r.n;
+    end
+  endtask
+
+  // take the first command in the list that a record describes; -1 when none
+  function automatic int take_cmd(ref seen_cmd_t cmds[$], input bit write, input logic [5:0] id,
+                                  input logic [7:0] len, input bit check_addr, input logic [31:0] addr);
+    foreach (cmds[i]) begin
+      if (cmds[i].write == write && cmds[i].c.id == id && cmds[i].c.len == len &&
+          (!check_addr || cmds[i].c.addr == addr)) begin
+        cmds.delete(i);
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // resets: TAP, functional and debug reset under traffic
+
+  task automatic test_resets();
+    int port;
+    int unsigned done;
+    int unsigned rel;
+    logic [31:0] value;
+    logic [63:0] idcode;
+    logic [15:0] tap_addrs[$];
+    logic [31:0] tap_values[$];
+    bit tap_err;
+    bit busy;
+    bit err;
+    logic [31:0] unused;
+    logic [31:0] hot_lo_r;
+    longint unsigned blocked_before;
+    int unsigned fn_rst_cycles;
+    max_cycles = 200000;
+    traffic_default();
+    start_up(1'b0);
+    run_state = RUN_FREE;
+
+    // a stop filter on a range no ordinary command reaches, committed before traffic
+    port = $urandom_range(7);
+    hot_lo_r = {1'b0, 3'($urandom_range(NUM_TARGETS - 1)), 28'h0} + 32'h0100_0000;
+    reg_write(ND_REG_DBG_CTRL, 32'h1);
+    program_filter(port, 0, FC_EN | FC_ADDR_EN, hot_lo_r, hot_lo_r + 32'h3FF, 32'd1, 32'h1);
+    program_filter(port, 1, FC_EN, 32'h0, 32'hFFFF_FFFF, 32'd0, 32'h0);
+    commit_ports(32'(1) << port, 2000);
+    traffic_enable(1'b1);
+    wait_cycles(2000);
+
+    // TAP reset while an access is in flight, then IDCODE and a read in the first scans after it
+    log_cmd("MARK tap_reset");
+    u_jtag.logic_reset();
+    u_jtag.scan(1'b1, 4, {60'h0, IR_DBG_ACCESS}, idcode);
+    u_jtag.idle(TAP_IDLE);
+    // no Run-Test/Idle after the issuing scan, so the access is still crossing at the TAP reset
+    begin
+      logic [63:0] din;
+      din = '0;
+      din[0] = 1'b1;
+      din[1] = 1'b1;
+      din[17:2] = ND_REG_SNK_POST_TRIG;
+      din[49:18] = 32'h0000_0123;
+      u_jtag.scan(1'b0, 50, din, idcode);
+    end
+    u_jtag.set_trst(1'b0);
+    u_jtag.idle(3);
+    u_jtag.set_trst(1'b1);
+    log_cmd("TAPW 0408 00000123 0");
+    u_jtag.idle(1);
+    u_jtag.scan(1'b0, 32, 64'h0, idcode);
+    u_jtag.idle(TAP_IDLE);
+    if (idcode[31:0] != 32'h14E4_4001) fail($sformatf("IDCODE %08h after the TAP reset, expected 14e44001", idcode[31:0]));
+    u_jtag.scan(1'b1, 4, {60'h0, IR_DBG_ACCESS}, idcode);
+    u_jtag.idle(TAP_IDLE);
+    tap_addrs.push_back(ND_REG_SNK_POST_TRIG);
+    tap_read_words(tap_addrs, tap_values, tap_err);
+    if (tap_values.size() != 1 || tap_values[0] != 32'h0000_0123)
+      fail($sformatf("SNK_POST_TRIG through the TAP after the TAP reset %08h, expected 00000123 (access in flight completed)",
+                     tap_values.size() ? tap_values[0] : 32'hx));
+    reg_read(ND_REG_SNK_POST_TRIG, value);
+    if (value != 32'h0000_0123) fail($sformatf("SNK_POST_TRIG through APB %08h, expected 00000123", value));
+    $display("resets: TAP reset with a write in flight, SNK_POST_TRIG %08h afterwards", value);
+
+    // functional reset under traffic with the stop filter armed
+    log_cmd("MARK fn_reset_running");
+    fn_rst_cycles = 10 + $urandom_range(30);
+    set_fn_rst(1'b0);
+    wait_cycles(fn_rst_cycles);
+    set_fn_rst(1'b1);
+    rel = now();
+    @(posedge clk);
+    timed_read(ND_REG_RC_STOPPED, value, done);
+    if (value != 32'h0) fail($sformatf("RC_STOPPED %08h after a functional reset while running", value));
+    if (done != rel + 6)
+      fail($sformatf("register read set up in the cycle after the functional reset completed in cycle %0d, expected %0d",
+                     done, rel + 6));
+    $display("resets: functional reset of %0d cycles released at %0d, APB read completed at %0d", fn_rst_cycles, rel,
+             done);
+
+    // the first command in range after the reset stops the fabric
+    log_cmd("MARK fn_reset_breakpoint");
+    stop_port = port;
+    stop_lo = hot_lo_r;
+    stop_hi = hot_lo_r + 32'h3FF;
+    stop_match_cycle = 0;
+    stop_cycle = 0;
+    stop_first_withhold = 0;
+    stop_ports_at_t = 0;
+    stop_armed = 1'b1;
+    hot_lo = stop_lo;
+    hot_hi = stop_hi;
+    hot_mask = 8'(1 << port);
+    hot_pct = 10;
+    hot_on = 1'b1;
+    for (int w = 0; w < 40000 && stop_cycle == 0; w++) wait_cycles(1);
+    hot_on = 1'b0;
+    if (stop_cycle == 0) begin
+      fail($sformatf("no command reached the hot range of port %0d", port));
+      return;
+    end
+    wait_cycles(STOP_LATENCY + 100);
+    reg_read(ND_REG_RC_STOP_SRC, value);
+    if (value != 32'(1) << port) fail($sformatf("RC_STOP_SRC %08h, expected only port %0d", value, port));
+    reg_read(ND_REG_RC_STOP_TIME_LO, value);
+    if (value != 32'(time_of(stop_cycle)))
+      fail($sformatf("RC_STOP_TIME_LO %0d, expected %0d (first matching command at cycle %0d)", value,
+                     time_of(stop_cycle), stop_match_cycle));
+    reg_read(ND_REG_RC_STOPPED, value);
+    if (value != 32'hFFFF) fail($sformatf("RC_STOPPED %08h after the breakpoint", value));
+    $display("resets: first matching command after the functional reset at cycle %0d, stop at %0d (time %0d)",
+             stop_match_cycle, stop_cycle, time_of(stop_cycle));
+    stop_armed = 1'b0;
+    run_state = RUN_ANY;
+    reg_write(ND_REG_RC_CMD, 32'h2);
+    wait_cycles(20);
+    run_state = RUN_FREE;
+    wait_cycles(1000);
+
+    // functional reset while stopped: still stopped afterwards, new commands withheld
+    log_cmd("MARK fn_reset_stopped");
+    run_state = RUN_ANY;
+    reg_write(ND_REG_RC_CMD, 32'h1);
+    wait_cycles(2);
+    run_state = RUN_STOPPED;
+    wait_cycles(200);
+    set_fn_rst(1'b0);
+    wait_cycles(fn_rst_cycles);
+    set_fn_rst(1'b1);
+    rel = now();
+    blocked_before = stop_blocked_checks;
+    @(posedge clk);
+    timed_read(ND_REG_RC_STOPPED, value, done);
+    if (value != 32'hFFFF) fail($sformatf("RC_STOPPED %08h after a functional reset while stopped, expected 0000ffff", value));
+    if (done != rel + 6)
+      fail($sformatf("register read set up in the cycle after the functional reset completed in cycle %0d, expected %0d",
+                     done, rel + 6));
+    wait_cycles(300);
+    if (stop_blocked_checks == blocked_before) fail("no command was raised and withheld after the functional reset");
+    $display("resets: stopped through a functional reset, %0d withheld VALID cycles checked afterwards",
+             stop_blocked_checks - blocked_before);
+    run_state = RUN_ANY;
+    reg_write(ND_REG_RC_CMD, 32'h2);
+    wait_cycles(20);
+    run_state = RUN_FREE;
+    wait_cycles(1000);
+
+    // debug reset under traffic, with a read already waiting in its access phase at the release
+    log_cmd("MARK dbg_reset");
+    reg_read(ev_reg(port, ND_REG_EV_MATCH + 16'h4), value);
+    if (value == 0) fail($sformatf("filter 1 of port %0d counted nothing before the debug reset", port));
+    set_dbg_rst(1'b0);
+    wait_cycles(20 + $urandom_range(20));
+    fork
+      timed_read(ND_REG_TIME_LO, value, done);
+    join_none
+    wait_cycles(6);
+    set_dbg_rst(1'b1);
+    rel = now();
+    wait fork;
+    if (done != rel + 6)
+      fail($sformatf("read waiting through the debug reset completed in cycle %0d, expected %0d", done, rel + 6));
+    if (value > 4) fail($sformatf("TIME_LO %0d in the first access after the debug reset", value));
+    $display("resets: debug reset released at %0d, waiting read completed at %0d with TIME_LO %0d", rel, done, value);
+    reg_read(ND_REG_DBG_CTRL, value);
+    if (value != 0) fail($sformatf("DBG_CTRL %08h after the debug reset", value));
+    reg_read(ND_REG_RC_PORT_EN, value);
+    if (value != 32'hFFFF) fail($sformatf("RC_PORT_EN %08h after the debug reset", value));
+    reg_read(flt_reg(port, 0, ND_REG_FLT_CTRL), value);
+    if (value != 0) fail($sformatf("FLT_CTRL of port %0d filter 0 %08h after the debug reset", port, value));
+    reg_read(ev_reg(port, ND_REG_EV_MATCH + 16'h4), value);
+    if (value != 0) fail($sformatf("EV_MATCH[1] of port %0d %0d after the debug reset", port, value));
+    reg_read(ND_REG_SNK_POST_TRIG, value);
+    if (value != 32'd2048) fail($sformatf("SNK_POST_TRIG %0d after the debug reset", value));
+    wait_cycles(1000);
+    traffic_drain(4000);
+    $display("resets: %0d port-cycles checked quiet during functional resets", fn_quiet_checks);
+    if (fn_quiet_checks == 0) fail("no cycle of functional reset was checked");
+  endtask
+
+  // ------------------------------------------------------------------
+  // secure: redaction with secure debug off, addresses with it on
+
+  task automatic test_secure();
+    int port;
+    int unsigned n_off;
+    int unsigned n_on;
+    int unsigned redacted;
+    int unsigned clear;
+    int unsigned losses;
+    int unsigned bad;
+    logic [31:0] value;
+    logic [31:0] loss;
+    logic [31:0] base;
+    logic [63:0] words[$];
+    rec_t recs[$];
+    seen_cmd_t off_cmds[$];
+    seen_cmd_t on_cmds[$];
+    bit err;
+    bit seen_clear;
+    max_cycles = 300000;
+    traffic_default();
+    for (int i = 0; i < NUM_INIT; i++) init_cfg[i].gen_pct = 10;
+    start_up(1'b0);
+    run_state = RUN_FREE;
+    port = $urandom_range(7);
+    init_cfg[port].secure_pct = 30;
+
+    // filter 0 secure only, traced; filter 1 adds a full address range, filter 2 a data condition
+    reg_write(ND_REG_DBG_CTRL, 32'h1);
+    program_filter(port, 0, FC_EN | FC_PROT_EN | 32'h2000, 32'h0, 32'hFFFF_FFFF, 32'd0, 32'h0);
+    program_filter(port, 1, FC_EN | FC_ADDR_EN | FC_PROT_EN | 32'h2000, 32'h0, 32'hFFFF_FFFF, 32'd0, 32'h0);
+    program_filter(port, 2, FC_EN | FC_DATA_EN | FC_PROT_EN | 32'h2000, 32'h0, 32'hFFFF_FFFF, 32'd0, 32'h0);
+    reg_write(port_reg(port, ND_REG_PORT_TRACE), 32'h11);
+    commit_ports(32'(1) << port, 2000);
+    reg_write(ND_REG_SNK_CTRL, 32'h8);
+    reg_write(ND_REG_SNK_CTRL, 32'h1);
+
+    // secure debug off
+    log_cmd("MARK secure_off");
+    seen_port = port;
+    seen_cmds.delete();
+    seen_on = 1'b1;
+    traffic_enable(1'b1);
+    wait_cycles(8000);
+    traffic_drain(3000);
+    seen_on = 1'b0;
+    off_cmds = seen_cmds;
+    n_off = 0;
+    foreach (off_cmds[i]) n_off += off_cmds[i].secure;
+    reg_read(ev_reg(port, ND_REG_EV_MATCH), value);
+    if (value != n_off) fail($sformatf("EV_MATCH[0] %0d with secure debug off, expected %0d secure commands", value, n_off));
+    reg_read(ev_reg(port, ND_REG_EV_MATCH + 16'h4), value);
+    if (value != 0) fail($sformatf("EV_MATCH[1] (address condition) %0d on secure commands without secure debug", value));
+    reg_read(ev_reg(port, ND_REG_EV_MATCH + 16'h8), value);
+    if (value != 0) fail($sformatf("EV_MATCH[2] (data condition) %0d on secure commands without secure debug", value));
+
+    // secure debug on by a secure write
+    log_cmd("MARK secure_on");
+    set_spiden(1'b1);
+    wait_cycles(5);
+    u_apb.write_prot(ND_REG_DBG_CTRL, 32'h3, 3'b001, err);
+    if (err) fail("secure DBG_CTRL write got PSLVERR");
+    wait_cycles(4);
+    reg_read(ND_REG_DBG_STATUS, value);
+    if (value[3:0] != 4'hF) fail($sformatf("DBG_STATUS %08h after the secure enable, expected bits 3:0 set", value));
+    reg_read(ev_reg(port, ND_REG_EV_MATCH), value);
+    seen_cmds.delete();
+    seen_on = 1'b1;
+    traffic_enable(1'b1);
+    wait_cycles(8000);
+    traffic_drain(3000);
+    seen_on = 1'b0;
+    on_cmds = seen_cmds;
+    n_on = 0;
+    foreach (on_cmds[i]) n_on += on_cmds[i].secure;
+    reg_read(ev_reg(port, ND_REG_EV_MATCH + 16'h4), value);
+    if (value != n_on) fail($sformatf("EV_MATCH[1] %0d with secure debug on, expected %0d", value, n_on));
+    reg_read(ev_reg(port, ND_REG_EV_MATCH + 16'h8), value);
+    if (value != n_on) fail($sformatf("EV_MATCH[2] %0d with secure debug on, expected %0d", value, n_on));
+
+    // records: redacted ones first, then records with their secure addresses
+    log_cmd("MARK readout");
+    reg_read(ND_REG_FN_LOSS + 16'(port * 4), loss);
+    sink_dump(words);
+    parse_records(words, port, recs, losses);
+    redacted = 0;
+    clear = 0;
+    bad = 0;
+    base = 32'h0;
+    seen_clear = 1'b0;
+    foreach (recs[i]) begin
+      logic [63:0] h;
+      logic [31:0] addr;
+      bit full;
+      h = recs[i].w[0];
+      full = h[3:0] == ND_REC_FULL;
+      if (h[ND_REC_REDACTED]) begin
+        redacted++;
+        if (seen_clear) fail($sformatf("redacted record at %0d after records with addresses", recs[i].index));
+        if (h[ND_REC_SECURE]) fail($sformatf("redacted record at %0d has SECURE set", recs[i].index));
+        addr = full ? recs[i].w[2][31:0] : recs[i].w[1][31:0];
+        if (addr != 0) fail($sformatf("redacted record at %0d carries address %08h", recs[i].index, addr));
+        if (h[ND_REC_DATA] && recs[i].w[recs[i].n-1] != 0)
+          fail($sformatf("redacted record at %0d carries data %016h", recs[i].index, recs[i].w[recs[i].n-1]));
+        if (take_cmd(off_cmds, h[ND_REC_WRITE], h[34:29], h[23:16], 1'b0, 32'h0) < 0) begin
+          bad++;
+          fail($sformatf("redacted record at %0d (ID %02h LEN %0d write %0d) matches no secure command of the first phase",
+                         recs[i].index, h[34:29], h[23:16], h[ND_REC_WRITE]));
+        end
+      end else begin
+        clear++;
+        seen_clear = 1'b1;
+        addr = full ? recs[i].w[2][31:0] : base + recs[i].w[1][31:0];
+        base = addr;
+        if (!h[ND_REC_SECURE]) fail($sformatf("record at %0d of a secure transaction without SECURE", recs[i].index));
+        if (take_cmd(on_cmds, h[ND_REC_WRITE], h[34:29], h[23:16], 1'b1, addr) < 0) begin
+          bad++;
+          fail($sformatf("record at %0d (address %08h ID %02h write %0d) matches no secure command of the second phase",
+                         recs[i].index, addr, h[34:29], h[ND_REC_WRITE]));
+        end
+      end
+    end
+    $display("secure: port %0d, %0d secure commands with secure debug off, %0d with it on; %0d redacted and %0d addressed records, %0d lost (FN_LOSS %0d)",
+             port, n_off, n_on, redacted, clear, losses, loss);
+    if (n_off < 10 || n_on < 10) fail($sformatf("too few secure commands (%0d, %0d)", n_off, n_on));
+    if (redacted > n_off || clear > n_on) fail("more records than secure commands");
+    if (redacted + clear + loss != n_off + n_on)
+      fail($sformatf("records %0d plus losses %0d, expected %0d traced transactions", redacted + clear, loss,
+                     n_off + n_on));
+  endtask
+
+  // ------------------------------------------------------------------
+  // two_triggers: two ports match in the same cycle after a continue
+
+  task automatic test_two_triggers();
+    int a;
+    int b;
+    int same = 0;
+    int attempts = 0;
+    logic [31:0] value;
+    logic [31:0] status_a;
+    logic [31:0] status_b;
+    max_cycles = 400000;
+    traffic_default();
+    for (int i = 0; i < NUM_INIT; i++) init_cfg[i].gen_pct = 30;
+    start_up(1'b0);
+    run_state = RUN_ANY;
+    a = $urandom_range(7);
+    do b = $urandom_range(7); while (b == a);
+    pair_port[0] = a;
+    pair_port[1] = b;
+    reg_write(ND_REG_DBG_CTRL, 32'h1);
+    for (int p = 0; p < P; p++) reg_write(port_reg(p, ND_REG_PORT_RC), 32'(ND_GRAN_TXN));
+    traffic_enable(1'b1);
+    wait_cycles(2000);
+
+    // Only the initiator ports take the stop, so their open transactions can finish at the targets.
+    reg_write(ND_REG_RC_PORT_EN, 32'h00FF);
+    reg_write(ND_REG_RC_CMD, 32'h1);
+    wait_reg(ND_REG_RC_QUIESCENT, 32'h00FF, 32'h00FF, 20000, "drain under a transaction stop");
+    program_filter(a, 0, FC_EN, 32'h0, 32'hFFFF_FFFF, 32'd1, 32'h1);
+    program_filter(b, 0, FC_EN, 32'h0, 32'hFFFF_FFFF, 32'd1, 32'h1);
+    commit_ports((32'(1) << a) | (32'(1) << b), 5000);
+
+    while (attempts < 8 && same < 2 && !fail_seen) begin
+      int unsigned first;
+      logic [31:0] expect_src;
+      attempts++;
+      wait_cycles(300);
+      log_cmd($sformatf("MARK attempt_%0d", attempts));
+      pair_first[0] = 0;
+      pair_first[1] = 0;
+      pair_armed = 1'b1;
+      reg_write(ND_REG_RC_CMD, 32'h2);
+      wait_cycles(300);
+      pair_armed = 1'b0;
+      if (pair_first[0] == 0 || pair_first[1] == 0) begin
+        fail($sformatf("attempt %0d: no command on port %0d or %0d after continue", attempts, a, b));
+        break;
+      end
+      first = pair_first[0] < pair_first[1] ? pair_first[0] : pair_first[1];
+      expect_src = 0;
+      if (pair_first[0] == first) expect_src[a] = 1'b1;
+      if (pair_first[1] == first) expect_src[b] = 1'b1;
+      reg_read(ND_REG_RC_STOP_SRC, value);
+      if (value != expect_src)
+        fail($sformatf("attempt %0d: RC_STOP_SRC %08h, expected %08h (first commands at %0d on port %0d, %0d on port %0d)",
+                       attempts, value, expect_src, pair_first[0], a, pair_first[1], b));
+      reg_read(ND_REG_RC_STOP_TIME_LO, value);
+      if (value != 32'(time_of(first + STOP_LATENCY)))
+        fail($sformatf("attempt %0d: RC_STOP_TIME_LO %0d, expected %0d", attempts, value,
+                       time_of(first + STOP_LATENCY)));
+      reg_read(ND_REG_RC_STOPPED, value);
+      if (value != 32'h00FF) fail($sformatf("attempt %0d: RC_STOPPED %08h, expected 000000ff", attempts, value));
+      reg_read(ev_reg(a, ND_REG_EV_TRIG_STATUS), status_a);
+      reg_read(ev_reg(b, ND_REG_EV_TRIG_STATUS), status_b);
+      if (pair_first[0] == pair_first[1]) begin
+        same++;
+        if (status_a[0] != 1'b1 || status_b[0] != 1'b1)
+          fail($sformatf("attempt %0d: EV_TRIG_STATUS %0h on port %0d and %0h on port %0d, expected filter 0 on both",
+                         attempts, status_a, a, status_b, b));
+      end
+      $display("two_triggers: attempt %0d, first commands at %0d (port %0d) and %0d (port %0d), stop source %08h",
+               attempts, pair_first[0], a, pair_first[1], b, expect_src);
+
+      // rearm both filters while stopped
+      reg_write(ev_reg(a, ND_REG_EV_CTRL), 32'h2);
+      reg_write(ev_reg(b, ND_REG_EV_CTRL), 32'h2);
+    end
+    $display("two_triggers: %0d attempts, %0d with both ports matching in one cycle", attempts, same);
+    if (same == 0) fail("no attempt had both ports match in the same cycle");
+    reg_write(ND_REG_RC_SRC_EN, 32'h0);
+    reg_write(ND_REG_RC_CMD, 32'h2);
+    traffic_drain(5000);
+  endtask
+
+  // ------------------------------------------------------------------
+  // burst_stop_early_w: burst-granularity stops with write data ahead of its address
+
+  task automatic test_burst_stop_early_w();
+    int rounds = 10;
+    int ahead_rounds = 0;
+    int ahead_ports = 0;
+    logic [31:0] value;
+    max_cycles = 400000;
+    traffic_default();
+    for (int i = 0; i < NUM_INIT; i++) begin
+      init_cfg[i].gen_pct = 25;
+      init_cfg[i].early_bursts = 3;
+    end
+    start_up(1'b0);
+    run_state = RUN_FREE;
+    reg_write(ND_REG_DBG_CTRL, 32'h1);
+    for (int p = 0; p < P; p++) reg_write(port_reg(p, ND_REG_PORT_RC), 32'(ND_GRAN_BURST));
+    traffic_enable(1'b1);
+    wait_cycles(2000);
+
+    for (int r = 0; r < rounds && !fail_seen; r++) begin
+      logic [P-1:0] ahead;
+      log_cmd($sformatf("MARK round_%0d", r));
+      for (int w = 0; w < 5000 && data_ahead_ports() == 0; w++) wait_cycles(1);
+      run_state = RUN_ANY;
+      reg_write(ND_REG_RC_CMD, 32'h1);
+      @(negedge clk);
+      ahead = data_ahead_ports();
+      run_state = RUN_STOPPED_BURST;
+      if (ahead != 0) begin
+        ahead_rounds++;
+        ahead_ports += $countones(ahead);
+      end
+      wait_cycles(400);
+      reg_read(ND_REG_RC_STOPPED, value);
+      if (value != 32'hFFFF) fail($sformatf("round %0d: RC_STOPPED %08h", r, value));
+      $display("burst_stop_early_w: round %0d, data ahead on ports %04h when the stop took effect", r, ahead);
+      run_state = RUN_ANY;
+      reg_write(ND_REG_RC_CMD, 32'h2);
+      wait_cycles(10);
+      run_state = RUN_FREE;
+      wait_cycles(300 + $urandom_range(500));
+    end
+    traffic_drain(6000);
+    reg_read(ND_REG_RC_QUIESCENT, value);
+    if (value != 32'hFFFF) fail($sformatf("RC_QUIESCENT %08h after the drain", value));
+    $display("burst_stop_early_w: %0d rounds, %0d stopped with data ahead (%0d ports), %0d withheld VALID cycles checked",
+             rounds, ahead_rounds, ahead_ports, stop_blocked_checks);
+    if (ahead_rounds == 0) fail("no stop took effect with write data ahead of its address");
+    if (stop_blocked_checks == 0) fail("no VALID was checked against a stop");
+  endtask
+
+
+  // ------------------------------------------------------------------
+  // filter_rewrite: shadow rewrite under traffic, then a commit
+
+  task automatic test_filter_rewrite();
+    int port;
+    int tgt;
+    logic [31:0] r1_lo;
+    logic [31:0] r2_lo;
+    logic [31:0] value;
+    logic [31:0] loss;
+    logic [31:0] base;
+    logic [63:0] words[$];
+    rec_t recs[$];
+    seen_cmd_t cmds[$];
+    int unsigned losses;
+    int unsigned commit_cycle;
+    int unsigned clear_cycle;
+    int unsigned n_before = 0;
+    int unsigned n_after = 0;
+    int unsigned n_window_r1 = 0;
+    int unsigned n_window_r2 = 0;
+    int unsigned rec_r1 = 0;
+    int unsigned rec_r2 = 0;
+    bit seen_r2;
+    max_cycles = 400000;
+    traffic_default();
+    for (int i = 0; i < NUM_INIT; i++) init_cfg[i].gen_pct = 10;
+    port = $urandom_range(7);
+    tgt = $urandom_range(NUM_TARGETS - 1);
+    init_cfg[port].gen_pct = 1;
+    init_cfg[port].secure_pct = 0;
+    init_cfg[port].target_mask = 8'(1 << tgt);
+    start_up(1'b0);
+    run_state = RUN_FREE;
+    r1_lo = {1'b0, 3'(tgt), 28'h0};
+    r2_lo = r1_lo + 32'h2000;
+
+    reg_write(ND_REG_DBG_CTRL, 32'h1);
+    program_filter(port, 0, FC_EN | FC_ADDR_EN, r1_lo, r1_lo + 32'h1FFF, 32'd0, 32'h0);
+    reg_write(port_reg(port, ND_REG_PORT_TRACE), 32'h1);
+    commit_ports(32'(1) << port, 2000);
+    reg_write(ND_REG_SNK_CTRL, 32'h8);
+    reg_write(ND_REG_SNK_CTRL, 32'h1);
+    seen_port = port;
+    seen_cmds.delete();
+    seen_on = 1'b1;
+    traffic_enable(1'b1);
+    log_cmd("MARK old_filter");
+    wait_cycles(6000);
+
+    // shadow rewrite under traffic; the active range stays until the commit
+    log_cmd("MARK shadow_written");
+    reg_write(flt_reg(port, 0, ND_REG_FLT_ADDR_LO), r2_lo);
+    reg_write(flt_reg(port, 0, ND_REG_FLT_ADDR_HI), r2_lo + 32'h1FFF);
+    reg_read(flt_reg(port, 0, ND_REG_FLT_ADDR_LO), value);
+    if (value != r2_lo) fail($sformatf("FLT_ADDR_LO reads %08h after the shadow write, expected %08h", value, r2_lo));
+    wait_cycles(4000);
+    log_cmd("MARK commit");
+    commit_cycle = now();
+    commit_ports(32'(1) << port, 20000);
+    clear_cycle = now();
+    log_cmd("MARK new_filter");
+    wait_cycles(6000);
+    traffic_drain(3000);
+    seen_on = 1'b0;
+    cmds = seen_cmds;
+
+    // expected matches around the commit: the copy falls somewhere between the write and the clear
+    foreach (cmds[i]) begin
+      bit h1;
+      bit h2;
+      h1 = burst_hits(cmds[i].c, r1_lo, r1_lo + 32'h1FFF);
+      h2 = burst_hits(cmds[i].c, r2_lo, r2_lo + 32'h1FFF);
+      if (cmds[i].cycle < commit_cycle) n_before += h1;
+      else if (cmds[i].cycle > clear_cycle) n_after += h2;
+      else begin
+        n_window_r1 += h1;
+        n_window_r2 += h2;
+      end
+    end
+    reg_read(ev_reg(port, ND_REG_EV_MATCH), value);
+    if (value < n_before + n_after || value > n_before + n_after + n_window_r1 + n_window_r2)
+      fail($sformatf("EV_MATCH[0] %0d, expected %0d before the commit, %0d after, and up to %0d/%0d in the commit window",
+                     value, n_before, n_after, n_window_r1, n_window_r2));
+
+    // records: old range first, then the new one
+    reg_read(ND_REG_FN_LOSS + 16'(port * 4), loss);
+    sink_dump(words);
+    parse_records(words, port, recs, losses);
+    base = 32'h0;
+    seen_r2 = 1'b0;
+    foreach (recs[i]) begin
+      logic [63:0] h;
+      logic [31:0] addr;
+      int k;
+      bit h1;
+      bit h2;
+      h = recs[i].w[0];
+      addr = (h[3:0] == ND_REC_FULL) ? recs[i].w[2][31:0] : base + recs[i].w[1][31:0];
+      base = addr;
+      k = -1;
+      foreach (cmds[j]) begin
+        if (cmds[j].write == h[ND_REC_WRITE] && cmds[j].c.id == h[34:29] && cmds[j].c.len == h[23:16] &&
+            cmds[j].c.addr == addr) begin
+          k = j;
+          break;
+        end
+      end
+      if (k < 0) begin
+        fail($sformatf("record at %0d (address %08h ID %02h) matches no command of port %0d", recs[i].index, addr,
+                       h[34:29], port));
+        continue;
+      end
+      h1 = burst_hits(cmds[k].c, r1_lo, r1_lo + 32'h1FFF);
+      h2 = burst_hits(cmds[k].c, r2_lo, r2_lo + 32'h1FFF);
+      if (cmds[k].cycle < commit_cycle && !h1)
+        fail($sformatf("record at %0d: command at %0d before the commit outside the old range", recs[i].index,
+                       cmds[k].cycle));
+      if (cmds[k].cycle > clear_cycle && !h2)
+        fail($sformatf("record at %0d: command at %0d after the commit outside the new range", recs[i].index,
+                       cmds[k].cycle));
+      if (!h1 && !h2) fail($sformatf("record at %0d: command at %0d in neither range", recs[i].index, cmds[k].cycle));
+      if (h2 && !h1) seen_r2 = 1'b1;
+      if (h1 && !h2 && seen_r2) fail($sformatf("record at %0d of the old range after records of the new one", recs[i].index));
+      if (h1 && !h2) rec_r1++;
+      if (h2 && !h1) rec_r2++;
+      cmds.delete(k);
+    end
+    $display("filter_rewrite: port %0d, commit written at %0d and done by %0d; matches %0d (%0d before, %0d after, window %0d/%0d); records %0d old range, %0d new range, %0d total, FN_LOSS %0d",
+             port, commit_cycle, clear_cycle, value, n_before, n_after, n_window_r1, n_window_r2, rec_r1, rec_r2,
+             recs.size(), loss);
+    if (n_before < 10 || n_after < 10) fail($sformatf("too few matching commands (%0d before, %0d after)", n_before, n_after));
+    if (recs.size() + loss != value)
+      fail($sformatf("records %0d plus losses %0d, expected EV_MATCH[0] %0d", recs.size(), loss, value));
+  endtask
+
   // ------------------------------------------------------------------
   // main
 
@@ -518,6 +1239,11 @@
           "passthrough": test_passthrough();
           "stop_latency": test_stop_latency();
           "e2e_trace": test_e2e_trace();
+          "resets": test_resets();
+          "secure": test_secure();
+          "two_triggers": test_two_triggers();
+          "burst_stop_early_w": test_burst_stop_early_w();
+          "filter_rewrite": test_filter_rewrite();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
