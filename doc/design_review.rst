@@ -73,7 +73,7 @@ model and proof runs (``make model``, ``make formal``).
      - serious
      - Tracking is in the functional domain and runs through a debug reset.
        The shell's run-control flops take the debug reset at a clock edge.
-     - ``monitor/dbgrst``, ``shell/dbg_reset``
+     - ``monitor/dbgrst``, ``shell/dbg_reset``, ``top/resets``
    * - R7
      - In memory mode a functional reset or an error response loses words
        already taken from the funnel. After a wrap the oldest word is in the
@@ -104,7 +104,7 @@ model and proof runs (``make model``, ``make formal``).
        set.
      - minor
      - The commit waits for the monitor, event unit and encoder to be idle.
-     - ``regs/commit``
+     - ``regs/commit``, ``top/filter_rewrite``
    * - R11
      - The granularity changes while a port is stopped with a burst half
        passed. The next step passes old beats and a new unit, or leaves the
@@ -117,7 +117,7 @@ model and proof runs (``make model``, ``make formal``).
        complete, so matches exceed records plus losses.
      - minor
      - They are counted as lost records.
-     - ``monitor/fnrst``, ``encoder/fnreset``
+     - ``monitor/fnrst``, ``encoder/fnreset``, ``top/resets``
    * - R13
      - Secure debug is withdrawn while records with secure content are queued
        or stored, and the non-secure TAP reads them.
@@ -125,14 +125,15 @@ model and proof runs (``make model``, ``make formal``).
      - Such records are tagged and dropped if still queued. A buffer holding
        them answers only secure reads until cleared.
      - ``funnel/secure_withdraw``, ``sink/secure_lock``,
-       ``encoder/securelate``
+       ``encoder/securelate``, ``top/secure``
    * - R14
      - A TAP reset alone clears the TCK-side toggle, and the clock side sees
        a phantom request.
      - minor
      - Both toggles and the request payload are reset by the debug reset and
        never by ``trst_n`` (see R20).
-     - ``tap/trst_phantom``, ``openocd/trst_phantom``
+     - ``tap/trst_phantom``, ``tap/trst_in_flight``,
+       ``openocd/trst_phantom``, ``top/resets``
    * - R15
      - Back-to-back TAP scans always report busy.
      - minor

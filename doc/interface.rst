@@ -333,6 +333,18 @@ Transaction  AW                                          AR
 A step ends at the clock edge after the cycle in which its unit has passed and
 the port is settled at the step's granularity.
 
+Stopped and settled across the fabric
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``stopped`` is local to a shell and is set in the first blocked cycle on
+every enabled port at once. ``settled`` also needs the port's open units to
+close, which may depend on other ports. A burst or a read inside the NoC at
+the stop cycle can be held by a stopped target port, so an initiator port
+can stay stopped but not settled until continue, and at transaction
+granularity it never becomes quiescent while the targets are stopped. To
+drain the initiators, software stops only the initiator ports
+(``RC_PORT_EN`` = ``0x00FF``). Nothing in the block waits for ``settled``.
+
 Status
 ~~~~~~
 
@@ -1372,7 +1384,8 @@ bus to a TAP access waits four more cycles.
      - Rule
    * - Start
      - A transfer is taken on PSEL. PENABLE is not needed to start it, so a transfer that
-       was already in its access phase when the debug reset ended is served normally.
+       was already in its access phase when the debug reset ended is served normally, as
+       if its setup phase were the first cycle after release (PREADY four cycles later).
    * - PADDR
      - 16-bit byte address. Bits 1:0 are ignored.
    * - PSTRB

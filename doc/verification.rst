@@ -115,7 +115,9 @@ Unit testbenches
        continue, unmapped addresses, register reset values, TAP resets in
        the middle of accesses.
    * - top
-     - ``passthrough``, ``stop_latency``, ``e2e_trace``
+     - ``passthrough``, ``stop_latency``, ``e2e_trace``, ``resets``,
+       ``secure``, ``two_triggers``, ``burst_stop_early_w``,
+       ``filter_rewrite``
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -123,7 +125,15 @@ Unit testbenches
        random traffic at beat granularity and checks that every enabled
        shell withholds in the predicted cycle, the same on all 16 ports.
        ``e2e_trace`` traces one port into the buffer and reads the records
-       back through APB and through the TAP.
+       back through APB and through the TAP. ``resets`` applies the debug,
+       functional and TAP resets alone in mid-traffic with an access in the
+       first cycle after each, checks that no port handshakes during a
+       functional reset and that a stopped fabric and an armed breakpoint
+       survive it. ``secure`` checks redaction without secure debug and full
+       records with it. ``two_triggers`` matches on two ports in one cycle.
+       ``burst_stop_early_w`` stops at burst granularity while write data
+       leads its address. ``filter_rewrite`` rewrites and commits a filter
+       under traffic.
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,
