@@ -685,4 +685,73 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them.
+fail on them. The list is empty at present. These are the open points, each
+with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - ``make formal`` fails: the full proofs ``fair`` and ``count`` of the
+       funnel stay undecided
+     - abc pdr did not converge within 600 s (an earlier 25-minute run
+       reached frame 152 without a counterexample). Only the bounded
+       versions pass, ``fair_bmc`` to depth 40 and ``count_bmc`` to depth
+       12. The proofs need strengthening invariants.
+   * - Fairness and sink share are measured in the unit testbenches only
+     - The top-level tests ``fairness`` and ``sink_share`` (16 saturated
+       sources through the real encoders, and the sink port in memory mode
+       against the DDR model) are not written yet.
+   * - Top-level corner cases not written yet
+     - A beat step on interleaved read IDs and a stop while the funnel is
+       full and the sink's memory is stalled are tested in the shell and
+       sink testbenches but not yet at the top level. The top-level check
+       of ``settled`` per port after a global stop with traffic in the NoC
+       is not written either.
+   * - ``top/resets`` runs without the Python model
+     - The model applied matches still in flight at a debug reset after
+       clearing the counters, which the specification does not allow.
+   * - Mutant M26 survives
+     - No monitor test has a functional reset while reads that match no
+       traced filter are open, so the lost count does not tell ``|`` from
+       ``&`` on that line.
+   * - ``make coverage`` has not yet been rerun with the cover points
+     - The last full run (99.6 % of lines, 98.0 % of branches) came before
+       the cover points were added and did not include the top-level bench.
+       Every cover point was seen hit in the unit runs, after
+       ``tap/trst_in_flight`` was added for the last one.
+   * - ``make synth`` has no timing figures yet
+     - The full-size synthesis with the stock flow was still running when
+       this tree was committed.
+   * - The TAP's 5 Run-Test/Idle cycles rest on a calculation
+     - Simulation does not model metastability. It confirms a margin of two
+       cycles (3 never reported busy, 2 did).
+   * - Large funnel weights
+     - Within a round, sources with small weights are served early, so the
+       window fairness is not smooth when the sum of weights is large. It is
+       tested only against a bound of the weight plus two records.
+   * - Memory-mode throughput of the sink
+     - The regulator sustains S - S/16 beats per 1,024 cycles (240 at the
+       default 256), not the full share.
+   * - Buffer stop mode leaves up to 3 words unused
+     - The sink stops at the first record boundary with fewer than 4 words
+       left.
+   * - Shell proof assumptions
+     - The functional reset is applied only at the start, the granularity
+       does not change in the cycle of a stop or step, and no step is sent
+       in the cycle after one with a step pending. Units are counted only
+       for steps that start on a settled port, and the pick order is not
+       proven.
+   * - Early-write buffer corner
+     - An AW claiming its early data in the same cycle as a new early beat
+       arrives with the buffer full is never reached by the random traffic.
+   * - Event unit saturation test
+     - It forces internal counters close to saturation, so a rename of those
+       signals breaks the test.
+   * - The RAM macro branch of ``nd_ram_sp``
+     - Its port names were checked against the PDK's model and it
+       elaborates, but it has not been simulated.
+   * - ``nd_trace_sink.v`` is a little over the 600-line guideline
+     - 642 lines with ports and declarations.
