@@ -46,7 +46,8 @@ Unit testbenches
        ``mc_*`` tests replay the protocol model's counterexamples.
    * - monitor
      - ``b2b_beats``, ``single_read``, ``reuse``, ``full32``, ``overflow``,
-       ``id_reuse``, ``wlead256``, ``fnrst``, ``dbgrst``, ``random``,
+       ``id_reuse``, ``wlead256``, ``fnrst``, ``fnrst_untraced``, ``dbgrst``,
+       ``random``,
        ``random_lead``, ``random_overflow``, ``random_enables``
      - Every match count, completion bundle and untracked count compared
        each cycle with an independent model of beat addresses, attribution
@@ -79,7 +80,7 @@ Unit testbenches
        4), delivered plus lost equals offered, secure withdrawal.
    * - sink
      - ``regs``, ``buf_basic``, ``buf_wrap``, ``buf_stop``, ``post_trig``,
-       ``secure_lock``, ``mem_basic``, ``mem_share``, ``mem_refill_stall``,
+       ``enable_no_clear``, ``secure_lock``, ``mem_basic``, ``mem_share``, ``mem_refill_stall``,
        ``mem_stop_full``, ``mem_fn_reset``, ``mem_dbg_reset``, ``mem_error``
      - Every word in the buffer or in memory against the stream fed in,
        padding at block ends, the regulator in every sliding 1,024-cycle
@@ -96,14 +97,15 @@ Unit testbenches
        an access in the first cycle after it.
    * - tap
      - ``idcode``, ``bypass``, ``window``, ``busy``, ``dbg_reset``,
-       ``trst_phantom``
+       ``trst_phantom``, ``trst_in_flight``
      - The TAP at 24 MHz TCK against the 96 MHz clock: IDCODE, BYPASS,
        window reads and writes, busy on an early scan, the stated
        Run-Test/Idle count, a TAP reset alone after an odd number of
        accesses with a scan right after it, a debug reset during an access.
    * - stop_network
      - ``latency``, ``two_triggers``, ``stop_continue``, ``halt_pin``,
-       ``step_mask``, ``irq``, ``time``, ``dbg_en_low``, ``random``
+       ``step_mask``, ``irq``, ``time``, ``time_hi_first``, ``dbg_en_low``,
+       ``random``
      - Trigger to ``rc_stop`` latency on every port, two triggers in one
        cycle, stop and continue in one cycle, halt inputs and the pin
        through their synchronizers, step masks, interrupt status, stop time.
@@ -631,10 +633,11 @@ Results
 All 30 rows of the first draw were run. Every unit passed its own tests
 before its rows were run. No row had a build error, a time-out or a lost
 line. The shell and the stop network changed after their first run, so their
-rows were run again on the new RTL, with the same outcomes. Five mutants
+rows were run again on the new RTL, with the same outcomes. Six mutants
 survived the test first named for them and are caught by another test of the
 suite, which the table now names (M12, M13, M14), or by a test added for
-them (M09 by ``sink/enable_no_clear``, M25 by ``stop_network/time_hi_first``).
+them (M09 by ``sink/enable_no_clear``, M25 by ``stop_network/time_hi_first``,
+M26 by ``monitor/fnrst_untraced``).
 
 .. list-table::
    :header-rows: 1
@@ -642,13 +645,13 @@ them (M09 by ``sink/enable_no_clear``, M25 by ``stop_network/time_hi_first``).
    * - Status
      - Rows
    * - killed
-     - 26
+     - 27
    * - equivalent (eqy)
      - 2 (M08, M27)
    * - waived
      - 1 (M24)
    * - survived
-     - 1 (M26)
+     - 0
 
 The draw placed no row in funnel, tap, event_unit or the top level.
 
@@ -676,9 +679,10 @@ The draw placed no row in funnel, tap, event_unit or the top level.
        which its partitions cannot express.
    * - M26 (monitor)
      - ``ar_traced`` with ``|`` instead of ``&``
-     - Survived every monitor test. In ``fnrst`` every read matches a traced
-       filter, so the lost count is the same. A functional reset with open
-       reads that match no traced filter catches it.
+     - Survived every monitor test, because in ``fnrst`` every read matches
+       a traced filter. The test ``fnrst_untraced``, with open reads that
+       match no traced filter at the functional reset, was added and kills
+       it.
 
 Known issues
 ------------
@@ -713,10 +717,6 @@ with its reason.
    * - ``top/resets`` runs without the Python model
      - The model applied matches still in flight at a debug reset after
        clearing the counters, which the specification does not allow.
-   * - Mutant M26 survives
-     - No monitor test has a functional reset while reads that match no
-       traced filter are open, so the lost count does not tell ``|`` from
-       ``&`` on that line.
    * - ``make coverage`` has not yet been rerun with the cover points
      - The last full run (99.6 % of lines, 98.0 % of branches) came before
        the cover points were added and did not include the top-level bench.

@@ -597,6 +597,7 @@ module tb_monitor;
 
   int fnrst_pulses = 0;
   int fnrst_expected = 0;
+  int fnrst_seen = 0;
 
   task automatic check_outputs();
     int h = cyc - 2;
@@ -631,7 +632,10 @@ module tb_monitor;
       if (mon_fnrst_lost_valid != e.fnrst_v || (e.fnrst_v && mon_fnrst_lost_count != 7'(e.fnrst)))
         fail($sformatf("fn reset lost expected %0d/%0d seen %0d/%0d", e.fnrst_v, e.fnrst,
                        mon_fnrst_lost_valid, mon_fnrst_lost_count));
-      if (mon_fnrst_lost_valid) fnrst_pulses++;
+      if (mon_fnrst_lost_valid) begin
+        fnrst_pulses++;
+        fnrst_seen = mon_fnrst_lost_count;
+      end
     end
 
     // idle: nothing open, no handshake in the last two cycles, no output busy
@@ -1148,6 +1152,151 @@ module tb_monitor;
     expect_true(fnrst_pulses == 1, $sformatf("lost count reported %0d times", fnrst_pulses));
   endtask
 
+  // Functional reset with open transactions of which only some matched a
+  // filter with TRACE_EN. The expected loss count is the number of open,
+  // tracked transactions built to hit a traced filter, counted here as the
+  // traffic is made up and cross-checked against the model.
+
+  localparam bit [31:0] TRACED_BASE = 32'h3000_0000;
+  localparam bit [31:0] PLAIN_BASE = 32'h1000_0000;
+  localparam bit [5:0] TRACED_ID = 6'd63;
+
+  int ut_slot = 0;
+
+  // open transaction, traced through the address range or the ID filter
+  task automatic ut_open(bit write, bit traced, bit by_id, output Txn t);
+    bit [31:0] base = (traced && !by_id) ? TRACED_BASE : PLAIN_BASE;
+    bit [5:0] id = (traced && by_id) ? TRACED_ID : 6'($urandom_range(0, 15));
+    t = make(write, id, base + 64 * ut_slot, $urandom_range(0, 7), 3, ND_BURST_INCR, 0, WATCHDOG);
+    ut_slot++;
+    queue_txn(t);
+  endtask
+
+  task automatic ut_settle(Txn closing[$]);
+    bit busy = 1;
+    while (busy) begin
+      @(posedge clk);
+      if (cyc > WATCHDOG) fail("watchdog: commands did not settle");
+      busy = (aw_q.size() != 0) || (ar_q.size() != 0) || (w_q.size() != 0);
+      foreach (closing[i]) if (closing[i].done_cycle < 0) busy = 1;
+    end
+    wait_cycles(8);
+  endtask
+
+  task automatic ut_reset_check(string round, int want);
+    int k;
+    int model_lost;
+    int pulses_before = fnrst_pulses;
+    fnrst_seen = -1;
+    @(negedge clk);
+    #1;
+    k = cyc + 1;
+    fn_low_now = 1;
+    fn_rst_n = 0;
+    model_fn_reset(k);
+    model_lost = expect_q.exists(k - 2) ? expect_q[k-2].fnrst : 0;
+    wait_cycles(6);
+    @(negedge clk);
+    #1;
+    fn_rst_n = 1;
+    fn_low_now = 0;
+    wait_cycles(6);
+    if (model_lost != want)
+      fail($sformatf("%s: model counts %0d lost, traffic was built with %0d", round, model_lost,
+                     want));
+    if (want == 0 && fnrst_pulses != pulses_before)
+      fail($sformatf("%s: lost count expected no report seen %0d reports, last count %0d", round,
+                     fnrst_pulses - pulses_before, fnrst_seen));
+    if (want != 0 && (fnrst_pulses != pulses_before + 1 || fnrst_seen != want))
+      fail($sformatf("%s: lost count expected one report of %0d seen %0d reports, last count %0d",
+                     round, want, fnrst_pulses - pulses_before, fnrst_seen));
+  endtask
+
+  task automatic test_fnrst_untraced();
+    Txn t;
+    Txn closing[$];
+    Txn tracked_traced[$];
+    Txn late[$];
+    int want;
+    int reads, writes;
+
+    clear_filters();
+    // traced, address range that only TRACED_BASE traffic hits
+    f_en[0] = 1;
+    f_addr_en[0] = 1;
+    f_lo[0] = TRACED_BASE;
+    f_hi[0] = TRACED_BASE + 32'hFFFF;
+    f_trace[0] = 1;
+    // untraced, every transaction
+    f_en[1] = 1;
+    // untraced, the plain traffic
+    f_en[2] = 1;
+    f_addr_en[2] = 1;
+    f_lo[2] = PLAIN_BASE;
+    f_hi[2] = PLAIN_BASE + 32'hFFFF;
+    // traced, one ID only
+    f_en[3] = 1;
+    f_id_en[3] = 1;
+    f_id_val[3] = TRACED_ID;
+    f_id_mask[3] = 6'h3F;
+    f_trace[3] = 1;
+    pack_filters();
+    p_cmd = 100;
+    p_w = 100;
+    p_b = 100;
+    p_r = 100;
+    out_limit = 200;
+
+    // reads and writes open that match untraced filters only
+    reads = $urandom_range(3, 10);
+    writes = $urandom_range(2, 8);
+    for (int n = 0; n < reads + writes; n++) ut_open(n >= reads, 0, 0, t);
+    ut_settle(closing);
+    ut_reset_check("untraced only", 0);
+
+    // a mix, with some traced ones completing before the reset
+    want = 0;
+    for (int n = 0; n < 3; n++) begin
+      t = make(n == 2, 6'(40 + n), TRACED_BASE + 64 * ut_slot, n, 3, ND_BURST_INCR, 0, 0);
+      ut_slot++;
+      queue_txn(t);
+      closing.push_back(t);
+    end
+    for (int n = 0; n < 16; n++) begin
+      bit traced = chance(50);
+      bit by_id = traced && chance(30);
+      ut_open(chance(40), traced, by_id, t);
+      if (traced) want++;
+    end
+    ut_settle(closing);
+    ut_reset_check("mixed", want);
+    closing = {};
+
+    // table full of untraced reads, traced reads beyond it untracked
+    want = $urandom_range(1, 6);
+    for (int n = 0; n < want; n++) begin
+      ut_open(0, 1, chance(30), t);
+      tracked_traced.push_back(t);
+    end
+    for (int n = want; n < ENTRIES; n++) ut_open(0, 0, 0, t);
+    for (int n = 0; n < 4; n++) begin
+      ut_open(0, 1, n % 2 == 1, t);
+      late.push_back(t);
+    end
+    ut_settle(closing);
+    foreach (tracked_traced[i])
+    expect_true(tracked_traced[i].tracked, "a traced read inside the table was not tracked");
+    foreach (late[i]) expect_true(!late[i].tracked, "a traced read past the full table was tracked");
+    ut_reset_check("table full", want);
+
+    // traffic is accepted again afterwards
+    for (int n = 0; n < 4; n++) begin
+      t = make(n % 2, 6'(n), PLAIN_BASE + 64 * n, 1, 3, ND_BURST_INCR, 0, 0);
+      queue_txn(t);
+    end
+    wait_drained();
+  endtask
+
   task automatic test_dbgrst();
     int done_before;
     p_cmd = 80;
@@ -1252,6 +1401,7 @@ module tb_monitor;
       "id_reuse": test_id_reuse();
       "wlead256": test_wlead256();
       "fnrst": test_fnrst();
+      "fnrst_untraced": test_fnrst_untraced();
       "dbgrst": test_dbgrst();
       "random": test_random();
       "random_lead": test_random_lead();
