@@ -139,7 +139,7 @@ module tb_regs;
   end
 
   // Other targets: run control, funnel, sink regions
-  tb_regs_stub #(
+  nd_tb_rb_stub #(
       .REGION_FIRST(8'h01),
       .REGION_LAST (8'h01)
   ) u_stub_rc (
@@ -154,7 +154,7 @@ module tb_regs;
       .rb_rdata (rb_rdata_all[NP*32+:32])
   );
 
-  tb_regs_stub #(
+  nd_tb_rb_stub #(
       .REGION_FIRST(8'h02),
       .REGION_LAST (8'h03)
   ) u_stub_funnel (
@@ -169,7 +169,7 @@ module tb_regs;
       .rb_rdata (rb_rdata_all[(NP+1)*32+:32])
   );
 
-  tb_regs_stub #(
+  nd_tb_rb_stub #(
       .REGION_FIRST(8'h04),
       .REGION_LAST (8'h04)
   ) u_stub_sink (
@@ -899,55 +899,6 @@ module tb_regs;
     if (completions < 10) fail($sformatf("only %0d accesses completed", completions));
     $display("RESULT PASS %s seed=%0d", test_name, seed);
     $finish;
-  end
-
-endmodule
-
-// Register bus target for this bench: a small register file on one region
-module tb_regs_stub #(
-    parameter logic [7:0] REGION_FIRST = 8'h01,
-    parameter logic [7:0] REGION_LAST  = 8'h01
-) (
-    input               clk,
-    input               dbg_rst_n,
-    input               rb_valid,
-    input               rb_write,
-    input        [15:0] rb_addr,
-    input        [31:0] rb_wdata,
-    input        [ 3:0] rb_wstrb,
-    output logic        rb_hit,
-    output logic [31:0] rb_rdata
-);
-
-  logic [31:0] mem[int];
-  logic hit_s1;
-  logic [31:0] rdata_s1;
-
-  wire sel = rb_valid && rb_addr[15:8] >= REGION_FIRST && rb_addr[15:8] <= REGION_LAST;
-
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
-      mem.delete();
-      hit_s1   <= 1'b0;
-      rdata_s1 <= '0;
-      rb_hit   <= 1'b0;
-      rb_rdata <= '0;
-    end else begin
-      hit_s1   <= sel;
-      rdata_s1 <= '0;
-      if (sel && rb_write) begin
-        logic [31:0] old_value;
-        old_value = mem.exists(rb_addr) ? mem[rb_addr] : 32'h0;
-        for (int lane = 0; lane < 4; lane++) begin
-          if (rb_wstrb[lane]) old_value[lane*8+:8] = rb_wdata[lane*8+:8];
-        end
-        mem[rb_addr] = old_value;
-      end else if (sel) begin
-        rdata_s1 <= mem.exists(rb_addr) ? mem[rb_addr] : 32'h0;
-      end
-      rb_hit   <= hit_s1;
-      rb_rdata <= rdata_s1;
-    end
   end
 
 endmodule
