@@ -176,6 +176,17 @@ high.
      - The clock side finishes the access in flight. No register access is
        created by the TAP reset.
 
+A debug reset asserted in cycle R discards every match whose count would
+reach the event unit in cycle R or later (a handshake in cycle R-3 or
+later), so it neither counts nor fires. Matches from earlier handshakes count
+and fire as usual, and the reset then clears the counters, the trigger
+status, the statistics and the signature. After a debug reset every filter,
+trace and histogram register and every snapshot register reads its reset
+value until software writes it or takes a new snapshot. A transaction that
+stays tracked through a debug reset keeps the filter matches it had before
+the reset. They count in the signature and the statistics only if debug is
+enabled again before it completes.
+
 Time
 ----
 

@@ -714,9 +714,6 @@ with its reason.
        sink testbenches but not yet at the top level. The top-level check
        of ``settled`` per port after a global stop with traffic in the NoC
        is not written either.
-   * - ``top/resets`` runs without the Python model
-     - The model applied matches still in flight at a debug reset after
-       clearing the counters, which the specification does not allow.
    * - ``make coverage`` has not yet been rerun with the cover points
      - The last full run (99.6 % of lines, 98.0 % of branches) came before
        the cover points were added and did not include the top-level bench.

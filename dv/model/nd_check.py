@@ -208,6 +208,7 @@ class Checker:
         self.halt_triggers = []
         self.raw_match_cycles = [[] for _ in range(NUM_PORTS)]
         self.dbg_reset_cycle = 0
+        self.dbg_resets = []
         self.settle_seq = 0
         self.time_origins = []
         self.commit_noted = {}
@@ -413,12 +414,22 @@ class Checker:
         return state
 
     def _debug_reset(self):
-        self.dbg_reset_cycle = self.last_cycle
+        reset = self.last_cycle
+        self.dbg_reset_cycle = reset
+        self.dbg_resets.append(reset)
         self.env.reset_regs()
-        self.port_en_changes.append((self.last_cycle, 0xFFFF))
+        self.port_en_changes.append((reset, 0xFFFF))
+        for port in self.ports:
+            port.on_dbg_reset(reset)
+
+        # The event unit work of earlier cycles is still queued, so the clear
+        # waits in the same queue and runs before anything of the reset cycle.
+        self.settle(reset, -1, lambda c=reset: self._clear_all(c))
+
+    def _clear_all(self, cycle):
         for ev in self.events:
             ev.clear()
-        self.cleared = [self.last_cycle] * NUM_PORTS
+        self.cleared = [cycle] * NUM_PORTS
 
     def _reg_write(self, written, cycle, addr, data, mask, secure):
         """Apply a register write logged in cycle written, in the cycle it takes effect."""
@@ -592,6 +603,8 @@ class Checker:
                 since = self.dbg_reset_cycle
                 untracked = [t.issue for t in self.ports[port].maybe_untracked if t.issue >= since]
                 expect = ("range", sum(1 for c in untracked if c <= cycle - READ_SETTLE), len(untracked))
+            elif self._config_untouched(cycle, offset, addr - offset):
+                expect = ("exact", 0)
             elif offset >= EV_MATCH:
                 self.settle(cycle - READ_SETTLE, 3, lambda: self._set_expect(index, self._event_expect(cycle, port, offset)))
         if expect is not None:
@@ -613,11 +626,19 @@ class Checker:
         if offset == EV_TRIG_STATUS:
             return ("exact", ev.trig_status) if quiet and not any(ev.spare_counts) else None
         if EV_CYCLES_LO <= offset < 0x200:
+            reset = max([c for c in self.dbg_resets if c <= cycle], default=-1)
             taken = [x for x in self.snapshots[port] if x["cycle"] <= cycle - READ_SETTLE]
-            if taken:
+            if taken and taken[-1]["cycle"] >= reset:
                 return ("snapshot", port, len(taken) - 1, offset)
             return ("exact", 0xFFFFFFFF if offset in (EV_RLAT, EV_WLAT) else 0)
         return None
+
+    def _config_untouched(self, cycle, offset, block):
+        """A filter register of a block not written since the last debug reset reads zero."""
+        if not self.dbg_resets or not FLT_BASE <= offset < FLT_BASE + m.NUM_FILTERS * FLT_STRIDE:
+            return False
+        reset = self.dbg_resets[-1]
+        return not any(reset <= c <= cycle and block <= a < block + EV_CTRL for c, a in self.writes_seen)
 
     def _recent_write(self, cycle, addr):
         return any(c >= cycle - 2 * READ_SETTLE for c, a in self.writes_seen if a == addr)

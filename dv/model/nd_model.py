@@ -12,6 +12,7 @@ WAHEAD_BEATS = 256
 WAHEAD_BURSTS = 4
 FREE_DELAY = 2
 STOP_LATENCY = 6
+MATCH_TO_EVENT = 3  # cycles from handshake to the event unit's input
 SYNC_PERIOD = 256
 TIME_MASK = (1 << 48) - 1
 MASK32 = (1 << 32) - 1
@@ -451,6 +452,17 @@ class PortModel:
             self.freeing.append(cycle + self.free_delay)
         txn.traced = txn.tracked is not False and self.env.dbg_en(cycle) and self._is_traced(cycle, txn)
         self.completions.append(txn)
+
+    def on_dbg_reset(self, cycle):
+        """A debug reset asserted in cycle ends the matches still in the pipeline.
+
+        Tracking goes on, but a match whose count would reach the event unit in
+        the reset cycle or later never counts and fires nothing. Returns them.
+        """
+        late = [x for x in self.matches if x.cycle + MATCH_TO_EVENT >= cycle and not x.dropped]
+        for match in late:
+            match.dropped = True
+        return late
 
     def on_fn_reset(self, cycle):
         """A functional reset asserted before edge cycle ends every open transaction.

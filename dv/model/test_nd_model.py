@@ -259,6 +259,16 @@ class Pairing(unittest.TestCase):
         self.assertEqual([x.txn.ident for x in port.matches], [1, 2])
         self.assertTrue(port.idle())
 
+    def test_dbg_reset_drops_matches_in_flight(self):
+        port = m.PortModel(0, Env([m.FilterConfig(en=True)]))
+        port.on_ar(6, 1, 0, 0, 3, 1, 2)
+        port.on_ar(7, 2, 0, 0, 3, 1, 2)     # reaches the event unit in the reset cycle
+        port.on_ar(9, 3, 0, 0, 3, 1, 2)
+        late = port.on_dbg_reset(10)
+        self.assertEqual([x.txn.ident for x in late], [2, 3])
+        self.assertEqual([x.dropped for x in port.matches], [False, True, True])
+        self.assertEqual(len(port.reads), 3)
+
 
 class Events(unittest.TestCase):
     def test_threshold_crossing(self):
@@ -498,7 +508,7 @@ class Checker(unittest.TestCase):
     CRC = zlib.crc32(bytes([0x00, 0x10, 0, 0, 0x05, 0x03, 0x0B, 0x01, 0xAA, 0xAA, 0, 0, 0, 0, 0, 0,
                             0x00, 0x20, 0, 0, 0x01, 0x00, 0x2B, 0x01, 0x34, 0x12, 0, 0, 0, 0, 0, 0]))
 
-    def run_checker(self, cmds, ports, trace):
+    def run_checker(self, cmds, ports, trace, verbose=False):
         with tempfile.TemporaryDirectory() as logdir:
             with open(os.path.join(logdir, "cmds.log"), "w") as handle:
                 handle.write("\n".join(cmds) + "\n")
@@ -506,7 +516,7 @@ class Checker(unittest.TestCase):
                 handle.write("\n".join(ports) + "\n")
             with open(os.path.join(logdir, "trace.log"), "w") as handle:
                 handle.write("".join("APB %03x %016x\n" % (i, w) for i, w in enumerate(trace)))
-            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand"]
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand"] + ["--verbose"] * verbose
             out = io.StringIO()
             with redirect_stdout(out):
                 status = c.main()
@@ -596,6 +606,25 @@ class Checker(unittest.TestCase):
         status, out = self.run_checker(cmds, late, self.TRACE)
         self.assertNotEqual(status, 0, out)
         self.assertIn("halt_req", out)
+
+    def test_dbg_reset_clears_counters_and_filters(self):
+        # the AW match of cycle 40 is still in the pipeline when the reset asserts in 42
+        cmds = self.cmds()[:8] + ["42 RST DBG 0", "50 RST DBG 1", "80 APBR 1104 00000000 2 0",
+                                  "86 APBR 1040 00000000 2 0", "92 APBR 0008 00000000 2 0", "200 END"]
+        status, out = self.run_checker(cmds, self.PORTS, [], verbose=True)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked register reads: 3", out)
+        for wrong in ("80 APBR 1104 00000001 2 0", "86 APBR 1040 00000001 2 0", "92 APBR 0008 00000001 2 0"):
+            bad = [wrong if line.split()[:3] == wrong.split()[:3] else line for line in cmds]
+            status, out = self.run_checker(bad, self.PORTS, [])
+            self.assertNotEqual(status, 0, "%s accepted: %s" % (wrong, out))
+
+    def test_counts_before_dbg_reset_kept(self):
+        cmds = self.cmds()[:8] + ["60 APBR 1104 00000002 2 0", "70 RST DBG 0", "80 RST DBG 1",
+                                  "100 APBR 1104 00000000 2 0", "200 END"]
+        status, out = self.run_checker(cmds, self.PORTS, [], verbose=True)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked register reads: 2", out)
 
 
 def spec_records(port, txns, drops, time_zero, trace_data=True):
