@@ -83,14 +83,18 @@ and Yosys come with the machine image) and runs `make lint`, `make elab`,
 | Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports, 100,098 cycles, 1,925,805 handshakes | `make test` (`top/passthrough`) |
 | Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst 0.19 % with equal weights, 0.50 % with weights 1 to 4 (funnel testbench, not yet at the top level) | `make test` (`funnel/fair_equal`, `funnel/fair_weights`) |
 | Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any window at the default share, with a stall across a refill; 40 at share 40, 497 at share 512 (sink testbench, not yet at the top level) | `make test` (`sink/mem_refill_stall`, `sink/mem_share`) |
-| RTL line and branch coverage | 90 % | 99.6 % of lines, 98.0 % of branches over the unit testbenches (top-level runs not yet included) | `make coverage` |
+| RTL line and branch coverage | 90 % | 99.6 % of lines, 98.0 % of branches over the unit testbenches and the OpenOCD test (system-bench runs not yet included) | `make coverage` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) | `make formal` |
+| Funnel proofs | proven | bounded only: service bound to depth 40, record accounting to depth 12; the full proofs stay undecided | `make formal` |
+| Mutants | every mutant killed, at most two waived | 27 killed, 2 proven equivalent (eqy), 1 waived, of 30 | `make mutants` |
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
 The main ones: the funnel's full proofs stay undecided (only bounded proofs
-pass), the fairness, sink-share, reset, secure and corner-case tests at the
-top level are not all written yet, and `make synth` has not produced timing
+pass), fairness and sink share are measured in the unit testbenches but not
+yet at the top level, two corner cases (a beat step on interleaved read IDs
+and a stop while the funnel is full and the sink's memory is stalled) are
+tested only in unit testbenches, and `make synth` has not produced timing
 figures yet.
