@@ -6,7 +6,7 @@ FLIST := rtl/$(TOP).f
 SMALL := -GNUM_PORTS=2 -GNUM_OUTSTANDING=4
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test coverage elab model formal synth pnr clean
+.PHONY: all lint test coverage elab model formal synth clean
 
 all: lint elab test
 
@@ -40,9 +40,6 @@ formal:
 
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
-
-pnr:
-	bash syn/run_pnr.sh $(BUILD)/pnr
 
 clean:
 	rm -rf $(BUILD)

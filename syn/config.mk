@@ -1,5 +1,5 @@
 # Stock flow configuration of nd_fabric_debug on IHP SG13G2.
-# ND_ROOT and ND_VERILOG_FILES come from syn/run_synth.sh or syn/run_pnr.sh.
+# ND_ROOT and ND_VERILOG_FILES come from syn/run_synth.sh.
 
 export DESIGN_NAME = nd_fabric_debug
 export DESIGN_NICKNAME ?= nd_fabric_debug
