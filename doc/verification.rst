@@ -720,8 +720,11 @@ with its reason.
        Every cover point was seen hit in the unit runs, after
        ``tap/trst_in_flight`` was added for the last one.
    * - ``make synth`` has no timing figures yet
-     - The full-size synthesis with the stock flow was still running when
-       this tree was committed.
+     - The full-size hierarchical synthesis with the stock flow did not
+       reach timing: after almost three hours it was still mapping modules.
+       Every port's modules are unique because of the ``PORT_INDEX``
+       parameter, so each is mapped sixteen times. Passing the port index as
+       an input instead would let each module be mapped once.
    * - The TAP's 5 Run-Test/Idle cycles rest on a calculation
      - Simulation does not model metastability. It confirms a margin of two
        cycles (3 never reported busy, 2 did).
