@@ -3,12 +3,11 @@
 // Match counts arrive in cycle 3 of the stop pipeline and the trigger flops are set at its end.
 // Wide values are read through a snapshot, and the register target answers two cycles after the
 // request. Clear and snapshot act on the inputs of the cycle after the write request.
-module nd_event_unit #(
-    parameter PORT_INDEX = 0
-) (
+module nd_event_unit (
     clk,
     dbg_rst_n,
     fn_rst_n,
+    port_index,
     dbg_en,
     sec_dbg_en,
     cfg_filter,
@@ -48,10 +47,9 @@ module nd_event_unit #(
   localparam [CountW-1:0] CountMax = {CountW{1'b1}};
   localparam [ND_TIME_W-1:0] TimeMax = {ND_TIME_W{1'b1}};
 
-  // register block base and word indices inside the event region
-  localparam integer PortValue = PORT_INDEX;
-  localparam integer RegionBase = {16'd0, ND_REGION_PORT} + PortValue * {16'd0, ND_PORT_STRIDE} +
-      {16'd0, ND_PORT_EVENT_OFFSET};
+  // word indices inside the event region
+  localparam [7:0] EV_REGION_FIRST = ND_REGION_PORT[15:8] + ND_PORT_EVENT_OFFSET[15:8];
+  localparam integer REGION_SHIFT = $clog2(ND_PORT_STRIDE) - 8;
   localparam [5:0] WordCtrl = ND_REG_EV_CTRL[7:2];
   localparam [5:0] WordMatch = ND_REG_EV_MATCH[7:2];
   localparam [5:0] WordCyclesLo = ND_REG_EV_CYCLES_LO[7:2];
@@ -79,6 +77,7 @@ module nd_event_unit #(
   // every state of this unit belongs to the debug domain
   input fn_rst_n;
   /* verilator lint_on UNUSEDSIGNAL */
+  input [ND_PORT_IDX_W-1:0] port_index;
   input dbg_en;
   input sec_dbg_en;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -115,6 +114,9 @@ module nd_event_unit #(
 
   integer f;
 
+  // The region compare runs against a strapped input and ends in a flop.
+  wire [7:0] ev_region = EV_REGION_FIRST + ({{(8 - ND_PORT_IDX_W) {1'b0}}, port_index} << REGION_SHIFT);
+
   // register request, cycle 1
   reg ev_rb_sel_s1;
   reg ev_rb_write_s1;
@@ -128,7 +130,7 @@ module nd_event_unit #(
       ev_rb_word_s1  <= 6'd0;
       ev_rb_cmd_s1   <= 2'd0;
     end else begin
-      ev_rb_sel_s1   <= rb_valid & (rb_addr[15:8] == RegionBase[15:8]);
+      ev_rb_sel_s1   <= rb_valid & (rb_addr[15:8] == ev_region);
       ev_rb_write_s1 <= rb_write;
       ev_rb_word_s1  <= rb_addr[7:2];
       ev_rb_cmd_s1   <= rb_wdata[1:0] & {2{rb_wstrb[0]}};

@@ -241,14 +241,16 @@ module nd_fabric_debug #(
   genvar p;
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
+      localparam [ND_PORT_IDX_W-1:0] PORT_INDEX = p;
+
       nd_port_slice #(
-          .PORT_INDEX     (p),
           .NUM_OUTSTANDING(NUM_OUTSTANDING),
           .WAHEAD_BEATS   (WAHEAD_BEATS)
       ) u_slice (
           .clk              (clk),
           .dbg_rst_n        (dbg_rst_n_sync),
           .fn_rst_n         (fn_rst_n_sync),
+          .port_index       (PORT_INDEX),
           .s_awvalid        (s_awvalid[p]),
           .s_awready        (s_awready[p]),
           .s_awid           (s_awid[p*6+:6]),

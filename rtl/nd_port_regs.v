@@ -3,11 +3,10 @@
 // commit, which copies the whole shadow set to the active set in the first
 // cycle in which the commit is pending and the monitor, event unit and encoder
 // are all idle. PORT_RC applies at once.
-module nd_port_regs #(
-    parameter integer PORT_INDEX = 0
-) (
+module nd_port_regs (
     clk,
     dbg_rst_n,
+    port_index,
     rb_valid,
     rb_write,
     rb_addr,
@@ -43,6 +42,7 @@ module nd_port_regs #(
 
   input clk;
   input dbg_rst_n;
+  input [ND_PORT_IDX_W-1:0] port_index;
 
   // Register bus target
   input rb_valid;
@@ -82,8 +82,7 @@ module nd_port_regs #(
   output commit_pending;
 
   localparam integer NUM_FILTERS = ND_NUM_FILTERS;
-  localparam [31:0] PR_BLOCK = {16'd0, ND_REGION_PORT} + PORT_INDEX * {16'd0, ND_PORT_STRIDE};
-  localparam [7:0] PR_REGION = PR_BLOCK[15:8];
+  localparam integer REGION_SHIFT = $clog2(ND_PORT_STRIDE) - 8;
 
   // Writable bits
   localparam [31:0] PR_FLT_CTRL_MASK = 32'h3F3F_777F;
@@ -106,7 +105,9 @@ module nd_port_regs #(
   endfunction
 
   // Decode
-  wire pr_sel = rb_valid & (rb_addr[15:8] == PR_REGION);
+  wire [7:0] pr_region = ND_REGION_PORT[15:8] +
+      ({{(8 - ND_PORT_IDX_W) {1'b0}}, port_index} << REGION_SHIFT);
+  wire pr_sel = rb_valid & (rb_addr[15:8] == pr_region);
   wire pr_write = pr_sel & rb_write;
   wire [7:0] pr_offset = rb_addr[7:0];
 

@@ -3,13 +3,13 @@
 // to the downstream side, and the shell only gates VALID and READY.
 
 module nd_port_slice #(
-    parameter PORT_INDEX = 0,
     parameter NUM_OUTSTANDING = 32,
     parameter WAHEAD_BEATS = 256
 ) (
     input clk,
     input dbg_rst_n,
     input fn_rst_n,
+    input [3:0] port_index,
 
     // upstream side
     input         s_awvalid,
@@ -288,12 +288,11 @@ module nd_port_slice #(
       .mon_idle            (mon_idle)
   );
 
-  nd_event_unit #(
-      .PORT_INDEX(PORT_INDEX)
-  ) u_event (
+  nd_event_unit u_event (
       .clk              (clk),
       .dbg_rst_n        (dbg_rst_n),
       .fn_rst_n         (fn_rst_n),
+      .port_index       (port_index),
       .dbg_en           (dbg_en),
       .sec_dbg_en       (sec_dbg_en),
       .cfg_filter       (cfg_filter),
@@ -322,12 +321,11 @@ module nd_port_slice #(
       .rb_rdata         (ev_rb_rdata)
   );
 
-  nd_trace_encoder #(
-      .PORT_INDEX(PORT_INDEX)
-  ) u_encoder (
+  nd_trace_encoder u_encoder (
       .clk                 (clk),
       .dbg_rst_n           (dbg_rst_n),
       .fn_rst_n            (fn_rst_n),
+      .port_index          (port_index),
       .dbg_en              (dbg_en),
       .sec_dbg_en          (sec_dbg_en),
       .cfg_filter          (cfg_filter),
@@ -351,11 +349,10 @@ module nd_port_slice #(
       .enc_idle            (enc_idle)
   );
 
-  nd_port_regs #(
-      .PORT_INDEX(PORT_INDEX)
-  ) u_regs (
+  nd_port_regs u_regs (
       .clk                (clk),
       .dbg_rst_n          (dbg_rst_n),
+      .port_index         (port_index),
       .rb_valid           (rb_valid),
       .rb_write           (rb_write),
       .rb_addr            (rb_addr),

@@ -3,12 +3,11 @@
 // whole or is dropped and counted. Time and address bases move only with records that enter, and
 // after any loss every record is full until one enters carrying the loss count. A standalone loss
 // record carries a pending count when the queue is empty.
-module nd_trace_encoder #(
-    parameter PORT_INDEX = 0
-) (
+module nd_trace_encoder (
     clk,
     dbg_rst_n,
     fn_rst_n,
+    port_index,
     dbg_en,
     sec_dbg_en,
     cfg_filter,
@@ -51,8 +50,6 @@ module nd_trace_encoder #(
   localparam [LossW-1:0] LossIncMax = {LossW{1'b1}};
   localparam integer RunLastValue = ND_SYNC_PERIOD - 1;
   localparam [RunW-1:0] RunLast = RunLastValue[RunW-1:0];
-  localparam integer PortValue = PORT_INDEX;
-  localparam [ND_PORT_IDX_W-1:0] PortField = PortValue[ND_PORT_IDX_W-1:0];
 
   // queue entry fields
   localparam integer EntWrite = 0;
@@ -73,6 +70,7 @@ module nd_trace_encoder #(
   input clk;
   input dbg_rst_n;
   input fn_rst_n;
+  input [ND_PORT_IDX_W-1:0] port_index;
   input dbg_en;
   input sec_dbg_en;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -281,7 +279,7 @@ module nd_trace_encoder #(
     enc_h_write,
     enc_sec_tag,
     enc_words[1:0] - 2'd1,
-    PortField,
+    port_index,
     enc_full ? ND_REC_FULL : ND_REC_COMPACT
   };
   wire [ND_ADDR_W-1:0] enc_shown_addr = enc_redacted ? {ND_ADDR_W{1'b0}} : enc_h_addr;
@@ -304,7 +302,7 @@ module nd_trace_encoder #(
   end
 
   wire [WordW-1:0] enc_loss_header = {
-    enc_loss_q, {(ND_REC_TAIL_LSB - ND_REC_SECURE) {1'b0}}, 2'd1, PortField, ND_REC_LOSS
+    enc_loss_q, {(ND_REC_TAIL_LSB - ND_REC_SECURE) {1'b0}}, 2'd1, port_index, ND_REC_LOSS
   };
   wire [ND_REC_BUS_W-1:0] enc_loss_record = {
     {(2 * WordW) {1'b0}}, {(WordW - TimeW) {1'b0}}, ts_time, enc_loss_header

@@ -1,9 +1,8 @@
 // Assertions on nd_trace_encoder, bound into every instance
-module nd_trace_encoder_checker #(
-    parameter int PORT_INDEX = 0
-) (
+module nd_trace_encoder_checker (
     input logic clk,
     input logic dbg_rst_n,
+    input logic [3:0] port_index,
     input logic sec_dbg_en,
     input logic [4:0] fn_free,
     input logic enc_rec_valid,
@@ -28,7 +27,7 @@ module nd_trace_encoder_checker #(
   // header agrees with the port signals
   a_nwords :
   assert property (@(posedge clk) disable iff (!dbg_rst_n)
-      enc_rec_valid |-> header[9:8] == enc_rec_nwords_m1 && header[7:4] == 4'(PORT_INDEX) &&
+      enc_rec_valid |-> header[9:8] == enc_rec_nwords_m1 && header[7:4] == port_index &&
       header[10] == enc_rec_secure);
   a_type :
   assert property (@(posedge clk) disable iff (!dbg_rst_n)
@@ -95,11 +94,10 @@ module nd_trace_encoder_checker #(
 
 endmodule
 
-bind nd_trace_encoder nd_trace_encoder_checker #(
-    .PORT_INDEX(PORT_INDEX)
-) u_trace_encoder_checker (
+bind nd_trace_encoder nd_trace_encoder_checker u_trace_encoder_checker (
     .clk(clk),
     .dbg_rst_n(dbg_rst_n),
+    .port_index(port_index),
     .sec_dbg_en(sec_dbg_en),
     .fn_free(fn_free),
     .enc_rec_valid(enc_rec_valid),

@@ -35,12 +35,11 @@ module tb_encoder;
   wire [ND_LOSS_INC_W-1:0] enc_loss_inc;
   wire enc_idle;
 
-  nd_trace_encoder #(
-      .PORT_INDEX(PortIndex)
-  ) dut (
+  nd_trace_encoder dut (
       .clk(clk),
       .dbg_rst_n(dbg_rst_n),
       .fn_rst_n(fn_rst_n),
+      .port_index(4'(PortIndex)),
       .dbg_en(dbg_en),
       .sec_dbg_en(sec_dbg_en),
       .cfg_filter(cfg_filter),

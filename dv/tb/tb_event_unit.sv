@@ -47,12 +47,11 @@ module tb_event_unit;
   wire rb_hit;
   wire [31:0] rb_rdata;
 
-  nd_event_unit #(
-      .PORT_INDEX(PortIndex)
-  ) dut (
+  nd_event_unit dut (
       .clk(clk),
       .dbg_rst_n(dbg_rst_n),
       .fn_rst_n(fn_rst_n),
+      .port_index(4'(PortIndex)),
       .dbg_en(dbg_en),
       .sec_dbg_en(sec_dbg_en),
       .cfg_filter(cfg_filter),

@@ -104,11 +104,10 @@ module tb_regs;
   );
 
   for (genvar p = 0; p < NP; p++) begin : g_port
-    nd_port_regs #(
-        .PORT_INDEX(p)
-    ) u_port_regs (
+    nd_port_regs u_port_regs (
         .clk                (clk),
         .dbg_rst_n          (dbg_rst_n),
+        .port_index         (4'(p)),
         .rb_valid           (rb_valid),
         .rb_write           (rb_write),
         .rb_addr            (rb_addr),
