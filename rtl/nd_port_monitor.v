@@ -305,6 +305,19 @@ module nd_port_monitor #(
   wire [POS_W-1:0] early_beat_pos;
   wire early_idle;
 
+  // early beat count as a beat index, for any buffer size
+  wire [ND_LEN_W-1:0] early_head_beats;
+
+  generate
+    if (CNT_W > ND_LEN_W) begin : g_count_narrow
+      assign early_head_beats = early_head_count[ND_LEN_W-1:0];
+    end else if (CNT_W == ND_LEN_W) begin : g_count_same
+      assign early_head_beats = early_head_count;
+    end else begin : g_count_wide
+      assign early_head_beats = {{(ND_LEN_W - CNT_W) {1'b0}}, early_head_count};
+    end
+  endgenerate
+
   // ---- AW: claim early data, allocate, W order
   wire aw_claim = aw_valid_s1 & early_pending;
   wire aw_alloc = aw_valid_s1 & aw_free & ~(aw_claim & early_claim_drop);
@@ -312,7 +325,7 @@ module nd_port_monitor #(
   wire aw_owes_data = ~aw_claim | early_claim_open;
   wire aw_wo_add = aw_alloc & aw_owes_data;
   wire aw_wo_untr = aw_untracked & aw_owes_data;
-  wire [ND_LEN_W-1:0] aw_first_beat = aw_claim ? early_head_count[ND_LEN_W-1:0] : {ND_LEN_W{1'b0}};
+  wire [ND_LEN_W-1:0] aw_first_beat = aw_claim ? early_head_beats : {ND_LEN_W{1'b0}};
   wire aw_early = aw_alloc & aw_claim & (early_head_count != {CNT_W{1'b0}});
   wire [IDX_W-1:0] aw_idx = aw_free_idx;
 

@@ -122,6 +122,7 @@ module nd_port_monitor_early #(
   reg [SLOT_W-1:0] head_nx;
   reg [SLOTS_W-1:0] used_nx;
   reg [COUNT_W-1:0] tail_dropped_nx;
+  reg [COUNT_W-1:0] new_ahead;
   reg [COUNT_W-1:0] pending_nx;
   reg open_nx;
   reg open_stored_nx;
@@ -138,6 +139,7 @@ module nd_port_monitor_early #(
     head_nx = desc_head_q;
     used_nx = desc_used_q;
     tail_dropped_nx = tail_dropped_q;
+    new_ahead = tail_dropped_q;
     pending_nx = pending_q;
     open_nx = open_q;
     open_stored_nx = open_stored_q;
@@ -173,6 +175,8 @@ module nd_port_monitor_early #(
           new_desc = 1'b1;
           beat_stored = 1'b1;
           open_stored_nx = 1'b1;
+          // dropped bursts still ahead once this cycle's claim is taken
+          new_ahead = tail_dropped_nx;
           tail_dropped_nx = {COUNT_W{1'b0}};
           used_nx = used_nx + 1'b1;
         end else begin
@@ -221,7 +225,7 @@ module nd_port_monitor_early #(
         desc_ahead_q[desc_head_q] <= desc_ahead_q[desc_head_q] - 1'b1;
       end
       if (new_desc) begin
-        desc_ahead_q[beat_slot]   <= tail_dropped_q;
+        desc_ahead_q[beat_slot]   <= new_ahead;
         desc_count_q[beat_slot]   <= {{(CNT_W - 1) {1'b0}}, 1'b1};
         desc_dropped_q[beat_slot] <= 1'b0;
       end
@@ -289,6 +293,17 @@ module nd_port_monitor_early #(
 
   // AW summary: beat intervals become position intervals in the ring
   wire [CNT_W-1:0] last_beat = eval_count - 1'b1;
+  // last early beat, one bit wider than a beat index for the clamp
+  wire [ND_LEN_W:0] last_index;
+
+  generate
+    if (CNT_W > ND_LEN_W) begin : g_last_full
+      assign last_index = last_beat;
+    end else begin : g_last_short
+      assign last_index = {{(ND_LEN_W + 1 - CNT_W) {1'b0}}, last_beat};
+    end
+  endgenerate
+
   reg [ND_LEN_W-1:0] lo_beat;
   reg [ND_LEN_W-1:0] hi_beat;
   reg [WAHEAD_BEATS-1:0] window;
@@ -300,7 +315,7 @@ module nd_port_monitor_early #(
       // first interval
       lo_beat = eval_first_lo[f*ND_LEN_W+:ND_LEN_W];
       hi_beat = eval_first_hi[f*ND_LEN_W+:ND_LEN_W];
-      if ({1'b0, hi_beat} > last_beat) hi_beat = last_beat[ND_LEN_W-1:0];
+      if ({1'b0, hi_beat} > last_index) hi_beat = last_index[ND_LEN_W-1:0];
       if (eval_first_valid[f] && (lo_beat <= hi_beat)) begin
         window = ring_window(eval_start + lo_beat[POS_W-1:0], eval_start + hi_beat[POS_W-1:0]);
       end
@@ -308,7 +323,7 @@ module nd_port_monitor_early #(
       // second interval, WRAP only
       lo_beat = eval_second_lo[f*ND_LEN_W+:ND_LEN_W];
       hi_beat = eval_second_hi[f*ND_LEN_W+:ND_LEN_W];
-      if ({1'b0, hi_beat} > last_beat) hi_beat = last_beat[ND_LEN_W-1:0];
+      if ({1'b0, hi_beat} > last_index) hi_beat = last_index[ND_LEN_W-1:0];
       if (eval_second_valid[f] && (lo_beat <= hi_beat)) begin
         window = window |
             ring_window(eval_start + lo_beat[POS_W-1:0], eval_start + hi_beat[POS_W-1:0]);

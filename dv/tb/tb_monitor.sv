@@ -1,14 +1,15 @@
 // Port monitor alone on a random AXI4 port, checked against a reference model
 `timescale 1ns / 1ps
 
-module tb_monitor;
+module tb_monitor #(
+    parameter int WAHEAD = 256
+);
 
   `include "nd_defs.vh"
 
   localparam int NUM_OUT = 32;
   localparam int SPARES = 6;
   localparam int ENTRIES = NUM_OUT + SPARES;
-  localparam int WAHEAD = 256;
   localparam int EARLY_SLOTS = 4;
   localparam int F = ND_NUM_FILTERS;
   localparam int T = ND_TIME_W;

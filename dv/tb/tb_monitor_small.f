@@ -1,0 +1,2 @@
+-f dv/tb/tb_monitor.f
+dv/tb/tb_monitor_small.sv
