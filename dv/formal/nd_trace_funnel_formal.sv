@@ -21,6 +21,11 @@ module nd_trace_funnel_formal (
   `include "nd_defs.vh"
 
   localparam int NUM_SOURCES = 2;
+  localparam int SRC_W = 1;
+  localparam int FIFO_WORDS = ND_FIFO_WORDS;
+  localparam int PTR_W = $clog2(FIFO_WORDS);
+  localparam int XPTR_W = PTR_W + 1;
+  localparam int SLOT_W = 12;
 
   logic [NUM_SOURCES*ND_FIFO_FREE_W-1:0] fn_free;
   logic [ NUM_SOURCES*ND_LOSS_INC_W-1:0] fn_drop;
@@ -66,23 +71,20 @@ module nd_trace_funnel_formal (
       am_reset : assume (!dbg_rst_n);
     end else begin
       am_run : assume (dbg_rst_n);
-`ifdef SMALL_WEIGHTS
-      // weights 1 to 4, the range of the fairness target
-      am_weights :
-      assume (!(rb_valid && rb_write) || (rb_wdata[7:0] <= 8'd4 && rb_wdata[15:8] <= 8'd4));
-`endif
     end
   end
 
-  // internal views: grants, backlog, flush, delivery and weights
+  // Internal views
   logic [NUM_SOURCES-1:0] grant, backlog, flush, delivered;
   logic [ND_WEIGHT_W-1:0] weight[NUM_SOURCES];
+  logic [SLOT_W-1:0] weight_sum;
   logic weight_write;
 
   assign grant = dut.arb_grant_vec;
   assign backlog = dut.src_backlog;
   assign flush = dut.src_flush;
   assign weight_write = (rb_valid && rb_write) || dut.rb_wr_s1;
+  assign weight_sum = SLOT_W'(weight[0]) + SLOT_W'(weight[1]);
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
     logic [ND_WEIGHT_W-1:0] raw;
@@ -91,20 +93,81 @@ module nd_trace_funnel_formal (
     assign delivered[s] = dut.out_done && dut.out_src_q == s;
   end
 
+  // Output stage
+  logic out_valid, out_eop, cur_more, nxt_valid;
+  logic [SRC_W-1:0] out_src, cur_src, nxt_src;
+  logic [1:0] cur_left;
+  logic [XPTR_W-1:0] nxt_start;
+
+  assign out_valid = dut.out_valid_q;
+  assign out_eop   = dut.out_eop_q;
+  assign out_src   = dut.out_src_q;
+  assign cur_more  = dut.cur_more_q;
+  assign cur_src   = dut.cur_src_q;
+  assign cur_left  = dut.cur_left_q;
+  assign nxt_valid = dut.nxt_valid_q;
+  assign nxt_src   = dut.nxt_src_q;
+  assign nxt_start = dut.nxt_start_q;
+
+  // Round state, the last grant is the slot (pass, pos - 1)
+  logic [ND_WEIGHT_W:0] pass;
+  logic [SRC_W:0] pos;
+
+  assign pass = dut.arb_pass_q;
+  assign pos  = dut.arb_pos_q;
+
+  // Slots of the other sources up to and including slot (pass, last) of a
+  // round, where source o owns slots 1 to weight[o] of every pass.
+  function automatic logic [SLOT_W-1:0] other_slots(
+      input int me, input logic [SLOT_W-1:0] slot_pass, input int last);
+    logic [SLOT_W-1:0] count;
+    count = '0;
+    for (int o = 0; o < NUM_SOURCES; o++) begin
+      if (o != me) begin
+        if (SLOT_W'(weight[o]) < slot_pass) begin
+          count += SLOT_W'(weight[o]);
+        end else begin
+          count += slot_pass - 1'b1;
+          if (o <= last) count += 1'b1;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // Slots of the other sources since the last slot of source me, which
+  // bounds the grants it can have waited for.
+  function automatic logic [SLOT_W-1:0] slots_since(input int me);
+    logic [SLOT_W-1:0] own, mine, now;
+    int last;
+    mine = SLOT_W'(weight[me]);
+    last = int'(pos) - 1;
+    if (mine < SLOT_W'(pass)) begin
+      own = mine;
+    end else begin
+      own = SLOT_W'(pass) - 1'b1;
+      if (me <= last) own += 1'b1;
+    end
+    now = other_slots(me, SLOT_W'(pass), last);
+    if (own != '0) begin
+      return now - other_slots(me, own, me);
+    end
+    return weight_sum - mine - other_slots(me, mine, me) + now;
+  endfunction
+
   // Grants to the other source while this one waits. Reset by a register
   // write, because a weight changed in mid-round has no fixed bound.
-  logic [ND_WEIGHT_W:0] waited[NUM_SOURCES];
+  logic [SLOT_W-1:0] waited[NUM_SOURCES];
 
   // Records offered minus records delivered and drops reported
   logic signed [7:0] balance[NUM_SOURCES];
   logic seen[NUM_SOURCES];
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_count
-    localparam int OTHER = 1 - s;
     always_ff @(posedge clk) begin
       if (init || !backlog[s] || grant[s] || flush[s] || weight_write) begin
         waited[s] <= '0;
-      end else if (grant[OTHER]) begin
+      end else if (|(grant & ~(NUM_SOURCES'(1) << s))) begin
         waited[s] <= waited[s] + 1'b1;
       end
 
@@ -119,20 +182,65 @@ module nd_trace_funnel_formal (
     end
 
 `ifdef CHECK_FAIR
+    logic [SLOT_W-1:0] since;
+    assign since = slots_since(s);
+
     always_comb begin
       if (!init) begin
-        as_served : assert (waited[s] <= {1'b0, weight[OTHER]});
+        as_served : assert (waited[s] <= weight_sum - SLOT_W'(weight[s]));
+        as_waited_slots : assert (waited[s] <= since);
+        as_waited_pos : assert (waited[s] == '0 || pos != '0);
       end
     end
 `endif
 
 `ifdef CHECK_COUNT
+    // FIFO pointers and the record chain from the grant pointer
+    logic [XPTR_W-1:0] wptr, rptr, gptr, used, unloaded, chain_span;
+    logic [XPTR_W:0] chain_length;
+    logic [1:0] len_mem[FIFO_WORDS];
+    logic [FIFO_WORDS-1:0] sec_mem;
+    logic [XPTR_W-1:0] chain_records, chain_secure;
+    logic nxt_mine, cur_mine;
+    logic [XPTR_W-1:0] nxt_end;
+
+    assign wptr = dut.g_src[s].wptr_q;
+    assign rptr = dut.g_src[s].rptr_q;
+    assign gptr = dut.g_src[s].gptr_q;
+    assign sec_mem = dut.g_src[s].src_sec_mem;
+    for (genvar w = 0; w < FIFO_WORDS; w++) begin : g_word
+      assign len_mem[w] = dut.g_src[s].src_len_mem[w];
+    end
+
+    assign used = wptr - rptr;
+    assign nxt_mine = nxt_valid && nxt_src == s;
+    assign cur_mine = cur_more && cur_src == s;
+    assign unloaded = rptr + (cur_mine ? XPTR_W'(cur_left) : '0);
+    assign nxt_end = nxt_start + XPTR_W'(len_mem[nxt_start[PTR_W-1:0]]) + 1'b1;
+    assign chain_span = wptr - gptr;
+
+    // Walk the waiting records from the grant pointer. A chain that does not
+    // land exactly on the write pointer fails as_chain.
+    always_comb begin
+      logic [XPTR_W-1:0] position;
+      chain_length = '0;
+      chain_records = '0;
+      chain_secure = '0;
+      position = gptr;
+      for (int step = 0; step < FIFO_WORDS; step++) begin
+        if (chain_length < {1'b0, chain_span}) begin
+          chain_records += 1'b1;
+          chain_secure += XPTR_W'(sec_mem[position[PTR_W-1:0]]);
+          chain_length += (XPTR_W + 1)'(len_mem[position[PTR_W-1:0]]) + 1'b1;
+          position += XPTR_W'(len_mem[position[PTR_W-1:0]]) + 1'b1;
+        end
+      end
+    end
+
     // Records still inside: not yet granted, granted and waiting, in the
     // output stage, or dropped and not yet reported.
     logic [7:0] held;
-    assign held = 8'(dut.g_src[s].ungranted_q)
-        + 8'(dut.nxt_valid_q && dut.nxt_src_q == s)
-        + 8'((dut.out_valid_q && dut.out_src_q == s) || (dut.cur_more_q && dut.cur_src_q == s))
+    assign held = 8'(dut.g_src[s].ungranted_q) + 8'(nxt_mine) + 8'(out_valid && out_src == s)
         + 8'(dut.g_src[s].rep_q);
 
     always_comb begin
@@ -140,6 +248,20 @@ module nd_trace_funnel_formal (
         as_not_negative : assert (balance[s] >= 0);
         as_held : assert (balance[s] == $signed(held));
         as_idle_balanced : assert (!fn_idle || balance[s] == 0);
+
+        as_used : assert (used <= XPTR_W'(FIFO_WORDS));
+        as_free : assert (dut.g_src[s].free_q == ND_FIFO_FREE_W'(FIFO_WORDS - used));
+        as_unloaded : assert (unloaded - rptr <= gptr - rptr);
+        as_granted : assert (gptr - rptr <= used);
+        as_nxt_start : assert (!nxt_mine || nxt_start == unloaded);
+        as_nxt_end : assert (nxt_mine ? gptr == nxt_end : gptr == unloaded);
+        as_chain : assert ({1'b0, chain_span} == chain_length);
+        as_ungranted : assert (dut.g_src[s].ungranted_q == chain_records);
+        as_sec_pend :
+        assert (dut.g_src[s].sec_pend_q ==
+            chain_secure + XPTR_W'(nxt_mine && sec_mem[nxt_start[PTR_W-1:0]]));
+        as_rep :
+        assert (dut.g_src[s].rep_q <= FIFO_WORDS + 3 && (!dut.fn_sec_en_q || dut.g_src[s].rep_q <= 16));
       end
     end
 `endif
@@ -148,6 +270,7 @@ module nd_trace_funnel_formal (
     always_comb begin
       if (!init) begin
         cv_waited : cover (waited[s] == 2 && grant[s]);
+        cv_waited_bound : cover (waited[s] == 3 && waited[s] == weight_sum - SLOT_W'(weight[s]));
         cv_flush : cover (flush[s] && balance[s] > 1);
         cv_full_drop : cover (fn_drop[s*ND_LOSS_INC_W+:ND_LOSS_INC_W] != 0 && !flush[s]);
         cv_idle_after_traffic : cover (fn_idle && seen[s]);
@@ -155,5 +278,25 @@ module nd_trace_funnel_formal (
     end
 `endif
   end
+
+`ifdef CHECK_COUNT
+  // A word in the output stage belongs to the record being streamed
+  always_comb begin
+    if (!init) begin
+      as_cur_out : assert (!cur_more || (out_valid && !out_eop && out_src == cur_src));
+      as_out_more : assert (!out_valid || out_eop || cur_more);
+      as_cur_left : assert (!cur_more || cur_left != 2'd0);
+    end
+  end
+`endif
+
+`ifdef CHECK_FAIR
+  always_comb begin
+    if (!init) begin
+      as_pass : assert (pass != '0 && !pass[ND_WEIGHT_W]);
+      as_pos : assert (pos <= NUM_SOURCES);
+    end
+  end
+`endif
 
 endmodule
