@@ -1,6 +1,5 @@
 #!/bin/sh
-# Run every SymbiYosys proof of the block.
-# Usage: dv/formal/run.sh <build folder>
+# Run every SymbiYosys proof of the block: dv/formal/run.sh <build folder>
 set -u
 
 if [ $# -ne 1 ]; then
@@ -9,33 +8,87 @@ if [ $# -ne 1 ]; then
 fi
 
 here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
-status=0
+task_limit=${FORMAL_TASK_TIMEOUT:-900}
+passed=0
+failed=0
 
 # abc hangs with a long TMPDIR or no TERM
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
+# The funnel is proven with four-word FIFOs, the smallest that holds a
+# four-word record. Every other definition is the product one.
+mkdir -p "$build/proof_size"
+sed 's/^\(localparam integer ND_FIFO_WORDS = \)[0-9]*;/\14;/' \
+  "$root/rtl/include/nd_defs.vh" >"$build/proof_size/nd_defs.vh"
+if ! grep -q '^localparam integer ND_FIFO_WORDS = 4;$' "$build/proof_size/nd_defs.vh"; then
+  echo "FAIL proof size: ND_FIFO_WORDS not found in rtl/include/nd_defs.vh"
+  exit 1
+fi
+
+# option of one task, from the configuration sby wrote for it
+task_option() {
+  sed -n "s/^$2 *\([a-z0-9_]*\).*/\1/p" "$1/config.sby" | head -n 1
+}
+
 for sby_file in "$here"/*.sby; do
   name=$(basename "$sby_file" .sby)
-  cp "$sby_file" "$build/$name.sby"
-  # paths in the .sby are relative to this folder
-  sed -i "s#^\.\./#$here/../#; s#^\([a-z_]*_formal\.sv\)\$#$here/\1#" "$build/$name.sby"
+
+  # repository paths become absolute, proof_size/ stays in the build folder
+  sed -e "s#^\.\./\.\./#$root/#" \
+    -e "s#^\([a-z_]*_formal\.sv\)\$#$here/\1#" \
+    -e "s#^\(nd_defs\.vh\) \(proof_size/\)#\1 $build/\2#" \
+    "$sby_file" >"$build/$name.sby"
+
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$build/$name.sby" | grep -v '^\[' | grep -v '^$')
   for task in $tasks; do
-    (cd "$build" && sby -f "$name.sby" "$task" >"${name}_$task.log" 2>&1)
     log="$build/${name}_$task.log"
-    if grep -q "DONE (PASS" "$log"; then
-      echo "PASS $name $task"
-    elif grep -q "DONE (TIMEOUT" "$log"; then
-      echo "FAIL $name $task (timeout, undecided)"
-      status=1
+    work="$build/${name}_$task"
+    start=$(date +%s)
+    (cd "$build" && timeout "$task_limit" sby -f "$name.sby" "$task" >"$log" 2>&1)
+    code=$?
+    seconds=$(($(date +%s) - start))
+
+    mode=$(task_option "$work" mode)
+    depth=$(task_option "$work" depth)
+    engine=$(sed -n '/^\[engines\]/{n;p;}' "$work/config.sby" 2>/dev/null | awk '{print $1}')
+    [ -n "$mode" ] || mode="?"
+    if [ -z "$depth" ]; then
+      # abc pdr proofs are unbounded and take no depth
+      if [ "$engine" = "abc" ]; then depth="-"; else depth="?"; fi
+    fi
+
+    reason=""
+    if [ $code -eq 124 ]; then
+      result=FAIL
+      reason="undecided, stopped after $task_limit s"
+    elif grep -q "DONE (PASS" "$log"; then
+      result=PASS
+    elif grep -q "returned FAIL for induction" "$log"; then
+      result=FAIL
+      reason="undecided, induction step fails $(grep -o 'failed assertion [^ ]*' "$log" | head -n 1)"
+    elif grep -q "DONE (UNKNOWN\|DONE (TIMEOUT" "$log"; then
+      result=FAIL
+      reason="undecided"
+    elif grep -q "DONE (FAIL" "$log"; then
+      result=FAIL
+      reason="$(grep -o 'failed assertion [^ ]*\|unreached cover statement [^ ]*' "$log" | head -n 1)"
     else
-      echo "FAIL $name $task ($(grep -o 'failed assertion [^ ]*\|DONE ([A-Z]*' "$log" | head -n 1))"
-      status=1
+      result=FAIL
+      reason="no result in ${name}_$task.log"
+    fi
+
+    printf '%-28s %-6s %-6s %-5s %5d s  %s\n' "$name/$task" "$mode" "$depth" "$result" "$seconds" "$reason"
+    if [ "$result" = PASS ]; then
+      passed=$((passed + 1))
+    else
+      failed=$((failed + 1))
     fi
   done
 done
 
-exit $status
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
