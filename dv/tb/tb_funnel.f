@@ -1,5 +1,4 @@
 +incdir+rtl/include
 rtl/nd_trace_funnel.v
 dv/checkers/nd_trace_funnel_checker.sv
-dv/checkers/nd_trace_funnel_formal_props.sv
 dv/tb/tb_funnel.sv
