@@ -12,8 +12,7 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-~cover: smtbmc yices
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 fair: read_slang -D CHECK_FAIR nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
