@@ -394,15 +394,44 @@ both at two outstanding in one model) are not part of the run.
 Formal proofs
 -------------
 
-The shell and the trace funnel are proven with SymbiYosys. ``dv/formal/run.sh
-<build folder>`` runs every task of ``nd_shell.sby`` and
-``nd_trace_funnel.sby`` and prints one PASS or FAIL line per task. A task
-that times out or stays undecided counts as a failure. The harnesses read the
-RTL through ``read_slang`` and use immediate assertions over observer
-registers. The same properties are written as concurrent assertions in
-``dv/checkers/nd_shell_formal_props.sv`` and
-``dv/checkers/nd_trace_funnel_formal_props.sv``, which are bound into the RTL
+The shell and the trace funnel are proven with SymbiYosys. ``make formal``
+runs ``dv/formal/run.sh`` in ``build/formal``, which runs every task of
+``nd_shell.sby`` and ``nd_trace_funnel.sby`` one after the other and prints
+one line per task with its mode, depth, result and run time, followed by a
+line ``N passed, N failed``. A task that fails, stays undecided or is still
+running after 900 s (``FORMAL_TASK_TIMEOUT``) counts as failed, and then
+``make formal`` fails. The harnesses read the RTL through ``read_slang`` and
+use immediate assertions over observer registers. The same properties are
+written as concurrent assertions in ``dv/checkers/nd_shell_formal_props.sv``
+and ``dv/checkers/nd_trace_funnel_checker.sv``, which are bound into the RTL
 in the unit testbenches.
+
+Proof results
+~~~~~~~~~~~~~
+
+Run times were measured with ``taskset -c 0,1 make formal``, so on two
+cores. The whole run took 254 s. The abc pdr times vary from run to run
+(``stop`` took 97 s and ``coupling`` 22 s in an earlier run on the same two
+cores), so we allow a task 900 s.
+
+=========================  ======  =====  ============  ======  ======
+Task                       Mode    Depth  Engine        Result  Time
+=========================  ======  =====  ============  ======  ======
+nd_shell/handshake         prove   \-     abc pdr       pass    2 s
+nd_shell/complete          prove   \-     abc pdr       pass    67 s
+nd_shell/stop              prove   \-     abc pdr       pass    18 s
+nd_shell/coupling          prove   \-     abc pdr       pass    94 s
+nd_shell/coupling_later    prove   \-     abc pdr       pass    37 s
+nd_shell/step              prove   \-     abc pdr       pass    17 s
+nd_shell/cover             cover   24     smtbmc yices  pass    4 s
+nd_trace_funnel/fair       prove   1      smtbmc yices  pass    5 s
+nd_trace_funnel/count      prove   1      smtbmc yices  pass    6 s
+nd_trace_funnel/cover      cover   20     smtbmc yices  pass    4 s
+=========================  ======  =====  ============  ======  ======
+
+Every task is a full proof except ``cover``. The depth of a k-induction
+proof is the induction length, and the depth of a cover task is the bound
+within which every cover statement must be reached. abc pdr takes no depth.
 
 Shell
 ~~~~~
@@ -417,70 +446,127 @@ free. The functional reset is applied only at the start, and the
 granularity register does not change in the cycle of a stop or a step. The
 step tasks also assume that a step is not sent in the cycle after one in
 which a step was pending, because a step in that cycle cannot be told from
-an ignored one at the ports.
+an ignored one at the ports. The harness sets the shell's counter width
+(``COUNT_W``) to 3, enough for four outstanding transactions.
 
-=================  =================================================  ==========
-Task               Properties                                         Engine
-=================  =================================================  ==========
-handshake          a handshake on one side is a handshake on the      abc pdr
+=================  =================================================
+Task               Properties
+=================  =================================================
+handshake          a handshake on one side is a handshake on the
                    other, no VALID or READY appears that the other
                    side did not raise, a VALID waiting downstream is
                    never dropped, B and R pass unchanged
-complete           accepted writes and reads, pairing and open        abc pdr
+complete           accepted writes and reads, pairing and open
                    bursts are the same on both sides, a completion
                    is only passed for an accepted transaction, at
                    most four outstanding, and the status bits
                    (``sh_wait``, ``sh_quiescent``) match the
                    observer's counts
-stop               a stopped port outside a step passes only waiting  abc pdr
+stop               a stopped port outside a step passes only waiting
                    VALIDs, their coupled partners and, above beat
                    granularity, what closes an open burst.
                    ``sh_settled`` matches the observer
-coupling           a waiting AW keeps W open until its first beat     abc pdr
+coupling           a waiting AW keeps W open until its first beat
                    has passed, a waiting first W beat keeps AW open
                    until its AW has passed
-coupling_later     a waiting later W beat of a write whose AW has     abc pdr
+coupling_later     a waiting later W beat of a write whose AW has
                    not passed keeps AW open
-step               a step on a settled port admits exactly one unit   abc pdr
+step               a step on a settled port admits exactly one unit
                    (beat: one handshake, an AW with the first beat
                    of its own burst counting once; burst: one
                    command and its whole W burst; transaction: the
                    same, then nothing until quiescent), a step that
                    follows a granularity change admits no new unit,
                    and every step ends settled
-cover              the corner cases above are reachable               smtbmc, 24
-=================  =================================================  ==========
+cover              the corner cases above are reachable
+=================  =================================================
 
 Trace funnel
 ~~~~~~~~~~~~
 
-The funnel is proven with two sources at its own FIFO size (16 words per
-source), with free record pushes, lengths, secure tags, sink READY, secure
-debug enable and register bus.
+The funnel is proven with two sources and FIFOs of four words, the smallest
+that still holds a four-word record. ``run.sh`` writes a copy of
+``nd_defs.vh`` with ``ND_FIFO_WORDS`` set to 4 into ``build/formal/proof_size``
+and the funnel tasks read that copy, so every other definition is the
+product one. Record pushes, lengths, secure tags, loss increments, sink
+READY, ``sec_dbg_en`` and the register bus are free, and so are the weights
+(any value from 0 to 255). The debug reset is applied only at the start.
+At the product FIFO size of 16 words the induction step of ``count`` did not
+finish within 10 minutes, so the proof is not run at that size.
 
-=========  =====================================================  ============
-Task       Properties                                             Engine
-=========  =====================================================  ============
-fair       while a source is backlogged and not flushed, the      abc pdr
-           other source gets at most its weight of grants before
-           this one is granted. Weights 1 to 4, the count starts
-           again after a register write. The arbiter is
-           proven for any backlog, flush and arbitration
-           timing (cut points)
-fair_bmc   as fair                                                smtbmc, 40
-count      per source, records offered minus records delivered    abc pdr
-           and drops reported is never negative, equals the
-           records still inside (not granted, granted, in the
-           output stage, or dropped and not yet reported),
-           and is zero whenever the funnel is idle
-count_bmc  as count                                               smtbmc, 12
-cover      waiting, flush with records queued, a drop, idle       smtbmc, 20
-           after traffic
-=========  =====================================================  ============
+``fair`` shows that a source is served within a bound. While a source is
+backlogged and not flushed, the other sources together receive at most the
+sum of their weights in grants before it is granted. The count starts again
+at any register write, because a weight changed in mid-round has no fixed
+bound. The arbiter is proven for any backlog, flush and arbitration timing,
+because ``src_backlog``, ``src_flush`` and ``arb_en`` are cut points.
 
-The bounded tasks hold only up to the stated depth. The full proofs of the
-funnel (fair, count) did not converge within their time limit, so they are
-reported as failures until they do.
+``count`` shows that records emitted plus losses counted equal the records
+offered. Per source, the records offered minus the records delivered and the
+drops reported on ``fn_drop`` equal the records still inside the funnel (not
+yet granted, granted and waiting, in the output stage, or dropped and not
+yet reported). That difference is never negative and is zero whenever
+``fn_idle`` is high.
+
+Neither goal is inductive on its own, and abc pdr did not decide them (it
+reached frame 152 in 25 minutes). We therefore added invariants that tie
+the observer counters to the RTL state, and with them both goals close by
+k-induction at depth 1.
+
+For ``fair`` we number the grants of a round as slots. Source *o* owns one
+slot in each pass from 1 to its weight, and the slots are ordered by pass and
+then by source. The arbiter's round state (``arb_pass_q``, ``arb_pos_q``)
+names the slot of the last grant. A waiting source can only have lost the
+slots of other sources since its own last slot, so the grants it waited for
+never exceed that count, which in turn never exceeds the sum of the other
+weights. For example, with weights 1 and 3 source 0 owns slot (1, 0) and
+source 1 owns (1, 1), (2, 1) and (3, 1). Source 0 waits at most for the
+three grants of source 1.
+
+For ``count`` the FIFO of every source is described by its pointers. The
+read pointer comes first, then the end of the record being streamed, then
+the start of the granted record, then the grant pointer and last the write
+pointer, all within four words of the read pointer. Walking the length
+fields from the grant pointer must land exactly on the write pointer after
+as many records as ``ungranted_q`` counts.
+
+===================  ========================================================
+Invariant            Meaning
+===================  ========================================================
+as_waited_slots      grants waited for are at most the other sources' slots
+                     since the source's own last slot
+as_waited_pos        a source only waits after a first grant
+as_pass, as_pos      the pass lies between 1 and 255, the position at most
+                     the number of sources
+as_used, as_free     the FIFO holds at most four words and ``fn_free`` is the
+                     space left
+as_unloaded,         read pointer, end of the streaming record and grant
+as_granted           pointer are in order within the used words
+as_nxt_start,        a granted record of the source starts where the
+as_nxt_end           streaming one ends, and the grant pointer follows it
+                     by its length, otherwise the grant pointer is at the
+                     end of the streaming record
+as_chain             the waiting records end exactly at the write pointer
+as_ungranted         ``ungranted_q`` is the number of waiting records
+as_sec_pend          ``sec_pend_q`` is the number of tagged records among
+                     the granted and the waiting ones
+as_rep               at most 7 drops wait to be reported, so the drop
+                     counter never wraps
+as_cur_out,          a streaming record has its current word in the
+as_out_more,         output stage, and a word that is not the last one
+as_cur_left          has more to follow
+===================  ========================================================
+
+The goals and invariants also run as concurrent assertions in
+``nd_trace_funnel_checker.sv`` in every funnel unit test, at the full size
+of 16 sources and 16-word FIFOs. There the unreported drops are bounded by
+19, and by 16 while ``sec_dbg_en`` was high in the previous cycle, because
+a flush can add up to 18 drops but never in two cycles in a row. The
+system bench does not bind the funnel checker.
+
+The ``cover`` task reaches a wait of two grants, a wait that meets the bound
+of three, a flush with records queued, a drop for a full FIFO and idle after
+traffic, each for both sources.
 
 Mutation testing
 ----------------
@@ -698,12 +784,6 @@ with its reason.
 
    * - Issue
      - Reason
-   * - ``make formal`` fails: the full proofs ``fair`` and ``count`` of the
-       funnel stay undecided
-     - abc pdr did not converge within 600 s (an earlier 25-minute run
-       reached frame 152 without a counterexample). Only the bounded
-       versions pass, ``fair_bmc`` to depth 40 and ``count_bmc`` to depth
-       12. The proofs need strengthening invariants.
    * - Fairness and sink share are measured in the unit testbenches only
      - The top-level tests ``fairness`` and ``sink_share`` (16 saturated
        sources through the real encoders, and the sink port in memory mode
@@ -744,6 +824,12 @@ with its reason.
        in the cycle after one with a step pending. Units are counted only
        for steps that start on a settled port, and the pick order is not
        proven.
+   * - Funnel proof size and assumptions
+     - The funnel is proven with two sources and four-word FIFOs. At the
+       product size of 16 words the induction step of ``count`` did not
+       finish in 10 minutes, so at that size the invariants are only checked
+       in simulation. The service bound starts again at every register
+       write, and the debug reset is applied only at the start.
    * - Early-write buffer corner
      - An AW claiming its early data in the same cycle as a new early beat
        arrives with the buffer full is never reached by the random traffic.
