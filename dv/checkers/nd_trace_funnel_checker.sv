@@ -117,7 +117,7 @@ module nd_trace_funnel_checker #(
   end
 
   // Slots of the other sources up to and including slot (slot_pass, last)
-  // of a round. Source o owns the slots of passes 1 to weight[o].
+  // of a round. Source o owns one slot in each pass from 1 to weight[o].
   function automatic int other_slots(int me, int slot_pass, int last);
     int count = 0;
     for (int o = 0; o < NUM_PORTS; o++) begin

@@ -93,7 +93,7 @@ module nd_trace_funnel_formal (
     assign delivered[s] = dut.out_done && dut.out_src_q == s;
   end
 
-  // Output stage
+  // Output stage and waiting grant
   logic out_valid, out_eop, cur_more, nxt_valid;
   logic [SRC_W-1:0] out_src, cur_src, nxt_src;
   logic [1:0] cur_left;
@@ -117,7 +117,7 @@ module nd_trace_funnel_formal (
   assign pos  = dut.arb_pos_q;
 
   // Slots of the other sources up to and including slot (pass, last) of a
-  // round, where source o owns slots 1 to weight[o] of every pass.
+  // round. Source o owns one slot in each pass from 1 to weight[o].
   function automatic logic [SLOT_W-1:0] other_slots(
       input int me, input logic [SLOT_W-1:0] slot_pass, input int last);
     logic [SLOT_W-1:0] count;
