@@ -261,7 +261,8 @@ module nd_trace_funnel_formal (
         assert (dut.g_src[s].sec_pend_q ==
             chain_secure + XPTR_W'(nxt_mine && sec_mem[nxt_start[PTR_W-1:0]]));
         as_rep :
-        assert (dut.g_src[s].rep_q <= FIFO_WORDS + 3 && (!dut.fn_sec_en_q || dut.g_src[s].rep_q <= 16));
+        assert (dut.g_src[s].rep_q <= FIFO_WORDS + 3
+            && (!dut.fn_sec_en_q || dut.g_src[s].rep_q <= 16));
       end
     end
 `endif
