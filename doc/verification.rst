@@ -524,9 +524,9 @@ source 1 owns (1, 1), (2, 1) and (3, 1). Source 0 waits at most for the
 three grants of source 1.
 
 For ``count`` the FIFO of every source is described by its pointers. The
-read pointer comes first, then the end of the record being streamed, then
-the start of the granted record, then the grant pointer and last the write
-pointer, all within four words of the read pointer. Walking the length
+read pointer comes first, then the end of the record being streamed (where
+a granted record of the source starts), then the grant pointer and last the
+write pointer, all within four words of the read pointer. Walking the length
 fields from the grant pointer must land exactly on the write pointer after
 as many records as ``ungranted_q`` counts.
 
