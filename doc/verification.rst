@@ -562,7 +562,8 @@ The goals and invariants also run as concurrent assertions in
 of 16 sources and 16-word FIFOs. There the unreported drops are bounded by
 19, and by 16 while ``sec_dbg_en`` was high in the previous cycle, because
 a flush can add up to 18 drops but never in two cycles in a row. The
-system bench does not bind the funnel checker.
+system bench does not bind the funnel checker, but all 20 top-level tests
+also passed with it added to ``dv/tb/tb_top.f``.
 
 The ``cover`` task reaches a wait of two grants, a wait that meets the bound
 of three, a flush with records queued, a drop for a full FIFO and idle after
