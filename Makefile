@@ -4,9 +4,10 @@ BUILD ?= build
 TOP := nd_fabric_debug
 FLIST := rtl/$(TOP).f
 SMALL := -GNUM_PORTS=2 -GNUM_OUTSTANDING=4
+JOBS ?= 2
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test coverage elab model formal synth clean
+.PHONY: all lint test coverage elab mutants model formal synth clean
 
 all: lint elab test
 
@@ -17,20 +18,24 @@ lint:
 	slang --top $(TOP) -f $(FLIST) -Wextra -Werror
 	slang --top $(TOP) -f $(FLIST) -Wextra -Werror $(SMALL)
 
+# every bench is built with coverage on, so make coverage only merges this run's data
 test:
-	python3 dv/run_tests.py --build $(BUILD)/test
+	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
 
-# line and branch coverage of rtl/ over the whole suite, plus the checkers' cover points
+# line and branch coverage of rtl/ over the last make test run, plus the checkers' cover points
 coverage:
-	python3 dv/run_tests.py --coverage --build $(BUILD)/coverage && python3 dv/coverage.py $(BUILD)/coverage
+	@if [ ! -d $(BUILD)/test/run ]; then $(MAKE) --no-print-directory test || true; fi
+	python3 dv/coverage.py $(BUILD)/test --out $(BUILD)/coverage
 
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # deliberate one-line faults in copies of rtl/, for units whose own tests pass
+# every mutant build uses two cores
+MUTANT_JOBS = $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 mutants:
-	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --build $(BUILD)/mutants --jobs 6
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi

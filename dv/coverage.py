@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merges the coverage data of a run_tests.py --coverage run and checks it against the goals."""
+"""Merges the coverage data of the last make test run and checks it against the goals."""
 
 import argparse
 import glob
@@ -187,7 +187,8 @@ def check_sources(build_dir, units):
             built = (int(match.group(1)), int(match.group(2)), int(match.group(3)))
             now = (info.st_size, int(info.st_mtime_ns // 10**9), int(info.st_mtime_ns % 10**9))
             if built != now:
-                problems.append("%s changed after testbench %s was built" % (match.group(4), unit))
+                problems.append("%s changed after testbench %s was built (run make test again)"
+                                % (match.group(4), unit))
     return problems
 
 
@@ -243,11 +244,11 @@ def read_cover_points():
 
 # runs
 
-def collect_runs(build_dir):
+def collect_runs(run_root):
     known = run_tests.read_known()
     passed, failed = [], []
     for unit, name, seed, extra in run_tests.read_tests([]):
-        run_dir = os.path.join(build_dir, "run", unit, "%s_%s" % (name, seed))
+        run_dir = os.path.join(run_root, "run", unit, "%s_%s" % (name, seed))
         tag = "%s/%s seed=%s" % (unit, name, seed)
         log = os.path.join(run_dir, "sim.log")
         if not os.path.exists(log):
@@ -274,13 +275,13 @@ def collect_runs(build_dir):
     return passed, failed
 
 
-def merge_with_verilator(build_dir, dats):
-    merged = os.path.join(build_dir, "merged.dat")
+def merge_with_verilator(out_dir, dats):
+    merged = os.path.join(out_dir, "merged.dat")
     cmd = ["verilator_coverage", "--write", merged] + dats
     proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
     if proc.returncode != 0 or not os.path.exists(merged):
         raise InputError("verilator_coverage --write failed: %s" % (proc.stdout + proc.stderr).strip())
-    annotate = os.path.join(build_dir, "annotate")
+    annotate = os.path.join(out_dir, "annotate")
     shutil.rmtree(annotate, ignore_errors=True)
     proc = subprocess.run(["verilator_coverage", "--annotate", annotate, "--annotate-all",
                            "--annotate-min", "1", merged],
@@ -292,17 +293,18 @@ def merge_with_verilator(build_dir, dats):
 
 # report
 
-def report(build_dir, out):
+def report(run_root, out_dir, out):
     rtl_files = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "rtl", "*.v")))
     if not rtl_files:
         raise InputError("no RTL files under rtl/")
     rules = read_exclusions(rtl_files)
     cover_points = read_cover_points()
-    passed, failed = collect_runs(build_dir)
+    passed, failed = collect_runs(run_root)
     if not passed:
-        raise InputError("no passing run with coverage data under %s" % build_dir)
+        raise InputError("no passing run with coverage data under %s (run make test first)"
+                         % os.path.relpath(run_root, ROOT))
 
-    merged, annotate = merge_with_verilator(build_dir, [d for _u, _t, d in passed])
+    merged, annotate = merge_with_verilator(out_dir, [d for _u, _t, d in passed])
     code = fold(parse_dat(merged))
 
     # the same merge done here must agree with the tool's
@@ -317,7 +319,7 @@ def report(build_dir, out):
     if summed != code:
         raise InputError("merged.dat disagrees with the sum of the run data files")
 
-    failures = check_sources(build_dir, sorted(per_unit))
+    failures = check_sources(run_root, sorted(per_unit))
     failures += check_annotation(measure(code, [], rtl_files), annotate)
     stats = measure(code, rules, rtl_files)
 
@@ -382,6 +384,7 @@ def report(build_dir, out):
         out("")
 
     out("Cover properties in bound checkers")
+    covers_hit = 0
     if not cover_points:
         out("  none found")
         failures.append("the bound checkers hold no cover property, so no cover point can be shown hit")
@@ -397,6 +400,7 @@ def report(build_dir, out):
             failures.append("cover point %s:%d %s was never hit" % (fname, line, name))
         else:
             state = "hit"
+            covers_hit += 1
         out("  %-9s %10d  %s:%d %s" % (state, count, fname, line, name))
     out("")
 
@@ -404,6 +408,8 @@ def report(build_dir, out):
         out("Runs that did not pass (their coverage is not counted)")
         for tag, detail, is_known in sorted(failed):
             out("  %s%s  %s" % (tag, " [known]" if is_known else "", detail))
+            if not is_known:
+                failures.append("run %s did not pass, so its coverage is missing" % tag)
         out("")
 
     out("Uncovered blocks (largest %d per file)" % GAPS_PER_FILE)
@@ -419,6 +425,8 @@ def report(build_dir, out):
             out("    %-9s %-60s %s" % (span, text[:60], ",".join(arms)))
     out("")
 
+    # checks: the two figures and every cover point; anything else listed is one failure each
+    checks_passed = covers_hit + (total_line >= GOAL) + (total_branch >= GOAL)
     if total_line < GOAL:
         failures.append("line coverage %.1f%% is below %.0f%%" % (total_line, GOAL))
     if total_branch < GOAL:
@@ -427,31 +435,36 @@ def report(build_dir, out):
         out("FAIL " + message)
     out("COVERAGE %s lines %.1f%% branches %.1f%%"
         % ("PASS" if not failures else "FAIL", total_line, total_branch))
-    return not failures
+    return checks_passed, len(failures)
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("build", help="build folder of a run_tests.py --coverage run")
+    parser.add_argument("runs", help="build folder of the make test run to read")
+    parser.add_argument("--out", required=True, help="folder for the merged data, annotated sources and report")
     args = parser.parse_args()
-    build_dir = os.path.abspath(args.build)
-    if not os.path.isdir(build_dir):
-        print("FAIL build folder %s does not exist" % args.build)
-        return 1
+    run_root = os.path.abspath(args.runs)
+    out_dir = os.path.abspath(args.out)
+    os.makedirs(out_dir, exist_ok=True)
     lines = []
 
     def out(text):
         lines.append(text)
         print(text, flush=True)
 
-    try:
-        ok = report(build_dir, out)
-    except (InputError, ValueError) as err:
-        out("FAIL %s" % err)
-        ok = False
-    with open(os.path.join(build_dir, "coverage_report.txt"), "w") as f:
+    if not os.path.isdir(os.path.join(run_root, "run")):
+        out("FAIL no test runs under %s (run make test first)" % args.runs)
+        passed, failed = 0, 1
+    else:
+        try:
+            passed, failed = report(run_root, out_dir, out)
+        except (InputError, ValueError) as err:
+            out("FAIL %s" % err)
+            passed, failed = 0, 1
+    out("%d passed, %d failed" % (passed, failed))
+    with open(os.path.join(out_dir, "coverage_report.txt"), "w") as f:
         f.write("\n".join(lines) + "\n")
-    return 0 if ok else 1
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":

@@ -16,6 +16,9 @@ VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint"
                    "-O2", "--x-assign", "unique", "--x-initial", "unique"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 RUN_TIMEOUT = 900
+BUILD_TIMEOUT = 3600
+# full-size benches, built first and with more cores because their runs finish last
+BIG_BENCHES = ("top", "openocd")
 
 
 def read_known():
@@ -45,28 +48,41 @@ def read_tests(units):
     return tests
 
 
-def build(unit, build_dir, jobs, coverage=False):
+def build_cost(unit, jobs):
+    """Cores given to one testbench build; the full-size benches get more because they gate the longest runs."""
+    if unit in BIG_BENCHES:
+        return max(1, min(jobs, max(2, jobs // 2)))
+    return max(1, min(jobs, 2))
+
+
+def build(unit, build_dir, jobs, coverage=True):
     obj = os.path.join(build_dir, "obj_tb_" + unit)
     flist = os.path.join("dv", "tb", "tb_%s.f" % unit)
     flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
     cmd = ["verilator"] + flags + ["-j", str(jobs), "--top-module", "tb_" + unit,
-                                              "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit]
+                                   "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit]
     log = os.path.join(build_dir, "build_%s.log" % unit)
+    start = time.time()
     with open(log, "w") as out:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    return rc == 0, os.path.join(obj, "Vtb_" + unit), log
+        try:
+            rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=BUILD_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            out.write("build wall-clock time-out after %d s\n" % BUILD_TIMEOUT)
+            rc = -1
+    return rc == 0, os.path.join(obj, "Vtb_" + unit), log, time.time() - start
 
 
-def run_one(unit, name, seed, extra, binary, build_dir, coverage=False):
+def run_one(unit, name, seed, extra, binary, build_dir, coverage=True):
     run_dir = os.path.join(build_dir, "run", unit, "%s_%s" % (name, seed))
     os.makedirs(run_dir, exist_ok=True)
+
+    # nothing of an earlier run may be read as this run's result
+    for stale in ("coverage.dat", "sim.log", "model.log"):
+        if os.path.exists(os.path.join(run_dir, stale)):
+            os.remove(os.path.join(run_dir, stale))
+
     cmd = [binary, "+test=" + name, "+seed=" + seed, "+logdir=" + run_dir]
     if coverage:
-        # one data file per run, so parallel runs never share one, and no
-        # result of an earlier run may be taken for this one
-        for stale in ("coverage.dat", "sim.log", "model.log"):
-            if os.path.exists(os.path.join(run_dir, stale)):
-                os.remove(os.path.join(run_dir, stale))
         cmd.append("+verilator+coverage+file+" + os.path.join(run_dir, "coverage.dat"))
     start = time.time()
     try:
@@ -93,54 +109,96 @@ def run_one(unit, name, seed, extra, binary, build_dir, coverage=False):
     return ok, detail, time.time() - start
 
 
+def schedule(tests, units, build_dir, jobs, coverage, report):
+    """Runs builds and tests on a budget of jobs cores, each test as soon as its bench is built."""
+    order = sorted(units, key=lambda u: (u not in BIG_BENCHES, BIG_BENCHES.index(u) if u in BIG_BENCHES else 0,
+                                         -sum(1 for t in tests if t[0] == u), u))
+    pending_builds = list(order)
+    waiting = {u: [t for t in tests if t[0] == u] for u in units}
+    ready = []
+    running = {}
+    free = jobs
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=jobs + len(units))
+    while pending_builds or ready or running:
+
+        # builds first, then tests, while cores are free
+        while True:
+            if pending_builds and build_cost(pending_builds[0], jobs) <= free:
+                unit = pending_builds.pop(0)
+                cost = build_cost(unit, jobs)
+                fut = pool.submit(build, unit, build_dir, cost, coverage)
+                running[fut] = ("build", unit, cost)
+                free -= cost
+            elif ready and free >= 1:
+                unit, name, seed, extra, binary = ready.pop(0)
+                fut = pool.submit(run_one, unit, name, seed, extra, binary, build_dir, coverage)
+                running[fut] = ("run", (unit, name, seed), 1)
+                free -= 1
+            else:
+                break
+
+        done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+        for fut in done:
+            kind, what, cost = running.pop(fut)
+            free += cost
+            if kind == "build":
+                ok, binary, log, secs = fut.result()
+                report.built(what, ok, log, secs)
+                for unit, name, seed, extra in waiting.pop(what):
+                    if ok:
+                        ready.append((unit, name, seed, extra, binary))
+                    else:
+                        report.ran((unit, name, seed), False, "testbench did not build", 0.0)
+                # longest benches first, so the last runs to finish are short ones
+                ready.sort(key=lambda item: item[0] not in BIG_BENCHES)
+            else:
+                ok, detail, secs = fut.result()
+                report.ran(what, ok, detail, secs)
+    pool.shutdown()
+
+
+class Report:
+    def __init__(self, known):
+        self.known = known
+        self.passed = self.failed = self.expected_fail = 0
+
+    def built(self, unit, ok, log, secs):
+        if ok:
+            print("BUILT %s %.0fs" % (unit, secs), flush=True)
+        else:
+            print("BUILD FAIL %s %.0fs (see %s)" % (unit, secs, os.path.relpath(log, ROOT)), flush=True)
+
+    def ran(self, key, ok, detail, secs):
+        unit, name, seed = key
+        if ok:
+            self.passed += 1
+            state = "PASS"
+        elif key in self.known:
+            self.expected_fail += 1
+            state = "KNOWN"
+            detail += " [known issue: %s]" % self.known[key]
+        else:
+            self.failed += 1
+            state = "FAIL"
+        print("%-5s %s/%s seed=%s %.1fs %s" % (state, unit, name, seed, secs, "" if ok else detail), flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--coverage", action="store_true",
-                        help="build with line and user coverage and write coverage.dat per run")
+    parser.add_argument("--jobs", type=int, default=2, help="cores to use for builds and runs together")
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="build without coverage; make coverage cannot use such a run")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build)
     os.makedirs(build_dir, exist_ok=True)
-    known = read_known()
+    coverage = not args.no_coverage
     tests = read_tests(args.units)
     units = sorted({t[0] for t in tests})
-
-    binaries = {}
-    passed = failed = expected_fail = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        jobs = {pool.submit(build, u, build_dir, args.jobs, args.coverage): u for u in units}
-        for fut in concurrent.futures.as_completed(jobs):
-            unit = jobs[fut]
-            ok, binary, log = fut.result()
-            binaries[unit] = binary if ok else None
-            if not ok:
-                print("BUILD FAIL %s (see %s)" % (unit, os.path.relpath(log, ROOT)), flush=True)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for unit, name, seed, extra in tests:
-            if binaries.get(unit):
-                futures[pool.submit(run_one, unit, name, seed, extra, binaries[unit], build_dir,
-                                    args.coverage)] = (unit, name, seed)
-            else:
-                futures[pool.submit(lambda: (False, "testbench did not build", 0.0))] = (unit, name, seed)
-        for fut in concurrent.futures.as_completed(futures):
-            unit, name, seed = futures[fut]
-            ok, detail, secs = fut.result()
-            key = (unit, name, seed)
-            if ok:
-                passed += 1
-                state = "PASS"
-            elif key in known:
-                expected_fail += 1
-                state = "KNOWN"
-                detail += " [known issue: %s]" % known[key]
-            else:
-                failed += 1
-                state = "FAIL"
-            print("%-5s %s/%s seed=%s %.1fs %s" % (state, unit, name, seed, secs, "" if ok else detail), flush=True)
+    report = Report(read_known())
+    start = time.time()
+    schedule(tests, units, build_dir, max(1, args.jobs), coverage, report)
 
     # reference model self-tests
     if not args.units or "model" in args.units:
@@ -148,15 +206,12 @@ def main():
                               cwd=ROOT, capture_output=True, text=True)
         ran = re.search(r"^Ran (\d+) tests?", proc.stderr, re.M)
         ok = proc.returncode == 0 and ran is not None and int(ran.group(1)) > 0
-        if ok:
-            passed += 1
-        else:
-            failed += 1
-        print("%-5s model/selftest %s" % ("PASS" if ok else "FAIL", ran.group(0) if ran else "no tests ran"))
+        report.ran(("model", "selftest", "-"), ok, ran.group(0) if ran else "no tests ran", 0.0)
 
-    print("%d known failures (listed in dv/tests/known_failures.txt)" % expected_fail)
-    print("%d passed, %d failed" % (passed, failed))
-    return 0 if failed == 0 else 1
+    print("wall time %.0fs on %d jobs" % (time.time() - start, args.jobs))
+    print("%d known failures (listed in dv/tests/known_failures.txt)" % report.expected_fail)
+    print("%d passed, %d failed" % (report.passed, report.failed))
+    return 0 if report.failed == 0 else 1
 
 
 if __name__ == "__main__":
