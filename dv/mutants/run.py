@@ -106,7 +106,9 @@ def run_row(row, build_root, build_timeout, run_timeout, keep, sweep=False):
     flist = os.path.join(work, "tb_%s.f" % unit)
     rewrite_flist(os.path.join("dv", "tb", "tb_%s.f" % unit), flist, copy_root)
     obj = os.path.join(work, "obj")
-    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS +
+    # Same options as make test, coverage included, because coverage changes the order in which
+    # processes draw from $urandom and with it the stimulus of some benches.
+    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS + run_tests.COVERAGE_FLAGS +
            ["-j", "2", "--top-module", "tb_" + unit, "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit])
     log.write(" ".join(cmd) + "\n")
     log.flush()
@@ -140,7 +142,8 @@ def run_test(binary, unit, name, seed, work, run_timeout):
         return "build-error", "test %s %s is not in %s.tests" % (name, seed, unit)
     run_dir = os.path.join(work, "run", "%s_%s" % (name, seed))
     os.makedirs(run_dir, exist_ok=True)
-    cmd = [binary, "+test=" + name, "+seed=" + seed, "+logdir=" + run_dir]
+    cmd = [binary, "+test=" + name, "+seed=" + seed, "+logdir=" + run_dir,
+           "+verilator+coverage+file+" + os.path.join(run_dir, "coverage.dat")]
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=run_timeout)
     except subprocess.TimeoutExpired:
