@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -14,9 +15,12 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "-O2", "--x-assign", "unique", "--x-initial", "unique"]
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# Counters stay out of the testbench code. Instrumenting it changed the order in which the
+# bench's processes draw from $urandom, so the stimulus differed from a build without coverage.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", os.path.join("dv", "coverage.vlt")]
 RUN_TIMEOUT = 900
-BUILD_TIMEOUT = 3600
+# The system bench took over an hour at four cores on a loaded machine.
+BUILD_TIMEOUT = 3 * 3600
 # full-size benches, built first and with more cores because their runs finish last
 BIG_BENCHES = ("top", "openocd")
 
@@ -64,9 +68,13 @@ def build(unit, build_dir, jobs, coverage=True):
     log = os.path.join(build_dir, "build_%s.log" % unit)
     start = time.time()
     with open(log, "w") as out:
+        # own process group, so a time-out also stops the compilers that make started
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, timeout=BUILD_TIMEOUT)
+            rc = proc.wait(timeout=BUILD_TIMEOUT)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
             out.write("build wall-clock time-out after %d s\n" % BUILD_TIMEOUT)
             rc = -1
     return rc == 0, os.path.join(obj, "Vtb_" + unit), log, time.time() - start

@@ -106,8 +106,7 @@ def run_row(row, build_root, build_timeout, run_timeout, keep, sweep=False):
     flist = os.path.join(work, "tb_%s.f" % unit)
     rewrite_flist(os.path.join("dv", "tb", "tb_%s.f" % unit), flist, copy_root)
     obj = os.path.join(work, "obj")
-    # Same options as make test, coverage included, because coverage changes the order in which
-    # processes draw from $urandom and with it the stimulus of some benches.
+    # same options as make test, so the test sees the stimulus it passed with
     cmd = (["verilator"] + run_tests.VERILATOR_FLAGS + run_tests.COVERAGE_FLAGS +
            ["-j", "2", "--top-module", "tb_" + unit, "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit])
     log.write(" ".join(cmd) + "\n")
