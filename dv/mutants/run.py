@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -111,9 +112,13 @@ def run_row(row, build_root, build_timeout, run_timeout, keep, sweep=False):
            ["-j", "2", "--top-module", "tb_" + unit, "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit])
     log.write(" ".join(cmd) + "\n")
     log.flush()
+    # own process group, so a time-out also stops the compilers that make started
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
     try:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=build_timeout)
+        rc = proc.wait(timeout=build_timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
         return "timeout", "build wall-clock time-out after %d s" % build_timeout, time.time() - start
     if rc != 0:
         return "build-error", "verilator exit %d, see %s" % (rc, os.path.relpath(log.name, ROOT)), time.time() - start
