@@ -624,8 +624,9 @@ equivalent or waived counts as neither. For example::
 only their rows. ``--record`` writes the outcomes into the status column.
 ``--sweep`` runs every test of the unit on a mutant and only prints the
 outcomes, which we use to see whether another test already catches a survivor.
-Four mutants are built and run at a time, and a monitor mutant takes about
-three minutes, most of it in the build.
+``make mutants`` builds and runs ``JOBS``/2 mutants at a time (at least
+one), each build on two cores. A monitor mutant takes about three minutes,
+most of it in the build.
 
 Results
 ~~~~~~~
@@ -684,6 +685,136 @@ The draw placed no row in funnel, tap, event_unit or the top level.
        match no traced filter at the functional reset, was added and kills
        it.
 
+Coverage
+--------
+
+Every testbench is built with ``--coverage-line --coverage-user`` in
+``make test``, and every run writes its own ``coverage.dat`` into its run
+folder. ``make coverage`` builds and runs nothing of its own. It merges the
+data of the passing runs of the last ``make test`` with
+``verilator_coverage`` and measures ``rtl/*.v`` over the unit testbenches,
+the OpenOCD bench and the system bench together. If ``build/test`` holds no
+runs yet, it runs ``make test`` first.
+
+A line counts as covered when any block or branch point on it ran, which is
+the same verdict as the annotated sources in ``build/coverage/annotate``.
+Every point other than a block entry is one branch: each arm of an ``if``
+and its ``else``, each ``case`` item and each side of a ``?:``. The
+instances of a module are summed, so a line is covered when any instance ran
+it.
+
+=====================================  ==================
+Check                                  Goal
+=====================================  ==================
+lines of ``rtl/*.v``                   90 %
+branches of ``rtl/*.v``                90 %
+each ``cover property`` in a bound     hit at least once
+checker (``dv/checkers``)
+=====================================  ==================
+
+The target also fails when a run did not pass, unless the run is listed in
+``dv/tests/known_failures.txt``. The data of a run that did not pass is
+never counted. It fails as well when a data file cannot be parsed, when an RTL or bench file changed after its
+testbench was built, when an exclusion names no coverage point or one that
+ran, and when our own line count disagrees with the annotated sources. The
+script ends with ``N passed, N failed``, in which the two figures and every
+cover point hit are passes and every problem above is one failure. The full
+report, with the largest uncovered blocks of every file, is
+``build/coverage/coverage_report.txt``.
+
+Sharing the build
+~~~~~~~~~~~~~~~~~
+
+We build once for both targets because the system bench dominates the
+build time, and ``make test``, ``make mutants`` and ``make formal`` each
+write to a build folder of their own (``build/test``, ``build/mutants``,
+``build/formal``), while ``make coverage`` writes only to
+``build/coverage``. The counters cost little. With counters in the bench
+code as well, the funnel and stop network benches took 152 s of CPU time to
+build and run their 29 tests, against 122 s without coverage, and the runs
+alone took 4.4 s either way. These were measured with ``time`` around
+``dv/run_tests.py`` on a loaded machine.
+
+The counters are placed in ``rtl/`` and ``dv/checkers`` only, because
+``dv/coverage.vlt`` turns coverage off for ``dv/tb``. With counters in the
+testbench code as well, Verilator ran some of the bench's processes in a
+different order, and where two of them draw from ``$urandom`` in the same
+time step the stimulus differed from a build without coverage. For example,
+``funnel/secure_withdraw`` seed 1 saw 3,392 secure drops without coverage and
+4,449 with counters in the bench. Without them it sees 3,392 again.
+``dv/mutants/run.py`` builds with the same options as ``make test``.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+These figures were printed by ``make coverage`` after ``make test`` in a
+fresh clone run by ``.ci/run`` on eight cores. The build still had counters
+in the testbench code (before ``dv/coverage.vlt``). It counted 235 passing
+runs of the unit testbenches and the OpenOCD bench. The system bench did not
+finish building within the one-hour build limit that ``dv/run_tests.py`` had
+then, on a machine shared with other builds, so its 20 runs are missing and
+the target failed for that reason alone. The limit is now three hours.
+
+==================================  ===========  =====  =======
+Measure                             Covered      Total  Percent
+==================================  ===========  =====  =======
+lines of ``rtl/*.v``                1,831        1,838  99.6 %
+branches of ``rtl/*.v``             839          856    98.0 %
+cover points in bound checkers      38           38
+==================================  ===========  =====  =======
+
+Every file is at 90 % or more of its lines and branches, and the lowest is
+``nd_tap.v`` with 90.5 % of its branches. All of the points that were not
+reached can be reached by design, so none is excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Place
+     - What was not reached
+   * - ``nd_tap.v`` 95-99
+     - The IR path through Pause-IR and Exit2-IR, and Capture-IR straight to
+       Exit1-IR. An OpenOCD test with ``irscan -endstate IRPAUSE`` and
+       ``pathmove`` reaches it.
+   * - ``nd_port_monitor_early.v`` 184-188, 231-232
+     - A beat of an open descriptor dropped because the buffer is full (the
+       early-write corner in the known issues).
+   * - ``nd_trace_encoder_queue.v`` 95-96
+     - Drops added to the mark of a tail slot in a cycle without a take.
+   * - ``nd_trace_sink.v`` 496
+     - A write of ``SNK_RING_SIZE`` with byte 0 not strobed.
+   * - ``nd_trace_sink_axi.v`` 167-168
+     - The B response of a burst issued before a debug reset.
+   * - ``nd_port_monitor.v`` 965, ``nd_trace_encoder.v`` 269,
+       ``nd_trace_funnel.v`` 461, ``nd_trace_sink.v`` 437
+     - Saturation of the untracked, loss, funnel and sink word counters,
+       which needs a very long run or a counter forced close to its limit.
+
+Exclusions
+~~~~~~~~~~
+
+Each line of ``dv/coverage_exclusions.txt`` names a file, a line or line
+range and the reason. Only code that cannot be reached by design is
+excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lines
+     - Reason
+   * - ``nd_event_unit_crc.v`` 36-57
+     - ``crc_matrix`` is a constant function. It is called only for the
+       ``CrcOne`` and ``CrcTwo`` localparams, so it runs at elaboration and
+       never in simulation.
+   * - ``nd_port_regs.v`` 196
+     - ``default`` of the filter write decode. ``rb_addr[1:0]`` is always
+       zero because ``nd_config_regs`` aligns every access, and every
+       aligned offset up to ``ND_REG_FLT_ACTION`` has its own item.
+   * - ``nd_port_regs.v`` 328
+     - ``default`` of the filter read decode, for the same reason.
+
 Known issues
 ------------
 
@@ -714,11 +845,13 @@ with its reason.
        sink testbenches but not yet at the top level. The top-level check
        of ``settled`` per port after a global stop with traffic in the NoC
        is not written either.
-   * - ``make coverage`` has not yet been rerun with the cover points
-     - The last full run (99.6 % of lines, 98.0 % of branches) came before
-       the cover points were added and did not include the top-level bench.
-       Every cover point was seen hit in the unit runs, after
-       ``tap/trst_in_flight`` was added for the last one.
+   * - ``make coverage`` has not yet counted the system bench
+     - In the only full run the system bench did not build within the time
+       limit on a shared machine. The unit testbenches and the OpenOCD
+       bench reach 99.6 % of lines and 98.0 % of branches, with all 38 cover
+       points hit. The coverage options without counters in the testbench
+       code (``dv/coverage.vlt``) were checked on the funnel, stop network
+       and monitor benches only.
    * - ``make synth`` has no timing figures yet
      - The full-size hierarchical synthesis with the stock flow did not
        reach timing: after almost three hours it was still mapping modules.

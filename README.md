@@ -69,9 +69,11 @@ issues in `doc/verification.rst`. Software sees the register map through
 | `make synth` | full-size synthesis and timing with the stock OpenROAD flow (outside CI) |
 
 The test command is `.ci/run`, which installs what the flow needs (Debian
-packages `make`, `zlib1g-dev`, `python3` and `openocd`; Verilator, slang
-and Yosys come with the machine image) and runs `make lint`, `make elab`,
-`make test` and `make mutants`. `make model` needs the Debian package
+packages `make`, `g++`, `zlib1g-dev`, `python3` and `openocd`; Verilator,
+slang, Yosys, SymbiYosys, eqy and the solvers come with the machine image)
+and runs `make lint`, `make elab`, `make test`, `make coverage`,
+`make mutants` and `make formal` with `JOBS=$(nproc)`. Make runs two jobs
+unless `JOBS` is given. `make model` needs the Debian package
 `rumur`, and `make synth` the OpenROAD flow scripts and the IHP SG13G2 PDK
 (`FLOW_HOME`, `PDK_ROOT`).
 
@@ -83,7 +85,7 @@ and Yosys come with the machine image) and runs `make lint`, `make elab`,
 | Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports, 100,098 cycles, 1,925,805 handshakes | `make test` (`top/passthrough`) |
 | Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst 0.19 % with equal weights, 0.50 % with weights 1 to 4 (funnel testbench, not yet at the top level) | `make test` (`funnel/fair_equal`, `funnel/fair_weights`) |
 | Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any window at the default share, with a stall across a refill; 40 at share 40, 497 at share 512 (sink testbench, not yet at the top level) | `make test` (`sink/mem_refill_stall`, `sink/mem_share`) |
-| RTL line and branch coverage | 90 % | 99.6 % of lines, 98.0 % of branches over the unit testbenches and the OpenOCD test (system-bench runs not yet included) | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.6 % of lines, 98.0 % of branches, 38 of 38 cover points, over the unit testbenches and the OpenOCD test (system-bench runs not yet included) | `make coverage` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) | `make formal` |
 | Funnel proofs | proven | bounded only: service bound to depth 40, record accounting to depth 12; the full proofs stay undecided | `make formal` |
