@@ -729,11 +729,11 @@ We build once for both targets because the system bench dominates the
 build time, and ``make test``, ``make mutants`` and ``make formal`` each
 write to a build folder of their own (``build/test``, ``build/mutants``,
 ``build/formal``), while ``make coverage`` writes only to
-``build/coverage``. The counters cost little. With counters in the bench
-code as well, the funnel and stop network benches took 152 s of CPU time to
-build and run their 29 tests, against 122 s without coverage, and the runs
-alone took 4.4 s either way. These were measured with ``time`` around
-``dv/run_tests.py`` on a loaded machine.
+``build/coverage``. The counters cost little. The monitor bench took 131 s
+of CPU time to build with them and 119 s without, and eight of its random
+and corner tests took 2.3 s and 1.8 s of CPU time. These were measured with
+``time`` on a loaded machine, and the system bench was not measured this
+way.
 
 The counters are placed in ``rtl/`` and ``dv/checkers`` only, because
 ``dv/coverage.vlt`` turns coverage off for ``dv/tb``. With counters in the
@@ -741,8 +741,10 @@ testbench code as well, Verilator ran some of the bench's processes in a
 different order, and where two of them draw from ``$urandom`` in the same
 time step the stimulus differed from a build without coverage. For example,
 ``funnel/secure_withdraw`` seed 1 saw 3,392 secure drops without coverage and
-4,449 with counters in the bench. Without them it sees 3,392 again.
-``dv/mutants/run.py`` builds with the same options as ``make test``.
+4,449 with counters in the bench. Without them, the logs of all 29 funnel
+and stop network runs and of eight monitor runs are identical to those of a
+build without coverage. ``dv/mutants/run.py`` builds with the same options
+as ``make test``.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
