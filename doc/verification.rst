@@ -854,6 +854,12 @@ with its reason.
        points hit. The coverage options without counters in the testbench
        code (``dv/coverage.vlt``) were checked on the funnel, stop network
        and monitor benches only.
+   * - ``.ci/run`` has not been timed end to end
+     - Its only full run shared the eight cores with other builds (load
+       average 30 to 48). There ``make test`` took 62 minutes without the
+       system bench, whose build passed the one-hour limit of that time, and
+       the mutant builds passed their 900 s limit, so that run proves the
+       flow but not the half-hour aim. ``make lint`` took 45 s of CPU time.
    * - ``make synth`` has no timing figures yet
      - The full-size hierarchical synthesis with the stock flow did not
        reach timing: after almost three hours it was still mapping modules.
