@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -106,13 +107,18 @@ def run_row(row, build_root, build_timeout, run_timeout, keep, sweep=False):
     flist = os.path.join(work, "tb_%s.f" % unit)
     rewrite_flist(os.path.join("dv", "tb", "tb_%s.f" % unit), flist, copy_root)
     obj = os.path.join(work, "obj")
-    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS +
+    # same options as make test, so the test sees the stimulus it passed with
+    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS + run_tests.COVERAGE_FLAGS +
            ["-j", "2", "--top-module", "tb_" + unit, "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit])
     log.write(" ".join(cmd) + "\n")
     log.flush()
+    # own process group, so a time-out also stops the compilers that make started
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
     try:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, timeout=build_timeout)
+        rc = proc.wait(timeout=build_timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
         return "timeout", "build wall-clock time-out after %d s" % build_timeout, time.time() - start
     if rc != 0:
         return "build-error", "verilator exit %d, see %s" % (rc, os.path.relpath(log.name, ROOT)), time.time() - start
@@ -140,7 +146,8 @@ def run_test(binary, unit, name, seed, work, run_timeout):
         return "build-error", "test %s %s is not in %s.tests" % (name, seed, unit)
     run_dir = os.path.join(work, "run", "%s_%s" % (name, seed))
     os.makedirs(run_dir, exist_ok=True)
-    cmd = [binary, "+test=" + name, "+seed=" + seed, "+logdir=" + run_dir]
+    cmd = [binary, "+test=" + name, "+seed=" + seed, "+logdir=" + run_dir,
+           "+verilator+coverage+file+" + os.path.join(run_dir, "coverage.dat")]
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=run_timeout)
     except subprocess.TimeoutExpired:
