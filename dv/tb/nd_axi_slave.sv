@@ -46,8 +46,6 @@ module nd_axi_slave
     output logic        rlast
 );
 
-  localparam int MAX_WRITES = 8;
-
   typedef struct {
     cmd_t c;
     bit has_aw;
@@ -195,7 +193,7 @@ module nd_axi_slave
 
       // B
       if (bvalid && bready) bvalid <= 1'b0;
-      if (!bvalid || bready) begin
+      if ((!bvalid || bready) && !tgt_hold[INDEX]) begin
         int picks[$];
         picks.delete();
         foreach (writes[i]) begin
@@ -231,7 +229,7 @@ module nd_axi_slave
         if (rlast) reads.delete(cur_read);
         rvalid <= 1'b0;
       end
-      if (!rvalid || rready) begin
+      if ((!rvalid || rready) && !tgt_hold[INDEX]) begin
         int picks[$];
         picks.delete();
         foreach (reads[i]) begin
@@ -265,8 +263,8 @@ module nd_axi_slave
           if (writes[i].has_aw) with_aw++;
           if (writes[i].beats > 0) with_w++;
         end
-        aw_room <= with_aw < MAX_WRITES;
-        w_room <= with_w < MAX_WRITES;
+        aw_room <= with_aw < tgt_max_writes;
+        w_room <= with_w < tgt_max_writes;
       end
       ar_room <= reads.size() < cfg.max_reads;
       coupled <= cfg.coupled;
