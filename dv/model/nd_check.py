@@ -1156,6 +1156,9 @@ def main():
         compare_reads(chk, failures)
         check_stops(chk, failures)
         check_outputs(chk, failures)
+        if os.path.exists(os.path.join(args.logdir, "shell.log")):
+            import nd_shell_status
+            nd_shell_status.check(chk, failures)
         if chk.trace_present:
             trace = TraceChecker(chk)
             trace.run()

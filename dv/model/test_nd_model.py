@@ -767,5 +767,79 @@ class RandomTraffic(unittest.TestCase):
                 self.assertNotEqual(status, 0, "seed %d word %d bit %d undetected" % (seed, index, bit))
 
 
+class ShellStatusCheck(unittest.TestCase):
+    """A beat stop of port 8 alone with one step, status reads worked by hand."""
+
+    CMDS = [
+        "0 TEST hand 1",
+        "1 DBGEN 1",
+        "1 SPIDEN 0",
+        "3 RST DBG 1",
+        "16 APBW 0008 00000001 f 2 0",
+        "60 APBR 0140 0000feff 2 0",
+        "100 APBW 0104 00000100 f 2 0",
+        "110 APBW 0100 00000001 f 2 0",
+        "130 APBR 0124 00000100 2 0",
+        "132 APBR 0128 00000100 2 0",
+        "140 APBW 0108 00000100 f 2 0",
+        "150 APBW 0100 00000004 f 2 0",
+        "180 APBR 012c 00000000 2 0",
+        "182 APBR 0140 0000feff 2 0",
+        "184 APBR 2004 00000203 2 0",
+        "220 APBW 0100 00000002 f 2 0",
+        "230 APBR 0124 00000000 2 0",
+        "300 END",
+    ]
+    PORTS = [
+        "30 8 AR 01 00001000 00 3 1 2",
+        "40 8 AR 02 00001040 00 3 1 2",
+        "80 8 R 01 0000000000000001 0 1",
+        "90 8 R 02 0000000000000002 0 1",
+        "105 8 AR 03 00001080 00 3 1 2",
+        "145 8 R 03 0000000000000003 0 1",
+        "160 8 AR 04 000010c0 00 3 1 2",
+        "200 8 R 04 0000000000000004 0 1",
+    ]
+
+    def run_status(self, cmds, ports, waits=()):
+        with tempfile.TemporaryDirectory() as logdir:
+            for name, lines in (("cmds.log", cmds), ("ports.log", ports), ("shell.log", waits)):
+                with open(os.path.join(logdir, name), "w") as handle:
+                    handle.write("".join(line + "\n" for line in lines))
+            open(os.path.join(logdir, "trace.log"), "w").close()
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand", "--verbose"]
+            out = io.StringIO()
+            with redirect_stdout(out):
+                status = c.main()
+        return status, out.getvalue()
+
+    def test_pass(self):
+        status, out = self.run_status(self.CMDS, self.PORTS)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked shell status reads: 7", out)
+        self.assertIn("checked beat steps: 1", out)
+
+    def test_second_ar_in_one_step(self):
+        ports = sorted(self.PORTS + ["170 8 AR 05 00001100 00 3 1 2", "210 8 R 05 0000000000000005 0 1"],
+                       key=lambda line: int(line.split()[0]))
+        status, out = self.run_status(self.CMDS, ports)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("AR withheld", out)
+
+    def test_waiting_ar_passes(self):
+        # an AR raised downstream before the stop may still pass after it
+        ports = sorted(self.PORTS + ["112 8 AR 05 00001100 00 3 1 2", "125 8 R 05 0000000000000005 0 1"],
+                       key=lambda line: int(line.split()[0]))
+        status, out = self.run_status(self.CMDS, ports, ["108 8 WAIT 4", "112 8 WAIT 0"])
+        self.assertEqual(status, 0, out)
+
+    def test_quiescent_wrong(self):
+        cmds = list(self.CMDS)
+        cmds[5] = "60 APBR 0140 0000ffff 2 0"
+        status, out = self.run_status(cmds, self.PORTS)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("0140 = feff", out)
+
+
 if __name__ == "__main__":
     unittest.main()
