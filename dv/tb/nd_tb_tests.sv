@@ -1244,6 +1244,14 @@
           "two_triggers": test_two_triggers();
           "burst_stop_early_w": test_burst_stop_early_w();
           "filter_rewrite": test_filter_rewrite();
+          // corner cases
+          "target_256_reads": test_target_open(1'b0, 256);
+          "target_256_writes": test_target_open(1'b1, 256);
+          "target_255_reads": test_target_open(1'b0, 255);
+          "target_255_writes": test_target_open(1'b1, 255);
+          "beat_step_interleaved_r": test_beat_step_interleaved_r();
+          "stop_funnel_full": test_stop_funnel_full();
+          "global_stop_settled": test_global_stop_settled();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
