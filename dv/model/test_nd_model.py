@@ -432,6 +432,18 @@ class Records(unittest.TestCase):
         fourth = enc.build(d, enc.full_required(d), False, False)
         self.assertEqual((fourth.kind, fourth.tail, fourth.addr), (r.TYPE_COMPACT, 10, 0x40))
 
+    def test_full_after_loss_record(self):
+        # a full record, then two losses reported by a standalone loss record: the next record is full
+        enc = m.EncoderModel(1)
+        a, b = (txn(addr=0x40 * i, done=10 * i + 5) for i in range(2))
+        enc.enter(enc.build(a, enc.full_required(a), False, False), a)
+        enc.lose(2)
+        loss = r.Record(kind=r.TYPE_LOSS)
+        loss.time = 12
+        enc.enter(loss)
+        second = enc.build(b, enc.full_required(b), False, False)
+        self.assertEqual((second.kind, second.tail), (r.TYPE_FULL, 0))
+
 
 class Stream(unittest.TestCase):
     def test_round_trip_and_padding(self):
