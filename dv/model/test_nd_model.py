@@ -433,11 +433,11 @@ class Records(unittest.TestCase):
         self.assertEqual((fourth.kind, fourth.tail, fourth.addr), (r.TYPE_COMPACT, 10, 0x40))
 
     def test_full_after_loss_record(self):
-        # a full record, then two losses reported by a standalone loss record: the next record is full
+        # a full record, then a standalone loss record: the losses it reports came later, so the next
+        # record is full
         enc = m.EncoderModel(1)
         a, b = (txn(addr=0x40 * i, done=10 * i + 5) for i in range(2))
         enc.enter(enc.build(a, enc.full_required(a), False, False), a)
-        enc.lose(2)
         loss = r.Record(kind=r.TYPE_LOSS)
         loss.time = 12
         enc.enter(loss)
