@@ -38,7 +38,7 @@ model and proof runs (``make model``, ``make formal``).
        separate, and the wait bits show what is open. A commit waits for
        continue.
      - ``shell/stop_burst``, ``shell/stop_txn``, ``stop_network/latency``,
-       ``top/stop_latency``
+       ``top/stop_latency``, ``top/global_stop_settled``
    * - R3
      - Match flags are read in the lookup stage and written in the compare
        stage. Two back-to-back matching beats of one burst count twice, and a

@@ -119,7 +119,10 @@ Unit testbenches
    * - top
      - ``passthrough``, ``stop_latency``, ``e2e_trace``, ``resets``,
        ``secure``, ``two_triggers``, ``burst_stop_early_w``,
-       ``filter_rewrite``
+       ``filter_rewrite``, ``target_256_reads``, ``target_256_writes``,
+       ``target_255_reads``, ``target_255_writes``,
+       ``beat_step_interleaved_r``, ``stop_funnel_full``,
+       ``global_stop_settled``
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -135,7 +138,20 @@ Unit testbenches
        records with it. ``two_triggers`` matches on two ports in one cycle.
        ``burst_stop_early_w`` stops at burst granularity while write data
        leads its address. ``filter_rewrite`` rewrites and commits a filter
-       under traffic.
+       under traffic. In ``target_256_reads`` and ``target_256_writes`` all
+       eight initiators keep 32 transactions open at one target that holds
+       its responses, and ``RC_QUIESCENT``, ``RC_SETTLED`` and a transaction
+       step on that port are checked before and after the release. The
+       ``target_255_*`` variants keep one transaction fewer open, the limit
+       the specification states.
+       ``beat_step_interleaved_r`` steps an initiator port at beat
+       granularity while the R beats of its reads interleave, one AR per
+       step. ``stop_funnel_full`` stops the fabric from a filter while the
+       sink's memory port is stalled and the funnel is full, and checks that
+       records plus losses equal the matches once the memory is released.
+       ``global_stop_settled`` stops every port at transaction granularity
+       with commands inside the NoC and checks that only the ports that can
+       drain become settled.
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,
@@ -244,6 +260,24 @@ cmds.log
   initial levels are logged at cycle 1 (all resets 0 at cycle 1, released later).
 - MARK names a test phase (for example ``MARK weights_1_to_4``), so the model can check per phase.
 - END is the last line: the last cycle the bench ran.
+
+shell.log
+~~~~~~~~~
+
+Written only by the corner tests. Each line gives the request channels of a port whose downstream
+VALID is high and not accepted at that edge (bit 0 AW, bit 1 W, bit 2 AR), logged whenever the value
+changes:
+
+::
+
+    <cycle> <port> WAIT <bits>
+
+When the file is present, ``dv/model/nd_shell_status.py`` replays it with ports.log and cmds.log to
+predict the stopped, settled, step pending and quiescent bits and the wait bits of every port. It
+compares each read of ``RC_STOPPED``, ``RC_SETTLED``, ``RC_STEP_PENDING``, ``RC_QUIESCENT`` and
+``PORT_STATUS`` whose predicted value does not change in the six cycles before PREADY. It also checks
+that an AR passes a stopped port only when it was waiting or a step admits it, that a closing step
+admits no AR, and that a beat step admits one unit.
 
 trace.log
 ~~~~~~~~~
@@ -689,8 +723,7 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. The list is empty at present. These are the open points, each
-with its reason.
+fail on them. These are the open points, each with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -708,12 +741,15 @@ with its reason.
      - The top-level tests ``fairness`` and ``sink_share`` (16 saturated
        sources through the real encoders, and the sink port in memory mode
        against the DDR model) are not written yet.
-   * - Top-level corner cases not written yet
-     - A beat step on interleaved read IDs and a stop while the funnel is
-       full and the sink's memory is stalled are tested in the shell and
-       sink testbenches but not yet at the top level. The top-level check
-       of ``settled`` per port after a global stop with traffic in the NoC
-       is not written either.
+   * - ``top/target_256_reads`` and ``top/target_256_writes`` fail
+     - The shell's outstanding and pairing counters are 8 bits wide
+       (``COUNT_W``), so with 256 transactions open at a target port (eight
+       initiators with 32 each) the count wraps to zero. With 256 reads open
+       ``RC_QUIESCENT`` shows the port as quiescent, and with 256 writes
+       open ``PORT_STATUS`` shows no write outstanding. The limit of 255 in
+       the specification is below what the requirements allow at a target
+       port. ``target_255_reads`` and ``target_255_writes`` run the same
+       sequence at 255 and pass.
    * - ``make coverage`` has not yet been rerun with the cover points
      - The last full run (99.6 % of lines, 98.0 % of branches) came before
        the cover points were added and did not include the top-level bench.
