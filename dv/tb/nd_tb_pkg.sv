@@ -71,12 +71,12 @@ package nd_tb_pkg;
 
   init_cfg_t init_cfg[NUM_INIT];
   tgt_cfg_t tgt_cfg[NUM_TARGETS];
+  int unsigned noc_ready_pct = 80;
+  int unsigned noc_valid_pct = 85;
 
   // target response hold and write capacity, both off by default
   bit [NUM_TARGETS-1:0] tgt_hold = '0;
   int unsigned tgt_max_writes = 8;
-  int unsigned noc_ready_pct = 80;
-  int unsigned noc_valid_pct = 85;
 
   // hot range: a share of the chosen initiators' commands goes there while hot_on is set
   bit hot_on = 1'b0;

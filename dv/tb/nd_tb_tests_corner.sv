@@ -175,7 +175,9 @@
     // fill
     log_cmd("MARK fill");
     traffic_enable(1'b1);
-    for (int w = 0; w < 20000 && corner_commands(port) < total; w++) wait_cycles(1);
+    // AWs reach the target ahead of their data, so a write fill also waits for the last W burst
+    for (int w = 0; w < 20000 && (corner_commands(port) < total || (writes && wb_count[port] < total)); w++)
+      wait_cycles(1);
     wait_cycles(300);
     if (corner_open(port) != total) begin
       fail($sformatf("%0d transactions open at port %0d after the fill, expected %0d", corner_open(port), port,
@@ -349,7 +351,9 @@
     logic [31:0] fn_loss[P];
     logic [31:0] match_counts[P];
     int unsigned total_loss;
-    bit lossy;
+    int unsigned delivered_before;
+    int unsigned lost_before;
+    bit backed_up;
     int idx;
     max_cycles = 400000;
     traffic_default();
@@ -382,19 +386,32 @@
     program_filter(stop_at, 1, FC_EN | FC_ADDR_EN, lo, lo + 32'h3FF, 32'd1, 32'h1);
     commit_ports(commit_mask, 2000);
 
-    // The staging RAM fills first, then the funnel FIFOs, and then the encoders lose records.
+    // The staging RAM fills first and then the funnel backs up, which shows as FN_RECORDS standing
+    // still while the traced ports keep losing records.
     log_cmd("MARK fill");
     traffic_enable(1'b1);
-    lossy = 1'b0;
-    for (int w = 0; w < 300 && !lossy; w++) begin
-      wait_cycles(200);
+    backed_up = 1'b0;
+    delivered_before = 0;
+    lost_before = 0;
+    for (int w = 0; w < 300 && !backed_up; w++) begin
+      int unsigned delivered;
+      int unsigned lost;
+      wait_cycles(300);
+      delivered = 0;
+      lost = 0;
       foreach (traced[k]) begin
+        reg_read(ND_REG_FN_RECORDS + 16'(traced[k] * 4), value);
+        delivered += value;
         reg_read(ND_REG_FN_LOSS + 16'(traced[k] * 4), value);
-        if (value != 0) lossy = 1'b1;
+        lost += value;
       end
+      backed_up = delivered != 0 && delivered == delivered_before && lost > lost_before && lost_before != 0;
+      delivered_before = delivered;
+      lost_before = lost;
     end
-    if (!lossy) begin
-      fail("no record was lost with the sink's memory stalled");
+    if (!backed_up) begin
+      fail($sformatf("the funnel never backed up with the sink's memory stalled (%0d records delivered, %0d lost)",
+                     delivered_before, lost_before));
       return;
     end
     if (snk_w_cycles.size() != 0) fail($sformatf("%0d sink W beats on the stalled memory port", snk_w_cycles.size()));
