@@ -744,9 +744,9 @@ fail on them. These are the open points, each with its reason.
    * - ``top/target_256_reads`` and ``top/target_256_writes`` fail
      - The shell's outstanding and pairing counters are 8 bits wide
        (``COUNT_W``), so with 256 transactions open at a target port (eight
-       initiators with 32 each) the count wraps to zero. With 256 reads open
-       ``RC_QUIESCENT`` shows the port as quiescent, and with 256 writes
-       open ``PORT_STATUS`` shows no write outstanding. The limit of 255 in
+       initiators with 32 each) the count wraps to zero, and
+       ``RC_QUIESCENT`` shows the port as quiescent with 256 reads or 256
+       writes open. The limit of 255 in
        the specification is below what the requirements allow at a target
        port. ``target_255_reads`` and ``target_255_writes`` run the same
        sequence at 255 and pass.
