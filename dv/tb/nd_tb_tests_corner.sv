@@ -145,7 +145,6 @@
     int port;
     string kind;
     logic [31:0] quiet_want;
-    logic [31:0] value;
     longint unsigned commands_before;
     max_cycles = 200000;
     kind = writes ? "writes" : "reads";
