@@ -49,7 +49,6 @@ class Step:
         self.gran = gran
         self.unit_at = None
         self.unit_done = False
-        self.end = None
         self.handshakes = []
 
 
@@ -154,10 +153,7 @@ class ShellStatus:
         chk = self.chk
         state = PortState()
         windows = self.stop_windows(port)
-        steps_by_cycle = {}
-        for block, _, kind, _ in chk.stop_requests:
-            if kind == "step":
-                steps_by_cycle.setdefault(block, set())
+        step_cycles = {block for block, _, kind, _ in chk.stop_requests if kind == "step"}
         others = {block for block, _, kind, _ in chk.stop_requests if kind in ("stop", "continue")}
         effects = {}
         observed = {}
@@ -169,7 +165,7 @@ class ShellStatus:
         wanted = set()
         for cycle, _, _ in self.queries:
             wanted.update(range(cycle - READ_WINDOW, cycle + 1))
-        cycles = set(effects) | set(observed) | wanted | set(steps_by_cycle)
+        cycles = set(effects) | set(observed) | wanted | step_cycles
         for start, end in windows:
             cycles.update((start, end))
         step = None
@@ -195,16 +191,14 @@ class ShellStatus:
                     state.wait = value
             while window_index < len(windows) and windows[window_index][1] <= cycle:
                 window_index += 1
-                if step is not None:
-                    step.end = step.end or windows[window_index - 1][1]
-                    step = None
+                step = None
             stopped = window_index < len(windows) and windows[window_index][0] <= cycle
             if stopped and cycle == windows[window_index][0]:
                 latched = gran_of(value_at(self.gran[port], cycle - 1, 0))
                 step = None
 
             # step command of this cycle
-            if (cycle in steps_by_cycle and cycle not in others and stopped and windows[window_index][0] < cycle
+            if (cycle in step_cycles and cycle not in others and stopped and windows[window_index][0] < cycle
                     and step is None and (value_at(self.step_mask, cycle - 1, 0xFFFF) >> port) & 1
                     and chk.port_enabled(port, cycle - 1)):
                 new = gran_of(value_at(self.gran[port], cycle - 1, 0))
@@ -238,7 +232,6 @@ class ShellStatus:
             if step is not None:
                 ready = step.closing or (step.unit_done and (step.gran == GRAN_BEAT or step.unit_at < cycle))
                 if ready and state.settled_condition(step.gran):
-                    step.end = cycle + 1
                     if step.closing:
                         latched = latched_after
                     step = None
