@@ -258,6 +258,12 @@ come in the order the bench read them, which is oldest first as computed from th
 registers (the pointer reads are in cmds.log). The same word read through APB and TAP appears twice,
 once per via.
 
+The fairness tests in buffer mode also log ``SNK <index> <word64> <cycle>`` for every word the sink
+took from the funnel since its clear, with the pads the framing rule puts at block ends. Here
+``<index>`` counts words from the clear without wrapping and ``<cycle>`` (decimal, 0 for a pad) is the
+cycle the sink took the word. Their ``APB`` lines then carry the same unwrapped index, and the model
+decodes the ``SNK`` stream, comparing the ``APB`` words with it.
+
 Protocol model
 --------------
 The stop and step protocol of ``nd_shell`` was checked with a Murphi model,

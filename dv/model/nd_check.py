@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import nd_model as m  # noqa: E402
 import nd_records as r  # noqa: E402
+import nd_share  # noqa: E402
 
 NUM_PORTS = 16
 NUM_CLUSTERS = 4
@@ -244,6 +245,9 @@ class Checker:
                 fields = ["APB"] + fields
             self.trace_via.setdefault(fields[0], []).append((parse_int(fields[1]), parse_int(fields[2])))
         via = "MEM" if "MEM" in self.trace_via else "APB" if "APB" in self.trace_via else "TAP"
+        # the bench's log of every word the sink took, indexed from the clear without wrapping
+        if "SNK" in self.trace_via:
+            via = "SNK"
         self.trace_words = self.trace_via.get(via, [])
         self.trace_kind = via
         # an empty trace.log means the bench did not read the trace back
@@ -758,6 +762,8 @@ class TraceChecker:
         size = BUFFER_WORDS
         if chk.trace_kind == "MEM":
             size = max(1, (1 << chk.env.ring_size) // 8)
+        if chk.trace_kind == "SNK":
+            size = 1 << 48
         for via, other in chk.trace_via.items():
             if via == chk.trace_kind:
                 continue
@@ -1161,6 +1167,8 @@ def main():
             trace.run()
             failures.extend(trace.failures)
             check_funnel_counts(chk, trace, failures)
+        if args.test.startswith(("fairness_", "sink_share_")):
+            failures.extend(nd_share.check(chk, trace if chk.trace_present else None, args.test))
     except Mismatch as error:
         failures.append((error.cycle, error.expected, error.seen))
     paired = sum(len(p.completions) for p in chk.ports)

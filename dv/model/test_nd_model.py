@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import nd_check as c  # noqa: E402
 import nd_model as m  # noqa: E402
 import nd_records as r  # noqa: E402
+import nd_share  # noqa: E402
 
 
 class Env:
@@ -765,6 +766,43 @@ class RandomTraffic(unittest.TestCase):
                 bit = rng.randrange(64)
                 status, out = self.run_case(seed, (index, bit))
                 self.assertNotEqual(status, 0, "seed %d word %d bit %d undetected" % (seed, index, bit))
+
+
+class ShareWindows(unittest.TestCase):
+    """Sliding-window share of the sink port and the weight registers."""
+
+    class Log:
+        def __init__(self, beats, cmds):
+            self.port_lines = [[str(c), "snk", "W", "0", "ff", "0"] for c in beats]
+            self.cmd_lines = cmds
+            self.checked = {}
+
+        def count(self, what, n=1):
+            self.checked[what] = self.checked.get(what, 0) + n
+
+    def share_failures(self, beats, cmds=()):
+        failures = []
+        with redirect_stdout(io.StringIO()):
+            nd_share.check_share(self.Log(beats, list(cmds)), failures)
+        return failures
+
+    def test_default_share(self):
+        # 16 back to back, then one beat every 4.3 cycles: 256 in the busiest window
+        beats = list(range(16)) + [16 + (k * 1024) // 240 for k in range(2000)]
+        self.assertEqual(self.share_failures(beats), [])
+        self.assertEqual(len(self.share_failures(list(range(257)))), 1)
+
+    def test_written_share(self):
+        write = [["0", "APBW", "041c", "00000028", "f", "3", "0"]]
+        self.assertEqual(self.share_failures(list(range(10, 4000, 26)), write), [])
+        self.assertEqual(len(self.share_failures(list(range(10, 51)), write)), 1)
+        # an idle sink never tests the regulator
+        self.assertEqual(len(self.share_failures(list(range(10, 4000, 200)), write)), 1)
+
+    def test_weights(self):
+        writes = [["5", "APBW", "0204", "04030201", "f", "3", "0"], ["6", "APBW", "0208", "00000009", "1", "3", "0"]]
+        log = self.Log([], writes)
+        self.assertEqual(nd_share.weights(log), [1, 1, 1, 1, 1, 2, 3, 4, 9, 1, 1, 1, 1, 1, 1, 1])
 
 
 if __name__ == "__main__":

@@ -93,6 +93,7 @@ module nd_tb_ddr_port
                            bursts[w_index].c.len));
           if (wlast) begin
             bursts[w_index].ready_at = cycle_count + 4;
+            if (ddr_b_delay_max != 0) bursts[w_index].ready_at += int'(next_random() % (ddr_b_delay_max + 1));
             w_index++;
           end
         end

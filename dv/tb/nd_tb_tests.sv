@@ -1244,6 +1244,12 @@
           "two_triggers": test_two_triggers();
           "burst_stop_early_w": test_burst_stop_early_w();
           "filter_rewrite": test_filter_rewrite();
+          // fairness and sink share
+          "fairness_equal": test_fairness_buffer(1'b0);
+          "fairness_weights": test_fairness_buffer(1'b1);
+          "fairness_mem": test_fairness_mem();
+          "sink_share_default": test_sink_share(1'b0);
+          "sink_share_other": test_sink_share(1'b1);
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end

@@ -9,4 +9,5 @@ dv/tb/nd_tb_ddr_port.sv
 dv/tb/nd_tb_system.sv
 dv/tb/nd_apb_master.sv
 dv/tb/nd_jtag_driver.sv
+dv/tb/nd_tb_share_probe.sv
 dv/tb/tb_top.sv

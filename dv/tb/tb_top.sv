@@ -601,5 +601,6 @@ module tb_top;
 
 `include "nd_tb_checks.sv"
 `include "nd_tb_tests.sv"
+`include "nd_tb_tests_share.sv"
 
 endmodule

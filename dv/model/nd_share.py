@@ -1,0 +1,196 @@
+"""Funnel fairness and sink share of the top-level trace tests, measured on the decoded stream."""
+
+import os
+
+import nd_records as r
+
+NUM_PORTS = 16
+FAIR_WINDOW = 8192
+FAIR_TOLERANCE = 0.05
+FAIR_MIN_RECORDS = 20
+SHARE_WINDOW = 1024
+SHARE_RESET = 256
+REG_FN_WEIGHT = 0x0200
+REG_SNK_SHARE = 0x041C
+
+
+def register_writes(chk, base, count):
+    """(cycle, index, data, strobes) of every APB write to count registers from base."""
+    writes = []
+    for fields in chk.cmd_lines:
+        if len(fields) < 5 or fields[1] != "APBW":
+            continue
+        addr = int(fields[2], 16)
+        if base <= addr < base + 4 * count:
+            writes.append((int(fields[0]), (addr - base) // 4, int(fields[3], 16), int(fields[4], 16)))
+    return writes
+
+
+def weights(chk):
+    value = [1] * NUM_PORTS
+    for _, index, data, strobes in register_writes(chk, REG_FN_WEIGHT, NUM_PORTS // 4):
+        for lane in range(4):
+            if (strobes >> lane) & 1:
+                value[4 * index + lane] = (data >> (8 * lane)) & 0xFF
+    return [w if w else 1 for w in value]
+
+
+def marks(chk, name):
+    return [int(f[0]) for f in chk.cmd_lines if len(f) >= 3 and f[1] == "MARK" and f[2] == name]
+
+
+def sink_beats(chk):
+    """Cycles of the W handshakes on the sink port, in order."""
+    return [int(f[0]) for f in chk.port_lines if len(f) >= 3 and f[1] == "snk" and f[2] == "W"]
+
+
+def delivery_cycles(chk):
+    """Word index to the cycle the word reached the sink (buffer mode) or memory (memory mode)."""
+    if chk.trace_kind == "MEM":
+        return dict(enumerate(sink_beats(chk)))
+    cycles = {}
+    with open(os.path.join(chk.logdir, "trace.log")) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 4 and fields[0] == "SNK":
+                cycles[int(fields[1], 16)] = int(fields[3])
+    return cycles
+
+
+def check_fairness(chk, failures):
+    if chk.trace_kind not in ("SNK", "MEM"):
+        failures.append((0, "the whole stream at the sink or in the ring", "trace read only through %s" % chk.trace_kind))
+        return
+    words = chk.trace_words
+    stream = r.decode_stream([w for _, w in words], start_index=words[0][0])
+    cycles = delivery_cycles(chk)
+    starts = marks(chk, "fair_from")
+    ends = marks(chk, "fair_to")
+    if len(starts) != 1 or len(ends) != 1 or ends[0] - starts[0] < FAIR_WINDOW:
+        failures.append((0, "one measured interval of at least one window", "marks %s to %s" % (starts, ends)))
+        return
+    start, span = starts[0], ends[0] - starts[0]
+    weight = weights(chk)
+    weight_sum = sum(weight)
+
+    # per-cycle arrivals of transaction records, then prefix sums
+    prefix = [[0] * (span + 1) for _ in range(NUM_PORTS)]
+    lengths = {}
+    kinds = {}
+    for record in stream.records:
+        lengths[record.nwords()] = lengths.get(record.nwords(), 0) + 1
+        kinds[record.kind] = kinds.get(record.kind, 0) + 1
+        if record.kind not in (r.TYPE_COMPACT, r.TYPE_FULL):
+            continue
+        if record.index not in cycles:
+            failures.append((0, "a delivery cycle for stream word %d" % record.index, "none logged"))
+            return
+        offset = cycles[record.index] - start
+        if 0 <= offset < span:
+            prefix[record.port][offset + 1] += 1
+    for port in range(NUM_PORTS):
+        row = prefix[port]
+        for k in range(1, span + 1):
+            row[k] += row[k - 1]
+
+    worst = 0.0
+    worst_at = None
+    fewest = None
+    checked = 0
+    first_fail = None
+    for t in range(0, span - FAIR_WINDOW + 1):
+        got = [prefix[p][t + FAIR_WINDOW] - prefix[p][t] for p in range(NUM_PORTS)]
+        total = sum(got)
+        for port in range(NUM_PORTS):
+            expected = total * weight[port] / weight_sum
+            deviation = abs(got[port] - expected) / expected if expected else 1.0
+            checked += 1
+            if deviation > worst:
+                worst, worst_at = deviation, (start + t, port)
+            if fewest is None or got[port] < fewest:
+                fewest = got[port]
+            if first_fail is None and (deviation > FAIR_TOLERANCE or got[port] < FAIR_MIN_RECORDS):
+                first_fail = (start + t, "source %d (weight %d) %.1f records in the window from cycle %d, "
+                              "at least %d and within %.0f %%" % (port, weight[port], expected, start + t,
+                                                                 FAIR_MIN_RECORDS, 100 * FAIR_TOLERANCE),
+                              "%d" % got[port])
+    print("fairness: %d source windows of %d cycles checked, worst deviation %.2f%% of the weight share "
+          "(source %d, window from cycle %d), fewest records of a source in a window %d"
+          % (checked, FAIR_WINDOW, 100 * worst, worst_at[1], worst_at[0], fewest))
+    print("fairness: weights %s, windows by %s" % (
+        " ".join(str(w) for w in weight),
+        "W handshake of the header in the ring" if chk.trace_kind == "MEM" else "cycle the sink took the header"))
+    print("records: %d compact, %d full, %d loss; %s" % (
+        kinds.get(r.TYPE_COMPACT, 0), kinds.get(r.TYPE_FULL, 0), kinds.get(r.TYPE_LOSS, 0),
+        ", ".join("%d of %d words" % (lengths[n], n) for n in sorted(lengths))))
+    if first_fail:
+        failures.append(first_fail)
+    chk.count("fairness windows", checked)
+
+
+def check_share(chk, failures):
+    beats = sink_beats(chk)
+    writes = register_writes(chk, REG_SNK_SHARE, 1)
+    share = SHARE_RESET
+    for _, _, data, strobes in writes:
+        if strobes & 1:
+            share = (share & ~0xFF) | (data & 0xFF)
+        if strobes & 2:
+            share = (share & 0xFF) | (data & 0x700)
+    if writes and beats and writes[-1][0] >= beats[0]:
+        failures.append((writes[-1][0], "SNK_SHARE written before the first W beat", "written later"))
+        return
+    if share >= SHARE_WINDOW:
+        failures.append((0, "a share below %d" % SHARE_WINDOW, "%d turns the regulator off" % share))
+        return
+    limit = max(2, share)
+    sustained = limit - max(1, limit // 16)
+    most = 0
+    most_at = 0
+    first = 0
+    for last, cycle in enumerate(beats):
+        while cycle - beats[first] >= SHARE_WINDOW:
+            first += 1
+        if last - first + 1 > most:
+            most, most_at = last - first + 1, beats[first]
+    stalls = marks(chk, "stall")
+    print("sink share %d: %d W beats, most in any %d-cycle window %d (%.1f %%), %d stalls" % (
+        share, len(beats), SHARE_WINDOW, most, 100.0 * most / SHARE_WINDOW, len(stalls)))
+    chk.count("sink W beats", len(beats))
+    if most > limit:
+        failures.append((most_at, "at most %d W beats in the window from cycle %d" % (limit, most_at), "%d" % most))
+    elif most < sustained:
+        failures.append((0, "the sink reaching its sustained %d beats in some window" % sustained,
+                         "at most %d, so the regulator was never the limit" % most))
+
+
+def check_accounting(trace, failures):
+    if trace.failures:
+        return
+    if not trace.complete:
+        failures.append((0, "the whole stream from the first word", "an incomplete stream"))
+        return
+    records = losses = 0
+    for port in range(NUM_PORTS):
+        low, high = trace.traced[port]
+        total = trace.records[port] + trace.loss_total[port]
+        records += trace.records[port]
+        losses += trace.loss_total[port]
+        if not low <= total <= high:
+            failures.append((0, "port %d records %d + losses %d in the traced range %d..%d" % (
+                port, trace.records[port], trace.loss_total[port], low, high), "%d" % total))
+    print("accounting: %d transaction records and %d losses in the stream, each port within its traced range"
+          % (records, losses))
+
+
+def check(chk, trace, test):
+    """Failures of the fairness or share test; trace is the model's trace checker of the run."""
+    failures = []
+    if trace is None:
+        return [(0, "a trace stream", "none in trace.log")]
+    if test.startswith("fairness_"):
+        check_fairness(chk, failures)
+    if chk.trace_kind == "MEM":
+        check_share(chk, failures)
+    check_accounting(trace, failures)
+    return failures
