@@ -668,8 +668,11 @@ class EncoderModel:
     def enter(self, record, txn=None):
         """Update the bases for a record that entered the funnel."""
         if record.kind == rec.TYPE_LOSS:
+            # a loss record means a loss since the last full record, so the next one is full
             self.time_base = record.time
             self.pending_loss = 0
+            self.need_full = True
+            self.addr_known = False
             return
         self.time_base = self.clock(txn.done) & TIME_MASK
         if not record.redacted:

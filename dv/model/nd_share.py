@@ -71,30 +71,45 @@ def check_fairness(chk, failures):
         return
     start, span = starts[0], ends[0] - starts[0]
     weight = weights(chk)
-    weight_sum = sum(weight)
 
-    # per-cycle arrivals of transaction records, then prefix sums
-    prefix = [[0] * (span + 1) for _ in range(NUM_PORTS)]
     lengths = {}
     kinds = {}
+    arrivals = []
     for record in stream.records:
         lengths[record.nwords()] = lengths.get(record.nwords(), 0) + 1
         kinds[record.kind] = kinds.get(record.kind, 0) + 1
-        if record.kind not in (r.TYPE_COMPACT, r.TYPE_FULL):
-            continue
         if record.index not in cycles:
             failures.append((0, "a delivery cycle for stream word %d" % record.index, "none logged"))
             return
-        offset = cycles[record.index] - start
-        if 0 <= offset < span:
-            prefix[record.port][offset + 1] += 1
+        arrivals.append((cycles[record.index], record.port, record.kind))
+
+    # The target is stated for transaction records. The funnel shares all records, loss records
+    # included, so we measure both and hold each to the tolerance.
+    by = "W handshake of the header in the ring" if chk.trace_kind == "MEM" else "cycle the sink took the header"
+    print("fairness: weights %s, windows by %s" % (" ".join(str(w) for w in weight), by))
+    for name, types in (("transaction records", (r.TYPE_COMPACT, r.TYPE_FULL)),
+                        ("all records", (r.TYPE_COMPACT, r.TYPE_FULL, r.TYPE_LOSS))):
+        picked = [(cycle, port) for cycle, port, kind in arrivals if kind in types]
+        window_share(chk, name, picked, start, span, weight, failures)
+    print("records: %d compact, %d full, %d loss; %s" % (
+        kinds.get(r.TYPE_COMPACT, 0), kinds.get(r.TYPE_FULL, 0), kinds.get(r.TYPE_LOSS, 0),
+        ", ".join("%d of %d words" % (lengths[n], n) for n in sorted(lengths))))
+
+
+def window_share(chk, name, arrivals, start, span, weight, failures):
+    """Every source's count in every window of the measured span against its weight share."""
+    weight_sum = sum(weight)
+    prefix = [[0] * (span + 1) for _ in range(NUM_PORTS)]
+    for cycle, port in arrivals:
+        if 0 <= cycle - start < span:
+            prefix[port][cycle - start + 1] += 1
     for port in range(NUM_PORTS):
         row = prefix[port]
         for k in range(1, span + 1):
             row[k] += row[k - 1]
 
     worst = 0.0
-    worst_at = None
+    worst_at = (start, 0)
     fewest = None
     checked = 0
     first_fail = None
@@ -110,22 +125,16 @@ def check_fairness(chk, failures):
             if fewest is None or got[port] < fewest:
                 fewest = got[port]
             if first_fail is None and (deviation > FAIR_TOLERANCE or got[port] < FAIR_MIN_RECORDS):
-                first_fail = (start + t, "source %d (weight %d) %.1f records in the window from cycle %d, "
-                              "at least %d and within %.0f %%" % (port, weight[port], expected, start + t,
+                first_fail = (start + t, "source %d (weight %d) %.1f %s in the window from cycle %d, "
+                              "at least %d and within %.0f %%" % (port, weight[port], expected, name, start + t,
                                                                  FAIR_MIN_RECORDS, 100 * FAIR_TOLERANCE),
                               "%d" % got[port])
-    print("fairness: %d source windows of %d cycles checked, worst deviation %.2f%% of the weight share "
-          "(source %d, window from cycle %d), fewest records of a source in a window %d"
-          % (checked, FAIR_WINDOW, 100 * worst, worst_at[1], worst_at[0], fewest))
-    print("fairness: weights %s, windows by %s" % (
-        " ".join(str(w) for w in weight),
-        "W handshake of the header in the ring" if chk.trace_kind == "MEM" else "cycle the sink took the header"))
-    print("records: %d compact, %d full, %d loss; %s" % (
-        kinds.get(r.TYPE_COMPACT, 0), kinds.get(r.TYPE_FULL, 0), kinds.get(r.TYPE_LOSS, 0),
-        ", ".join("%d of %d words" % (lengths[n], n) for n in sorted(lengths))))
+    print("fairness of %s: %d source windows of %d cycles checked, worst deviation %.2f%% of the weight share "
+          "(source %d, window from cycle %d), fewest in a window %d"
+          % (name, checked, FAIR_WINDOW, 100 * worst, worst_at[1], worst_at[0], fewest))
     if first_fail:
         failures.append(first_fail)
-    chk.count("fairness windows", checked)
+    chk.count("fairness windows of %s" % name, checked)
 
 
 def check_share(chk, failures):

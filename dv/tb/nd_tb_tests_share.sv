@@ -19,23 +19,30 @@
   // ------------------------------------------------------------------
   // shared steps
 
-  // short bursts from every initiator to every target, far more completions than the funnel can carry
+  // Initiator i talks only to target i with 64 IDs and nothing waits on a READY. We keep the NoC
+  // free of ID ordering stalls because a port with 16 cycles between completions sends a standalone
+  // loss record, which takes a turn that a transaction record would have used.
   task automatic traffic_saturate();
     traffic_default();
     for (int i = 0; i < NUM_INIT; i++) begin
-      init_cfg[i].gen_pct = 60;
-      init_cfg[i].max_len = 4;
-      init_cfg[i].valid_pct = 90;
-      init_cfg[i].bready_pct = 95;
-      init_cfg[i].rready_pct = 95;
+      init_cfg[i].gen_pct = 50;
+      init_cfg[i].max_len = 2;
+      init_cfg[i].valid_pct = 100;
+      init_cfg[i].bready_pct = 100;
+      init_cfg[i].rready_pct = 100;
+      init_cfg[i].target_mask = 8'(1 << i);
+      init_cfg[i].id_mask = 6'h3F;
       init_cfg[i].secure_pct = 0;
     end
     for (int t = 0; t < NUM_TARGETS; t++) begin
-      tgt_cfg[t].ready_pct = 90;
-      tgt_cfg[t].rvalid_pct = 90;
-      tgt_cfg[t].bvalid_pct = 90;
-      tgt_cfg[t].latency = 2 + (t % 4);
+      tgt_cfg[t].ready_pct = 100;
+      tgt_cfg[t].rvalid_pct = 100;
+      tgt_cfg[t].bvalid_pct = 100;
+      tgt_cfg[t].max_reads = 16;
+      tgt_cfg[t].latency = 2;
     end
+    noc_ready_pct = 100;
+    noc_valid_pct = 100;
   endtask
 
   // filter 0 of every port matches everything and traces, data capture on a random half
