@@ -119,7 +119,8 @@ Unit testbenches
    * - top
      - ``passthrough``, ``stop_latency``, ``e2e_trace``, ``resets``,
        ``secure``, ``two_triggers``, ``burst_stop_early_w``,
-       ``filter_rewrite``
+       ``filter_rewrite``, ``fairness_equal``, ``fairness_weights``,
+       ``fairness_mem``, ``sink_share_default``, ``sink_share_other``
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -135,7 +136,17 @@ Unit testbenches
        records with it. ``two_triggers`` matches on two ports in one cycle.
        ``burst_stop_early_w`` stops at burst granularity while write data
        leads its address. ``filter_rewrite`` rewrites and commits a filter
-       under traffic.
+       under traffic. The ``fairness_*`` tests saturate all 16 sources
+       (every port traces every transaction, and every FN_LOSS must grow
+       while the windows are measured) and check each source's share of
+       delivered records in every 8,192-cycle window against its weight
+       share, within 5 % and with at least 20 records. They run buffer mode
+       with equal weights and weights 1 to 4, and memory mode with equal
+       weights at a share of 512. The ``sink_share_*`` tests write the ring
+       against the DDR model with random AWREADY, WREADY and B delays and
+       three stalls of 1,100 to 2,000 cycles with WVALID raised, and count
+       the W beats in every sliding 1,024-cycle window at the default share
+       and at 500 or 100 (by seed).
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,
@@ -263,6 +274,14 @@ took from the funnel since its clear, with the pads the framing rule puts at blo
 ``<index>`` counts words from the clear without wrapping and ``<cycle>`` (decimal, 0 for a pad) is the
 cycle the sink took the word. Their ``APB`` lines then carry the same unwrapped index, and the model
 decodes the ``SNK`` stream, comparing the ``APB`` words with it.
+
+We need this log because the buffer holds 4,096 words, which is half a fairness window when the sink
+takes a word every cycle. The records carry only completion times, so nothing read back from the
+buffer can place a record in a window of delivery cycles. The log is taken by a probe bound to the
+sink's funnel input (``dv/tb/nd_tb_share_probe.sv``), and the bench trusts it only after it has
+framed it into exactly SNK_WORDS words, found SNK_WRPTR and every FN_RECORDS in agreement and read
+the last 4,096 words back through APB unchanged. In memory mode no probe is used: a record is placed
+by the W handshake of its header beat on the sink port.
 
 Protocol model
 --------------
