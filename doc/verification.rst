@@ -122,7 +122,8 @@ Unit testbenches
        ``filter_rewrite``, ``target_256_reads``, ``target_256_writes``,
        ``target_255_reads``, ``target_255_writes``,
        ``beat_step_interleaved_r``, ``stop_funnel_full``,
-       ``global_stop_settled``
+       ``global_stop_settled``, ``fairness_equal``, ``fairness_weights``,
+       ``fairness_mem``, ``sink_share_default``, ``sink_share_other``
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -152,6 +153,17 @@ Unit testbenches
        ``global_stop_settled`` stops every port at transaction granularity
        with commands inside the NoC and checks that only the ports that can
        drain become settled.
+       under traffic. The ``fairness_*`` tests saturate all 16 sources
+       (every port traces every transaction, and every FN_LOSS must grow
+       while the windows are measured) and check each source's share of
+       delivered records in every 8,192-cycle window against its weight
+       share, within 5 % and with at least 20 records. They run buffer mode
+       with equal weights and weights 1 to 4, and memory mode with equal
+       weights at a share of 512. The ``sink_share_*`` tests write the ring
+       against the DDR model with random AWREADY, WREADY and B delays and
+       three stalls of 1,100 to 2,000 cycles with WVALID raised, and count
+       the W beats in every sliding 1,024-cycle window at the default share
+       and at 500 or 100 (by seed).
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,
@@ -291,6 +303,20 @@ trace.log
 come in the order the bench read them, which is oldest first as computed from the sink's pointer
 registers (the pointer reads are in cmds.log). The same word read through APB and TAP appears twice,
 once per via.
+
+The fairness tests in buffer mode also log ``SNK <index> <word64> <cycle>`` for every word the sink
+took from the funnel since its clear, with the pads the framing rule puts at block ends. Here
+``<index>`` counts words from the clear without wrapping and ``<cycle>`` (decimal, 0 for a pad) is the
+cycle the sink took the word. Their ``APB`` lines then carry the same unwrapped index, and the model
+decodes the ``SNK`` stream, comparing the ``APB`` words with it.
+
+We need this log because the buffer holds 4,096 words, which is half a fairness window when the sink
+takes a word every cycle. The records carry only completion times, so nothing read back from the
+buffer can place a record in a window of delivery cycles. The log is taken by a probe bound to the
+sink's funnel input (``dv/tb/nd_tb_share_probe.sv``), and the bench trusts it only after it has
+framed it into exactly SNK_WORDS words, found SNK_WRPTR and every FN_RECORDS in agreement and read
+the last 4,096 words back through APB unchanged. In memory mode no probe is used: a record is placed
+by the W handshake of its header beat on the sink port.
 
 Protocol model
 --------------

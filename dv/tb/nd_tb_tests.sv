@@ -1252,6 +1252,12 @@
           "beat_step_interleaved_r": test_beat_step_interleaved_r();
           "stop_funnel_full": test_stop_funnel_full();
           "global_stop_settled": test_global_stop_settled();
+          // fairness and sink share
+          "fairness_equal": test_fairness_buffer(1'b0);
+          "fairness_weights": test_fairness_buffer(1'b1);
+          "fairness_mem": test_fairness_mem();
+          "sink_share_default": test_sink_share(1'b0);
+          "sink_share_other": test_sink_share(1'b1);
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
