@@ -41,5 +41,11 @@ formal:
 synth:
 	bash syn/run_synth.sh $(BUILD)/synth
 
+# Gate-level checks of the two-port netlist, outside CI. GATES_NETLIST can name a
+# netlist of that size, and without it the stock flow synthesizes one first.
+.PHONY: gates
+gates:
+	bash dv/gates/run.sh $(BUILD)/gates
+
 clean:
 	rm -rf $(BUILD)

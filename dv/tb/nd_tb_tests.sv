@@ -118,7 +118,7 @@
       init_cfg[i].enable = 1'b0;
       init_cfg[i].gen_pct = 20;
       init_cfg[i].write_pct = 50;
-      init_cfg[i].max_out = 32;
+      init_cfg[i].max_out = OUTSTANDING;
       init_cfg[i].max_len = 32;
       init_cfg[i].early_bursts = (i % 3);
       init_cfg[i].valid_pct = 70;
@@ -217,7 +217,7 @@
   // stop_latency: command-match filters with the stop action under random traffic
 
   task automatic test_stop_latency();
-    int rounds = 12;
+    int rounds = (4 * P < 12) ? 4 * P : 12;  // four filters per port
     int used[P];
     int round_port[$];
     int round_filter[$];
@@ -418,7 +418,7 @@
     u_jtag.idle(TAP_IDLE);
 
     // one address filter with trace on an initiator port, first data beat in records
-    e2e_port = $urandom_range(7);
+    e2e_port = $urandom_range((P < 8 ? P : 8) - 1);
     e2e_lo = 32'h0000_0000 + 32'h0000_0800;
     e2e_hi = 32'h0000_17FF;
     reg_write(ND_REG_DBG_CTRL, 32'h1);

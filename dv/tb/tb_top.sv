@@ -1,10 +1,13 @@
 // Top-level testbench of nd_fabric_debug
 `timescale 1ps / 1ps
 
-module tb_top;
+module tb_top
   import nd_tb_pkg::*;
+#(
+    parameter int P = 16,
+    parameter int OUTSTANDING = 32
+);
 
-  localparam int P = 16;
   localparam int CLUSTERS = 4;
   localparam int CLK_HALF_PS = 5208;
   localparam int STOP_LATENCY = 6;
@@ -473,12 +476,17 @@ module tb_top;
       .tdo_en(tdo_en)
   );
 
+  // a netlist has its sizes built in
+`ifdef ND_GATES
+  nd_fabric_debug u_dut (
+`else
   nd_fabric_debug #(
       .NUM_PORTS(P),
-      .NUM_OUTSTANDING(32),
+      .NUM_OUTSTANDING(OUTSTANDING),
       .WAHEAD_BEATS(256),
       .NUM_CLUSTERS(CLUSTERS)
   ) u_dut (
+`endif
       .clk(clk),
       .dbg_rst_n(dbg_rst_n),
       .fn_rst_n(fn_rst_n),

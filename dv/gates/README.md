@@ -1,0 +1,69 @@
+# Gate-level checks
+
+`make gates` checks a synthesized netlist of nd_fabric_debug at reduced size
+(NUM_PORTS=2, NUM_OUTSTANDING=4, WAHEAD_BEATS=256). It runs outside CI, because
+synthesis and a netlist build take too long there. The same target also runs
+the sink unit tests on the RTL with the SRAM macro branch of `nd_ram_sp`
+selected.
+
+## Netlist
+
+By default `dv/gates/synth.sh` runs the synthesis step of the stock flow with
+`syn/config.mk` and the reduced sizes passed as `VERILOG_TOP_PARAMS`, and the
+checks use `results/ihp-sg13g2/nd_fabric_debug/base/1_2_yosys.v`. A netlist from
+layout can be given instead:
+
+```
+make gates GATES_NETLIST=/path/to/nd_fabric_debug.v
+```
+
+It must have the same sizes, because both benches below are built for two
+ports. WAHEAD_BEATS stays at 256 until smaller early-write buffers elaborate.
+
+## SRAM model
+
+The trace buffer is two `RM_IHPSG13_1P_2048x64_c2_bm_bist` macros. The PDK's
+Verilog is used only for its pin names, and `RM_IHPSG13_1P_2048x64_c2_bm_bist.v`
+here is our own behavioural model of the protocol in the datasheet.
+
+| A_MEN | A_WEN | A_REN | Operation |
+|-------|-------|-------|-----------|
+| 0 | x | x | none, A_DOUT holds |
+| 1 | 0 | 0 | none, A_DOUT holds |
+| 1 | 0 | 1 | read, A_DOUT takes the word after the edge |
+| 1 | 1 | 0 | write under the bit mask A_BM, A_DOUT holds |
+| 1 | 1 | 1 | write-through, A_DOUT takes the merged word |
+
+The array starts unknown. The model prints a line starting with `SRAM ERROR`
+when A_BIST_EN is not low, A_DLY is not high, an enable is unknown at a clock
+edge, or an access has an unknown address. Every runner here fails a run that
+prints such a line. An unknown enable or address also makes A_DOUT unknown, and
+an unknown write address poisons the whole array, so that a later read shows
+it. BIST mode is not modelled.
+
+## Checks
+
+| Check | Tool | Passes when |
+|-------|------|-------------|
+| Sink tests on the macro model (`sink_macro.py`) | Verilator, RTL with `ND_SG13G2_MACRO` | every case of `dv/tests/cases/sink.tests` passes |
+| Top-level tests on the netlist (`top_gates.py`) | Verilator, netlist flattened with the cells' Liberty functions | `stop_latency` and `e2e_trace`, seeds 1 and 2, pass in the bench and in `dv/model/nd_check.py` |
+| Reset from X (`tb_xreset.v`) | Icarus Verilog with the PDK's cell models and `-gno-specify` | no control output is X or Z from the fourth cycle in reset to 64 cycles after release |
+
+For the top-level tests, `tb_top` takes the parameters `P` and `OUTSTANDING`.
+At `P=2` the debug block sits on system ports 0 and 1 (initiators 0 and 1), and
+`nd_tb_system` joins the other 14 ports by wires. Each initiator keeps at most
+`OUTSTANDING` transactions open, so the monitor tables never overflow and the
+reference model, which is sized for 32, predicts the same results. The define
+`ND_GATES` instantiates the netlist without parameters.
+
+The same tests can be run on the RTL at two ports, which is a quick way to tell
+a bench problem from a netlist problem:
+
+```
+python3 dv/gates/top_gates.py --build build/gates/rtl2
+```
+
+In the reset check the inputs are idle: no VALID, every READY high, APB idle,
+TMS high with TCK running, `dbgen` high and the other system inputs low. The
+checked outputs are every VALID and READY of both ports and of the sink's
+memory port, `pready`, `pslverr`, `halt_req`, `irq`, `fn_rst_req` and `tdo_en`.
