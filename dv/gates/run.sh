@@ -56,7 +56,8 @@ fi
 
 if [ -n "$netlist" ]; then
   yosys -q -p "read_liberty -lib $cell_lib; read_liberty -lib $sram_lib; read_verilog $netlist;
-    hierarchy -check -top nd_fabric_debug; flatten; tee -o $work/cells.txt stat" > /dev/null 2>&1
+    hierarchy -check -top nd_fabric_debug; setattr -mod -unset keep_hierarchy; flatten;
+    delete t:\$scopeinfo; tee -o $work/cells.txt stat" > /dev/null 2>&1
   cells=$(awk '/cells$/ {print $1; exit} /Number of cells:/ {print $NF; exit}' "$work/cells.txt" 2>/dev/null)
   echo "netlist $netlist, ${cells:-unknown} cells"
   if [ -z "$cells" ]; then note FAIL "cell count of $netlist"; fi

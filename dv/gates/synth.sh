@@ -17,5 +17,8 @@ ND_VERILOG_FILES=$(grep -v '^+' "$root/rtl/nd_fabric_debug.f" | sed "s#^#$root/#
 export ND_VERILOG_FILES
 
 cd "$work"
+# Only the Yosys netlist is made. The flow's next step reads the SDC into
+# OpenROAD, which is not needed for simulation.
 make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  NUM_CORES="${NUM_CORES:-2}" VERILOG_TOP_PARAMS="$params" synth
+  NUM_CORES="${NUM_CORES:-2}" VERILOG_TOP_PARAMS="$params" \
+  "$work/results/ihp-sg13g2/nd_fabric_debug/base/1_2_yosys.v"

@@ -205,11 +205,13 @@ module tb_xreset;
 
   task show;
     input [8*12-1:0] name;
-    input [63:0] value;
+    input [15:0] value;
     input integer width;
+    integer i;
     begin
-      $display("  %0s = %b%0s", name, value[15:0] & ((64'd1 << width) - 1),
-               (^(value[15:0] & ((64'd1 << width) - 1)) === 1'bx) ? "  UNKNOWN" : "");
+      $write("  %0s = ", name);
+      for (i = width - 1; i >= 0; i = i - 1) $write("%b", value[i]);
+      $write("%0s\n", (^(value & ((16'd1 << width) - 1)) === 1'bx) ? "  UNKNOWN" : "");
     end
   endtask
 
