@@ -750,8 +750,10 @@ with its reason.
    * - Event unit saturation test
      - It forces internal counters close to saturation, so a rename of those
        signals breaks the test.
-   * - The RAM macro branch of ``nd_ram_sp``
-     - Its port names were checked against the PDK's model and it
-       elaborates, but it has not been simulated.
+   * - The RAM macro branch of ``nd_ram_sp`` is simulated with our own
+       model only
+     - ``make gates`` runs the sink tests on it with the behavioural model
+       in ``dv/gates``, which follows the datasheet's operation table. The
+       macro's BIST mode and its clock-to-output time are not simulated.
    * - ``nd_trace_sink.v`` is a little over the 600-line guideline
      - 642 lines with ports and declarations.

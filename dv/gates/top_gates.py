@@ -29,7 +29,11 @@ def bench_files():
 def build(build_dir, jobs, netlist):
     obj = os.path.join(build_dir, "obj_tb_top")
     if netlist:
-        design = ["-DND_GATES", "+incdir+rtl/include", netlist]
+        # The netlist's C++ is compiled without optimization. It builds several
+        # times faster than at -Os, and the four tests still run in minutes.
+        design = ["-DND_GATES", "+incdir+rtl/include", netlist,
+                  "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
+                  "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
     else:
         design = ["-f", os.path.join("rtl", "nd_fabric_debug.f")]
 
@@ -52,6 +56,7 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "gates", "top"))
     parser.add_argument("--netlist", help="flat netlist from flatten.ys; the RTL when left out")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--reuse", action="store_true", help="run an existing build again")
     parser.add_argument("tests", nargs="*", help="name:seed, default all four")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build)
@@ -63,7 +68,10 @@ def main():
     tests = [tuple(t.split(":")) for t in args.tests] or TESTS
     label = "gates" if netlist else "rtl2"
 
-    binary, log = build(build_dir, args.jobs, netlist)
+    if args.reuse and os.path.exists(os.path.join(build_dir, "obj_tb_top", "Vtb_top")):
+        binary, log = os.path.join(build_dir, "obj_tb_top", "Vtb_top"), None
+    else:
+        binary, log = build(build_dir, args.jobs, netlist)
     if binary is None:
         print("FAIL  %s build (see %s)" % (label, log))
         return 1

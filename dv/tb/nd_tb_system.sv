@@ -1,4 +1,4 @@
-// NoC, initiators and targets around the debug ports; the first P of the 16 ports are brought out
+// NoC, initiators and targets on 16 ports, of which the first P are brought out to the block
 module nd_tb_system
   import nd_tb_pkg::*;
 #(
