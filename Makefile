@@ -6,7 +6,7 @@ FLIST := rtl/$(TOP).f
 SMALL := -GNUM_PORTS=2 -GNUM_OUTSTANDING=4
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test coverage elab model formal synth clean
+.PHONY: all lint test coverage elab model formal synth pnr clean
 
 all: lint elab test
 
@@ -38,8 +38,14 @@ model:
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
 
+# whole block at full size, or one unit alone with UNIT=port_slice, funnel, sink, regs or stop
 synth:
-	bash syn/run_synth.sh $(BUILD)/synth
+	bash syn/run_synth.sh $(BUILD)/synth $(or $(UNIT),top)
+
+# layout of each unit at reduced size, not run in CI
+PNR_UNITS ?= sink funnel regs stop port_slice
+pnr:
+	bash syn/run_pnr.sh $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
 
 clean:
 	rm -rf $(BUILD)

@@ -1,21 +1,31 @@
-# Stock flow configuration of nd_fabric_debug on IHP SG13G2.
-# ND_ROOT and ND_VERILOG_FILES come from syn/run_synth.sh.
+# Stock flow configuration of nd_fabric_debug and its units on IHP SG13G2.
+# ND_ROOT, ND_UNIT, ND_TOP, ND_PARAMS and ND_VERILOG_FILES come from
+# syn/run_synth.sh and syn/run_pnr.sh.
 
-export DESIGN_NAME = nd_fabric_debug
-export DESIGN_NICKNAME ?= nd_fabric_debug
+export DESIGN_NAME = $(ND_TOP)
+export DESIGN_NICKNAME = $(ND_UNIT)
 export PLATFORM = ihp-sg13g2
 
 export VERILOG_FILES = $(ND_VERILOG_FILES)
 export VERILOG_INCLUDE_DIRS = $(ND_ROOT)/rtl/include
 export VERILOG_DEFINES = -D ND_SG13G2_MACRO
+export VERILOG_TOP_PARAMS = $(ND_PARAMS)
 export SDC_FILE = $(ND_ROOT)/syn/constraint.sdc
 
+# synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_SLANG_ARGS = --unroll-limit=100000
-export SYNTH_HIERARCHICAL ?= 1
+# Instance caching lets every instance with the same parameters share one
+# module, so each module is mapped once instead of once per instance.
+export SYNTH_SLANG_ARGS = --unroll-limit=100000 --disable-instance-caching=false
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+
+# timing corners
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT = 100
 
 # trace buffer macros
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
@@ -27,6 +37,22 @@ export ADDITIONAL_FAST_LIBS = $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
 export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
 export ADDITIONAL_GDS = $(SRAM_DIR)/gds/$(SRAM).gds
 
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY ?= 0.6
-export TNS_END_PERCENT = 100
+# floorplan and power grid
+export PDN_TCL = $(ND_ROOT)/syn/pdn.tcl
+export CORE_MARGIN = 20
+export PLACE_DENSITY = 0.6
+export CORE_UTILIZATION = 40
+
+# The sink is placed by hand because both macros have every signal pin on
+# their bottom edge. They sit side by side along the top of the core with
+# the logic in the strip below them.
+ifeq ($(ND_UNIT),sink)
+  unexport CORE_UTILIZATION
+  export DIE_AREA = 0 0 1730 1000
+  export CORE_AREA = 20 20 1710 980
+  export MACRO_PLACEMENT_TCL = $(ND_ROOT)/syn/macro_place.tcl
+  export MACRO_PLACE_HALO = 20 20
+endif
+
+# Fill cells only, because the decap cells break rule M1.b.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2

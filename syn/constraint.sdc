@@ -1,39 +1,64 @@
-# nd_fabric_debug timing constraints
+# nd_fabric_debug timing constraints, also read for each unit alone
 
 set clk_period 10.4
 set tck_period 41.6
 
 create_clock -name clk -period $clk_period [get_ports clk]
-create_clock -name tck -period $tck_period [get_ports tck]
 
 # TCK is asynchronous to clk. Every crossing goes through a synchronizer with a
 # toggle handshake, so no path between the two clocks is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+set tck_port [get_ports -quiet tck]
+if {[llength $tck_port] > 0} {
+  create_clock -name tck -period $tck_period $tck_port
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+}
 
-# AXI ports: both sides of a shell see the other side's logic through
-# VALID and READY, so each side gets its own share of the period.
-set axi_in_max 3.5
-set axi_in_min 0.3
-set axi_out_max 3.5
-set axi_out_min 0.3
+# port groups
+proc nd_ports_except {ports excluded} {
+  set skip [dict create]
+  foreach port $excluded {
+    dict set skip [get_full_name $port] 1
+  }
+  set kept {}
+  foreach port $ports {
+    if {![dict exists $skip [get_full_name $port]]} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
 
-set clk_inputs [remove_from_collection [all_inputs] [get_ports {clk tck tms tdi trst_n dbg_rst_n fn_rst_n halt_in* dbg_req}]]
-set clk_outputs [remove_from_collection [all_outputs] [get_ports {tdo tdo_en}]]
+set clock_ports [get_ports -quiet {clk tck}]
+set async_inputs [get_ports -quiet {dbg_rst_n fn_rst_n trst_n halt_in* dbg_req}]
+set jtag_inputs [get_ports -quiet {tms tdi}]
+set jtag_outputs [get_ports -quiet {tdo tdo_en}]
+set clk_inputs [nd_ports_except [all_inputs] [concat $clock_ports $async_inputs $jtag_inputs]]
+set clk_outputs [nd_ports_except [all_outputs] $jtag_outputs]
 
-set_input_delay -clock clk -max $axi_in_max $clk_inputs
-set_input_delay -clock clk -min $axi_in_min $clk_inputs
-set_output_delay -clock clk -max $axi_out_max $clk_outputs
-set_output_delay -clock clk -min $axi_out_min $clk_outputs
+# AXI, APB and system ports
+# Both sides of a shell see the other side's logic through VALID and READY,
+# so each side gets its own share of the period.
+set_input_delay -clock clk -max 3.5 $clk_inputs
+set_input_delay -clock clk -min 0.3 $clk_inputs
+set_output_delay -clock clk -max 3.5 $clk_outputs
+set_output_delay -clock clk -min 0.3 $clk_outputs
 
-# JTAG pins are timed against TCK
-set_input_delay -clock tck -max 8.0 [get_ports {tms tdi}]
-set_input_delay -clock tck -min 1.0 [get_ports {tms tdi}]
-set_output_delay -clock tck -max 8.0 [get_ports {tdo tdo_en}]
-set_output_delay -clock tck -min 1.0 [get_ports {tdo tdo_en}]
+# JTAG pins
+if {[llength $jtag_inputs] > 0} {
+  set_input_delay -clock tck -max 8.0 $jtag_inputs
+  set_input_delay -clock tck -min 1.0 $jtag_inputs
+  set_output_delay -clock tck -max 8.0 $jtag_outputs
+  set_output_delay -clock tck -min 1.0 $jtag_outputs
+}
 
 # Resets, halt inputs and the debug request pin are asynchronous and enter
-# through synchronizers, so only their recovery at the synchronizer is timed.
-set_false_path -from [get_ports {dbg_rst_n fn_rst_n trst_n halt_in* dbg_req}]
+# through synchronizers, so no path from these ports is timed. The
+# synchronized resets are timed from their synchronizer flops.
+if {[llength $async_inputs] > 0} {
+  set_input_delay -clock clk -max 3.5 $async_inputs
+  set_input_delay -clock clk -min 0.3 $async_inputs
+  set_false_path -from $async_inputs
+}
 
 set_load 0.01 [all_outputs]
-set_driving_cell -lib_cell sg13g2_buf_2 [remove_from_collection [all_inputs] [get_ports {clk tck}]]
+set_driving_cell -lib_cell sg13g2_buf_2 [nd_ports_except [all_inputs] $clock_ports]
