@@ -17,11 +17,15 @@ export ND_ROOT=$root
 export TMPDIR=/tmp
 export TERM=${TERM:-xterm}
 
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
+  NUM_CORES="${NUM_CORES:-2}")
+
+# Every run starts clean, so the measured wall time and peak memory are those
+# of a whole synthesis.
 cd "$work"
 rm -f time.txt sta_*.log
-/usr/bin/time -v -o time.txt \
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
-  NUM_CORES="${NUM_CORES:-2}" synth
+"${flow[@]}" clean_synth > /dev/null
+/usr/bin/time -v -o time.txt "${flow[@]}" synth
 
 # pre-placement timing
 cells=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell

@@ -57,10 +57,17 @@ def parse_stat(work, unit):
         if not area:
             raise ReportError("no area line for module " + name)
         modules[name] = (cells, float(area.group(1)))
-    if hierarchy is None:
-        raise ReportError("no design hierarchy section in synth_stat.txt")
     if not modules:
         raise ReportError("no module sections in synth_stat.txt")
+    if hierarchy is None:
+        # a design without submodules has no hierarchy section
+        if len(modules) != 1:
+            raise ReportError("no design hierarchy section in synth_stat.txt")
+        cells, area = next(iter(modules.values()))
+        total = re.search(r"^\s+(\d+)\s+\S+\s+cells$", text, re.M)
+        if not total or int(total.group(1)) != sum(cells.values()):
+            raise ReportError("cell lines do not add up to the cell count")
+        return modules, cells, area
 
     # the totals follow the second count header of the hierarchy section
     parts = hierarchy.split("Count including submodules.")

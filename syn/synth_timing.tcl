@@ -43,7 +43,7 @@ foreach check {max min} {
     if {[incr count] > 10} {
       break
     }
-    set start [get_full_name [lindex [[$path_end path] pins] 0]]
+    set start [get_full_name [[[$path_end path] start_path] pin]]
     puts "nd_path $::env(ND_CORNER) $check [nd_ns [$path_end slack]] $start [get_full_name [$path_end pin]]"
   }
 }
