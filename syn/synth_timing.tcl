@@ -38,13 +38,15 @@ foreach check {max min} {
 
 # ten worst setup and hold paths
 foreach check {max min} {
-  set count 0
-  foreach path_end [find_timing_paths -path_delay $check -group_path_count 10 -endpoint_path_count 1 -sort_by_slack] {
-    if {[incr count] > 10} {
-      break
-    }
+  set listed {}
+  foreach path_end [find_timing_paths -path_delay $check -group_path_count 20 -endpoint_path_count 1 -sort_by_slack] {
     set start [get_full_name [[[$path_end path] start_path] pin]]
-    puts "nd_path $::env(ND_CORNER) $check [nd_ns [$path_end slack]] $start [get_full_name [$path_end pin]]"
+    set end [get_full_name [$path_end pin]]
+    if {[llength $listed] == 10 || "$start $end" in $listed} {
+      continue
+    }
+    lappend listed "$start $end"
+    puts "nd_path $::env(ND_CORNER) $check [nd_ns [$path_end slack]] $start $end"
   }
 }
 
