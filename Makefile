@@ -7,7 +7,7 @@ SMALL := -GNUM_PORTS=2 -GNUM_OUTSTANDING=4
 JOBS ?= 2
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test coverage elab mutants model formal synth clean
+.PHONY: all lint test coverage elab mutants model formal synth pnr gates clean
 
 all: lint elab test
 
@@ -43,12 +43,17 @@ model:
 formal:
 	bash dv/formal/run.sh $(BUILD)/formal
 
+# whole block at full size, or one unit alone with UNIT=port_slice, funnel, sink, regs or stop
 synth:
-	bash syn/run_synth.sh $(BUILD)/synth
+	bash syn/run_synth.sh $(BUILD)/synth $(or $(UNIT),top)
+
+# layout of each unit at reduced size, not run in CI
+PNR_UNITS ?= sink funnel regs stop port_slice
+pnr:
+	bash syn/run_pnr.sh $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
 
 # Gate-level checks of the two-port netlist, outside CI. GATES_NETLIST can name a
 # netlist of that size, and without it the stock flow synthesizes one first.
-.PHONY: gates
 gates:
 	bash dv/gates/run.sh $(BUILD)/gates
 
