@@ -49,6 +49,10 @@ module nd_port_monitor_early #(
   localparam integer CNT_W = POS_W + 1;
   localparam integer SLOT_W = $clog2(NUM_BURSTS);
   localparam integer SLOTS_W = SLOT_W + 1;
+  localparam integer LOW_W = POS_W / 2;
+  localparam integer HIGH_W = POS_W - LOW_W;
+  localparam integer BLOCK_BEATS = 1 << LOW_W;
+  localparam integer BLOCKS = 1 << HIGH_W;
 
   input wire clk;
   input wire fn_rst_n;
@@ -79,7 +83,7 @@ module nd_port_monitor_early #(
   input wire [F-1:0] eval_second_valid;
   input wire [F*ND_LEN_W-1:0] eval_second_lo;
   input wire [F*ND_LEN_W-1:0] eval_second_hi;
-  output reg [F-1:0] eval_hit;
+  output wire [F-1:0] eval_hit;
 
   output wire early_idle;
 
@@ -255,45 +259,46 @@ module nd_port_monitor_early #(
     end
   end
 
-  // Positions at or above a bound, built one address bit at a time so the
-  // decoder costs about two gates per position instead of a compare each.
-  function [WAHEAD_BEATS-1:0] at_or_above;
-    input [POS_W-1:0] bound;
-    integer level;
+  // offsets within a block
+  function [BLOCK_BEATS-1:0] offsets_from;
+    input [LOW_W-1:0] bound;
     integer k;
-    reg [WAHEAD_BEATS-1:0] below;
     begin
-      at_or_above = {WAHEAD_BEATS{1'b0}};
-      at_or_above[0] = 1'b1;
-      for (level = 0; level < POS_W; level = level + 1) begin
-        below = at_or_above;
-        for (k = 0; k < (2 << level); k = k + 1) begin
-          if (k < (1 << level)) at_or_above[k] = ~bound[level] & below[k];
-          else at_or_above[k] = ~bound[level] | below[k-(1<<level)];
-        end
-      end
+      offsets_from = {BLOCK_BEATS{1'b0}};
+      for (k = 0; k < BLOCK_BEATS; k = k + 1) offsets_from[k] = (k[LOW_W-1:0] >= bound);
     end
   endfunction
 
-  // positions in the circular interval [lo, hi]
-  function [WAHEAD_BEATS-1:0] ring_window;
-    input [POS_W-1:0] lo;
-    input [POS_W-1:0] hi;
-    reg [WAHEAD_BEATS-1:0] from_lo;
-    reg [WAHEAD_BEATS-1:0] above_hi;
+  function [BLOCK_BEATS-1:0] offsets_to;
+    input [LOW_W-1:0] bound;
+    integer k;
     begin
-      from_lo  = at_or_above(lo);
-      above_hi = at_or_above(hi + 1'b1);
-      // hi at the top position leaves nothing above it
-      if (hi == {POS_W{1'b1}}) above_hi = {WAHEAD_BEATS{1'b0}};
-      if (lo <= hi) ring_window = from_lo & ~above_hi;
-      else ring_window = from_lo | ~above_hi;
+      offsets_to = {BLOCK_BEATS{1'b0}};
+      for (k = 0; k < BLOCK_BEATS; k = k + 1) offsets_to[k] = (k[LOW_W-1:0] <= bound);
     end
   endfunction
 
-  // AW summary: beat intervals become position intervals in the ring
-  wire [CNT_W-1:0] last_beat = eval_count - 1'b1;
+  // blocks strictly above or below a block
+  function [BLOCKS-1:0] blocks_above;
+    input [HIGH_W-1:0] bound;
+    integer k;
+    begin
+      blocks_above = {BLOCKS{1'b0}};
+      for (k = 0; k < BLOCKS; k = k + 1) blocks_above[k] = (k[HIGH_W-1:0] > bound);
+    end
+  endfunction
+
+  function [BLOCKS-1:0] blocks_below;
+    input [HIGH_W-1:0] bound;
+    integer k;
+    begin
+      blocks_below = {BLOCKS{1'b0}};
+      for (k = 0; k < BLOCKS; k = k + 1) blocks_below[k] = (k[HIGH_W-1:0] < bound);
+    end
+  endfunction
+
   // last early beat, one bit wider than a beat index for the clamp
+  wire [ CNT_W-1:0] last_beat = eval_count - 1'b1;
   wire [ND_LEN_W:0] last_index;
 
   generate
@@ -304,33 +309,59 @@ module nd_port_monitor_early #(
     end
   endgenerate
 
-  reg [ND_LEN_W-1:0] lo_beat;
-  reg [ND_LEN_W-1:0] hi_beat;
-  reg [WAHEAD_BEATS-1:0] window;
+  // The ring is cut into blocks, and each block of a filter keeps the OR of
+  // its match bits. An interval then reads out and masks only its two end
+  // blocks, and the blocks between them count whole.
+  wire [2*F-1:0] span_valid = {eval_second_valid, eval_first_valid};
+  wire [2*F*ND_LEN_W-1:0] span_lo = {eval_second_lo, eval_first_lo};
+  wire [2*F*ND_LEN_W-1:0] span_hi = {eval_second_hi, eval_first_hi};
+  wire [2*F-1:0] span_hit;
 
-  always @* begin
-    for (f = 0; f < F; f = f + 1) begin
-      window  = {WAHEAD_BEATS{1'b0}};
+  genvar gf;
+  genvar gb;
+  genvar gs;
+  generate
+    for (gf = 0; gf < F; gf = gf + 1) begin : g_filter
+      wire [BLOCK_BEATS-1:0] word[0:BLOCKS-1];
+      wire [BLOCKS-1:0] block_any;
 
-      // first interval
-      lo_beat = eval_first_lo[f*ND_LEN_W+:ND_LEN_W];
-      hi_beat = eval_first_hi[f*ND_LEN_W+:ND_LEN_W];
-      if ({1'b0, hi_beat} > last_index) hi_beat = last_index[ND_LEN_W-1:0];
-      if (eval_first_valid[f] && (lo_beat <= hi_beat)) begin
-        window = ring_window(eval_start + lo_beat[POS_W-1:0], eval_start + hi_beat[POS_W-1:0]);
+      for (gb = 0; gb < BLOCKS; gb = gb + 1) begin : g_block
+        assign word[gb] = match_q[gf][gb*BLOCK_BEATS+:BLOCK_BEATS];
+        assign block_any[gb] = |word[gb];
       end
 
-      // second interval, WRAP only
-      lo_beat = eval_second_lo[f*ND_LEN_W+:ND_LEN_W];
-      hi_beat = eval_second_hi[f*ND_LEN_W+:ND_LEN_W];
-      if ({1'b0, hi_beat} > last_index) hi_beat = last_index[ND_LEN_W-1:0];
-      if (eval_second_valid[f] && (lo_beat <= hi_beat)) begin
-        window = window |
-            ring_window(eval_start + lo_beat[POS_W-1:0], eval_start + hi_beat[POS_W-1:0]);
-      end
+      for (gs = gf; gs < 2 * F; gs = gs + F) begin : g_span
+        // beat interval clipped to the early beats, then ring positions
+        wire [ND_LEN_W-1:0] lo_beat = span_lo[gs*ND_LEN_W+:ND_LEN_W];
+        wire [ND_LEN_W-1:0] hi_given = span_hi[gs*ND_LEN_W+:ND_LEN_W];
+        wire [ND_LEN_W-1:0] hi_beat = ({1'b0, hi_given} > last_index) ? last_index[ND_LEN_W-1:0] : hi_given;
+        wire live = span_valid[gs] & (lo_beat <= hi_beat);
+        wire [POS_W-1:0] first_pos = eval_start + lo_beat[POS_W-1:0];
+        wire [POS_W-1:0] last_pos = eval_start + hi_beat[POS_W-1:0];
+        wire wraps = (first_pos > last_pos);
+        wire [HIGH_W-1:0] first_block = first_pos[POS_W-1:LOW_W];
+        wire [HIGH_W-1:0] last_block = last_pos[POS_W-1:LOW_W];
+        wire [LOW_W-1:0] first_offset = first_pos[LOW_W-1:0];
+        wire [LOW_W-1:0] last_offset = last_pos[LOW_W-1:0];
 
-      eval_hit[f] = |(window & match_q[f]);
+        // end blocks, masked by offset
+        wire one_block = ~wraps & (first_block == last_block);
+        wire [BLOCK_BEATS-1:0] from_first = offsets_from(first_offset);
+        wire [BLOCK_BEATS-1:0] to_last = offsets_to(last_offset);
+        wire [BLOCK_BEATS-1:0] head_mask = one_block ? (from_first & to_last) : from_first;
+        wire [BLOCK_BEATS-1:0] tail_mask = one_block ? (from_first & to_last) : to_last;
+
+        // whole blocks between the end blocks
+        wire [BLOCKS-1:0] above = blocks_above(first_block);
+        wire [BLOCKS-1:0] below = blocks_below(last_block);
+        wire [BLOCKS-1:0] inner = wraps ? (above | below) : (above & below);
+
+        assign span_hit[gs] = live & ((|(word[first_block] & head_mask)) | (|(word[last_block] & tail_mask))
+            | (|(block_any & inner)));
+      end
     end
-  end
+  endgenerate
+
+  assign eval_hit = span_hit[F-1:0] | span_hit[2*F-1:F];
 
 endmodule
