@@ -502,6 +502,9 @@ module nd_port_monitor #(
   end
 
   // ---- table state update
+  // Every element below takes the last write of the cycle from a per-element
+  // priority chain. Indexed writes to these reset arrays would become one
+  // bitwise mux per port on every bit.
   always @(posedge clk or negedge fn_rst_n) begin
     if (!fn_rst_n) begin
       rd_busy_q <= {NUM_IDS{1'b0}};
@@ -514,6 +517,44 @@ module nd_port_monitor #(
         wr_tail_q[i] <= {IDX_W{1'b0}};
         wr_untr_q[i] <= {UNTR_W{1'b0}};
       end
+    end else begin
+      for (i = 0; i < NUM_IDS; i = i + 1) begin
+        // reads: the new command goes after the response
+        if (ar_alloc && (ar_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_busy_q[i] <= 1'b1;
+          rd_head_q[i] <= ar_list ? ar_head : ar_idx;
+          rd_tail_q[i] <= ar_idx;
+        end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_busy_q[i] <= rd_busy_r;
+          rd_head_q[i] <= rd_head_r;
+        end
+        if (ar_valid_s1 && (ar_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_untr_q[i] <= ar_alloc ? {UNTR_W{1'b0}} : ar_untr + 1'b1;
+        end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_untr_q[i] <= rd_untr_r;
+        end
+
+        // writes: the same order
+        if (aw_alloc && (aw_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_busy_q[i] <= 1'b1;
+          wr_head_q[i] <= aw_list ? aw_head : aw_idx;
+          wr_tail_q[i] <= aw_idx;
+        end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_busy_q[i] <= wr_busy_b;
+          wr_head_q[i] <= wr_head_b;
+        end
+        if (aw_valid_s1 && (aw_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_untr_q[i] <= aw_alloc ? {UNTR_W{1'b0}} : aw_untr + 1'b1;
+        end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_untr_q[i] <= wr_untr_b;
+        end
+      end
+    end
+  end
+
+  // entry links and counts
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
         ent_next_id_q[i] <= {IDX_W{1'b0}};
         ent_ahead_id_q[i] <= {UNTR_W{1'b0}};
@@ -521,82 +562,62 @@ module nd_port_monitor #(
         ent_ahead_w_q[i] <= {UNTR_W{1'b0}};
         ent_beat_q[i] <= {ND_LEN_W{1'b0}};
       end
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        // a read entry and a write entry are never the same
+        if (aw_alloc && aw_list && (aw_tail == i[IDX_W-1:0])) begin
+          ent_next_id_q[i] <= aw_idx;
+        end else if (ar_alloc && ar_list && (ar_tail == i[IDX_W-1:0])) begin
+          ent_next_id_q[i] <= ar_idx;
+        end
+
+        if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+          ent_ahead_id_q[i] <= aw_untr;
+        end else if (b_untr_head && (b_idx == i[IDX_W-1:0])) begin
+          ent_ahead_id_q[i] <= b_ahead - 1'b1;
+        end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
+          ent_ahead_id_q[i] <= ar_untr;
+        end else if (r_untr_head && r_last_s1 && (r_idx == i[IDX_W-1:0])) begin
+          ent_ahead_id_q[i] <= r_ahead - 1'b1;
+        end
+
+        // the W order: the AW joins first, then the beat takes the head
+        if (aw_wo_add && wo_busy_q && (wo_tail_q == i[IDX_W-1:0])) begin
+          ent_next_w_q[i] <= aw_idx;
+        end
+
+        if (w_untr_head && w_last_s1 && (w_idx == i[IDX_W-1:0])) begin
+          ent_ahead_w_q[i] <= head_ahead_w - 1'b1;
+        end else if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+          ent_ahead_w_q[i] <= aw_ahead_w;
+        end
+
+        if (w_entry && (w_idx == i[IDX_W-1:0])) begin
+          ent_beat_q[i] <= w_beat + 1'b1;
+        end else if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+          ent_beat_q[i] <= aw_first_beat;
+        end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
+          ent_beat_q[i] <= {ND_LEN_W{1'b0}};
+        end else if (r_entry && (r_idx == i[IDX_W-1:0])) begin
+          ent_beat_q[i] <= r_beat + 1'b1;
+        end
+      end
+    end
+  end
+
+  // W order and untracked transactions still open
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
       wo_busy_q   <= 1'b0;
       wo_head_q   <= {IDX_W{1'b0}};
       wo_tail_q   <= {IDX_W{1'b0}};
       wo_untr_q   <= {UNTR_W{1'b0}};
       untr_open_q <= {OPEN_W{1'b0}};
     end else begin
-      // reads: response first, then the new command
-      if (r_valid_s1) begin
-        rd_busy_q[r_id_s1] <= rd_busy_r;
-        rd_head_q[r_id_s1] <= rd_head_r;
-        rd_untr_q[r_id_s1] <= rd_untr_r;
-      end
-      if (r_untr_head && r_last_s1) begin
-        ent_ahead_id_q[r_idx] <= r_ahead - 1'b1;
-      end
-      if (r_entry) begin
-        ent_beat_q[r_idx] <= r_beat + 1'b1;
-      end
-      if (ar_alloc) begin
-        ent_ahead_id_q[ar_idx] <= ar_untr;
-        ent_beat_q[ar_idx] <= {ND_LEN_W{1'b0}};
-        rd_busy_q[ar_id_s1] <= 1'b1;
-        rd_untr_q[ar_id_s1] <= {UNTR_W{1'b0}};
-        rd_tail_q[ar_id_s1] <= ar_idx;
-        if (ar_list) begin
-          rd_head_q[ar_id_s1] <= ar_head;
-          ent_next_id_q[ar_tail] <= ar_idx;
-        end else begin
-          rd_head_q[ar_id_s1] <= ar_idx;
-        end
-      end else if (ar_untracked) begin
-        rd_untr_q[ar_id_s1] <= ar_untr + 1'b1;
-      end
-
-      // writes: response first, then the new command
-      if (b_valid_s1) begin
-        wr_busy_q[b_id_s1] <= wr_busy_b;
-        wr_head_q[b_id_s1] <= wr_head_b;
-        wr_untr_q[b_id_s1] <= wr_untr_b;
-      end
-      if (b_untr_head) begin
-        ent_ahead_id_q[b_idx] <= b_ahead - 1'b1;
-      end
-      if (aw_alloc) begin
-        ent_ahead_id_q[aw_idx] <= aw_untr;
-        ent_ahead_w_q[aw_idx] <= aw_ahead_w;
-        ent_beat_q[aw_idx] <= aw_first_beat;
-        wr_busy_q[aw_id_s1] <= 1'b1;
-        wr_untr_q[aw_id_s1] <= {UNTR_W{1'b0}};
-        wr_tail_q[aw_id_s1] <= aw_idx;
-        if (aw_list) begin
-          wr_head_q[aw_id_s1] <= aw_head;
-          ent_next_id_q[aw_tail] <= aw_idx;
-        end else begin
-          wr_head_q[aw_id_s1] <= aw_idx;
-        end
-      end else if (aw_untracked) begin
-        wr_untr_q[aw_id_s1] <= aw_untr + 1'b1;
-      end
-
-      // W order: the AW joins first, then the beat takes the head
-      if (aw_wo_add && wo_busy_q) begin
-        ent_next_w_q[wo_tail_q] <= aw_idx;
-      end
       wo_busy_q <= w_pop ? (wo_head_a != wo_tail_a) : wo_busy_a;
       wo_head_q <= (w_pop && !head_is_new) ? head_next_w : wo_head_a;
       wo_tail_q <= wo_tail_a;
       wo_untr_q <= wo_untr_a - {{(UNTR_W - 1) {1'b0}}, w_untr_tail & w_last_s1};
-      if (w_untr_head && w_last_s1) begin
-        ent_ahead_w_q[w_idx] <= head_ahead_w - 1'b1;
-      end
-      if (w_entry) begin
-        ent_beat_q[w_idx] <= w_beat + 1'b1;
-      end
-
-      // untracked transactions still open
       untr_open_q <= untr_open_q
           + {{(OPEN_W - 1) {1'b0}}, aw_untracked} + {{(OPEN_W - 1) {1'b0}}, ar_untracked}
           - {{(OPEN_W - 1) {1'b0}}, b_untr_head | b_untr_tail}
