@@ -373,6 +373,12 @@ module nd_port_monitor #(
   wire r_pop = r_entry & r_last_s1;
   wire [ND_LEN_W-1:0] r_beat = ent_beat_q[r_idx];
 
+  // read once here and carried to the completion
+  wire [ND_ADDR_W-1:0] r_cmd_addr = ent_addr_q[r_idx];
+  wire [ND_LEN_W-1:0] r_cmd_len = ent_len_q[r_idx];
+  wire [ND_SIZE_W-1:0] r_cmd_size = ent_size_q[r_idx];
+  wire [ND_BURST_W-1:0] r_cmd_burst = ent_burst_q[r_idx];
+
   // ---- B: oldest write of this ID
   wire b_list = wr_busy_q[b_id_s1];
   wire [IDX_W-1:0] b_idx = wr_head_q[b_id_s1];
@@ -415,10 +421,10 @@ module nd_port_monitor #(
   );
 
   nd_port_monitor_addr u_r_addr (
-      .cmd_addr  (ent_addr_q[r_idx]),
-      .cmd_len   (ent_len_q[r_idx]),
-      .cmd_size  (ent_size_q[r_idx]),
-      .cmd_burst (ent_burst_q[r_idx]),
+      .cmd_addr  (r_cmd_addr),
+      .cmd_len   (r_cmd_len),
+      .cmd_size  (r_cmd_size),
+      .cmd_burst (r_cmd_burst),
       .beat_index(r_beat),
       .beat_addr (r_beat_addr)
   );
@@ -700,6 +706,10 @@ module nd_port_monitor #(
   reg [ND_ADDR_W-1:0] r_addr_s2;
   reg [ND_DATA_W-1:0] r_data_s2;
   reg [ND_ID_W-1:0] r_id_s2;
+  reg [ND_ADDR_W-1:0] r_cmd_addr_s2;
+  reg [ND_LEN_W-1:0] r_len_s2;
+  reg [ND_SIZE_W-1:0] r_size_s2;
+  reg [ND_BURST_W-1:0] r_burst_s2;
   reg [ND_PROT_W-1:0] r_prot_s2;
   reg [ND_RESP_W-1:0] r_resp_s2;
   reg [ND_LEN_W-1:0] r_beat_s2;
@@ -782,6 +792,10 @@ module nd_port_monitor #(
     r_addr_s2 <= r_beat_addr;
     r_data_s2 <= r_data_s1;
     r_id_s2 <= r_id_s1;
+    r_cmd_addr_s2 <= r_cmd_addr;
+    r_len_s2 <= r_cmd_len;
+    r_size_s2 <= r_cmd_size;
+    r_burst_s2 <= r_cmd_burst;
     r_prot_s2 <= ent_prot_q[r_idx];
     r_resp_s2 <= r_resp_s1;
     r_beat_s2 <= r_beat;
@@ -953,11 +967,11 @@ module nd_port_monitor #(
       cplr[ND_CPL_SECURE] = ~r_prot_s2[ND_PROT_NONSECURE_BIT];
       cplr[ND_CPL_DATA_VALID] = 1'b1;
       cplr[ND_CPL_MATCH_LSB+:F] = r_final;
-      cplr[ND_CPL_LEN_LSB+:ND_LEN_W] = ent_len_q[r_idx_s2];
-      cplr[ND_CPL_SIZE_LSB+:ND_SIZE_W] = ent_size_q[r_idx_s2];
-      cplr[ND_CPL_BURST_LSB+:ND_BURST_W] = ent_burst_q[r_idx_s2];
+      cplr[ND_CPL_LEN_LSB+:ND_LEN_W] = r_len_s2;
+      cplr[ND_CPL_SIZE_LSB+:ND_SIZE_W] = r_size_s2;
+      cplr[ND_CPL_BURST_LSB+:ND_BURST_W] = r_burst_s2;
       cplr[ND_CPL_PROT_LSB+:ND_PROT_W] = r_prot_s2;
-      cplr[ND_CPL_ADDR_LSB+:ND_ADDR_W] = ent_addr_q[r_idx_s2];
+      cplr[ND_CPL_ADDR_LSB+:ND_ADDR_W] = r_cmd_addr_s2;
       cplr[ND_CPL_DATA_LSB+:ND_DATA_W] = (r_beat_s2 == {ND_LEN_W{1'b0}}) ? r_data_s2 : ent_data_q[r_idx_s2];
       cplr[ND_CPL_ISSUE_LSB+:T] = ent_issue_q[r_idx_s2];
       cplr[ND_CPL_DONE_LSB+:T] = time_s2;
