@@ -259,41 +259,64 @@ module nd_port_monitor_early #(
     end
   end
 
-  // offsets within a block
+  // Positions at or above a bound, built one bound bit at a time, so a mask
+  // costs about two gates per position instead of a compare each.
   function [BLOCK_BEATS-1:0] offsets_from;
     input [LOW_W-1:0] bound;
+    integer level;
     integer k;
+    reg [BLOCK_BEATS-1:0] below;
     begin
       offsets_from = {BLOCK_BEATS{1'b0}};
-      for (k = 0; k < BLOCK_BEATS; k = k + 1) offsets_from[k] = (k[LOW_W-1:0] >= bound);
+      offsets_from[0] = 1'b1;
+      for (level = 0; level < LOW_W; level = level + 1) begin
+        below = offsets_from;
+        for (k = 0; k < (2 << level); k = k + 1) begin
+          if (k < (1 << level)) offsets_from[k] = ~bound[level] & below[k];
+          else offsets_from[k] = ~bound[level] | below[k-(1<<level)];
+        end
+      end
     end
   endfunction
 
+  function [BLOCKS-1:0] blocks_from;
+    input [HIGH_W-1:0] bound;
+    integer level;
+    integer k;
+    reg [BLOCKS-1:0] below;
+    begin
+      blocks_from = {BLOCKS{1'b0}};
+      blocks_from[0] = 1'b1;
+      for (level = 0; level < HIGH_W; level = level + 1) begin
+        below = blocks_from;
+        for (k = 0; k < (2 << level); k = k + 1) begin
+          if (k < (1 << level)) blocks_from[k] = ~bound[level] & below[k];
+          else blocks_from[k] = ~bound[level] | below[k-(1<<level)];
+        end
+      end
+    end
+  endfunction
+
+  // k <= bound is the mirror image of (N - 1 - k) >= ~bound
   function [BLOCK_BEATS-1:0] offsets_to;
     input [LOW_W-1:0] bound;
     integer k;
+    reg [BLOCK_BEATS-1:0] mirror;
     begin
+      mirror = offsets_from(~bound);
       offsets_to = {BLOCK_BEATS{1'b0}};
-      for (k = 0; k < BLOCK_BEATS; k = k + 1) offsets_to[k] = (k[LOW_W-1:0] <= bound);
+      for (k = 0; k < BLOCK_BEATS; k = k + 1) offsets_to[k] = mirror[BLOCK_BEATS-1-k];
     end
   endfunction
 
-  // blocks strictly above or below a block
   function [BLOCKS-1:0] blocks_above;
     input [HIGH_W-1:0] bound;
     integer k;
+    reg [BLOCKS-1:0] mirror;
     begin
+      mirror = blocks_from(~bound);
       blocks_above = {BLOCKS{1'b0}};
-      for (k = 0; k < BLOCKS; k = k + 1) blocks_above[k] = (k[HIGH_W-1:0] > bound);
-    end
-  endfunction
-
-  function [BLOCKS-1:0] blocks_below;
-    input [HIGH_W-1:0] bound;
-    integer k;
-    begin
-      blocks_below = {BLOCKS{1'b0}};
-      for (k = 0; k < BLOCKS; k = k + 1) blocks_below[k] = (k[HIGH_W-1:0] < bound);
+      for (k = 0; k < BLOCKS; k = k + 1) blocks_above[k] = ~mirror[BLOCKS-1-k];
     end
   endfunction
 
@@ -353,7 +376,7 @@ module nd_port_monitor_early #(
 
         // whole blocks between the end blocks
         wire [BLOCKS-1:0] above = blocks_above(first_block);
-        wire [BLOCKS-1:0] below = blocks_below(last_block);
+        wire [BLOCKS-1:0] below = ~blocks_from(last_block);
         wire [BLOCKS-1:0] inner = wraps ? (above | below) : (above & below);
 
         assign span_hit[gs] = live & ((|(word[first_block] & head_mask)) | (|(word[last_block] & tail_mask))
