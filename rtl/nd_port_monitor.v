@@ -631,34 +631,43 @@ module nd_port_monitor #(
     end
   end
 
+  // An AW claims early data only while no older write owes W beats, and a W
+  // beat of its own burst is then past beat 0. The early first beat and a W
+  // first beat therefore never meet in one cycle and share one write.
+  wire first_write = aw_early | (w_entry & (w_beat == {ND_LEN_W{1'b0}}));
+  wire [IDX_W-1:0] first_idx = aw_early ? aw_idx : w_idx;
+  wire [ND_DATA_W-1:0] first_data = aw_early ? early_head_first : w_data_s1;
+  wire r_first_write = r_entry & (r_beat == {ND_LEN_W{1'b0}});
+
   // command fields and first data beat
   always @(posedge clk) begin
-    if (aw_alloc) begin
-      ent_addr_q[aw_idx] <= aw_addr_s1;
-      ent_len_q[aw_idx] <= aw_len_s1;
-      ent_size_q[aw_idx] <= aw_size_s1;
-      ent_burst_q[aw_idx] <= aw_burst_s1;
-      ent_prot_q[aw_idx] <= aw_prot_s1;
-      ent_id_q[aw_idx] <= aw_id_s1;
-      ent_issue_q[aw_idx] <= time_s1;
-      if (aw_early) begin
-        ent_data_q[aw_idx] <= early_head_first;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+        ent_addr_q[i] <= aw_addr_s1;
+        ent_len_q[i] <= aw_len_s1;
+        ent_size_q[i] <= aw_size_s1;
+        ent_burst_q[i] <= aw_burst_s1;
+        ent_prot_q[i] <= aw_prot_s1;
+        ent_id_q[i] <= aw_id_s1;
+      end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
+        ent_addr_q[i] <= ar_addr_s1;
+        ent_len_q[i] <= ar_len_s1;
+        ent_size_q[i] <= ar_size_s1;
+        ent_burst_q[i] <= ar_burst_s1;
+        ent_prot_q[i] <= ar_prot_s1;
+        ent_id_q[i] <= ar_id_s1;
       end
-    end
-    if (ar_alloc) begin
-      ent_addr_q[ar_idx] <= ar_addr_s1;
-      ent_len_q[ar_idx] <= ar_len_s1;
-      ent_size_q[ar_idx] <= ar_size_s1;
-      ent_burst_q[ar_idx] <= ar_burst_s1;
-      ent_prot_q[ar_idx] <= ar_prot_s1;
-      ent_id_q[ar_idx] <= ar_id_s1;
-      ent_issue_q[ar_idx] <= time_s1;
-    end
-    if (w_entry && (w_beat == {ND_LEN_W{1'b0}})) begin
-      ent_data_q[w_idx] <= w_data_s1;
-    end
-    if (r_entry && (r_beat == {ND_LEN_W{1'b0}})) begin
-      ent_data_q[r_idx] <= r_data_s1;
+
+      if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
+        ent_issue_q[i] <= time_s1;
+      end
+
+      // a read entry is never a write entry
+      if (first_write && (first_idx == i[IDX_W-1:0])) begin
+        ent_data_q[i] <= first_data;
+      end else if (r_first_write && (r_idx == i[IDX_W-1:0])) begin
+        ent_data_q[i] <= r_data_s1;
+      end
     end
   end
 
@@ -892,17 +901,16 @@ module nd_port_monitor #(
   wire [F-1:0] r_final = r_flags | r_match_raw;
 
   always @(posedge clk) begin
-    if (aw_tracked_s2) begin
-      ent_match_q[aw_idx_s2] <= aw_match | (w_shares_aw ? w_match_raw : {F{1'b0}});
-    end
-    if ((w_owner_s2 == W_ENTRY) && !w_shares_aw) begin
-      ent_match_q[w_idx_s2] <= w_flags | w_match_raw;
-    end
-    if (ar_tracked_s2) begin
-      ent_match_q[ar_idx_s2] <= ar_match;
-    end
-    if (r_entry_s2) begin
-      ent_match_q[r_idx_s2] <= r_final;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (r_entry_s2 && (r_idx_s2 == i[IDX_W-1:0])) begin
+        ent_match_q[i] <= r_final;
+      end else if (ar_tracked_s2 && (ar_idx_s2 == i[IDX_W-1:0])) begin
+        ent_match_q[i] <= ar_match;
+      end else if ((w_owner_s2 == W_ENTRY) && !w_shares_aw && (w_idx_s2 == i[IDX_W-1:0])) begin
+        ent_match_q[i] <= w_flags | w_match_raw;
+      end else if (aw_tracked_s2 && (aw_idx_s2 == i[IDX_W-1:0])) begin
+        ent_match_q[i] <= aw_match | (w_shares_aw ? w_match_raw : {F{1'b0}});
+      end
     end
   end
 

@@ -18,6 +18,8 @@ module nd_port_monitor_checker #(
     input wire ar_untracked,
     input wire w_entry,
     input wire w_from_aw,
+    input wire [7:0] w_beat,
+    input wire aw_early,
     input wire [IDX_W-1:0] w_idx,
     input wire r_entry,
     input wire [IDX_W-1:0] r_idx,
@@ -63,6 +65,10 @@ module nd_port_monitor_checker #(
   assert property (@(posedge clk) disable iff (!fn_rst_n) r_entry |-> busy_q[r_idx]);
   a_b_live :
   assert property (@(posedge clk) disable iff (!fn_rst_n) b_entry |-> busy_q[b_idx]);
+
+  // the early first beat and a W first beat share one table write
+  a_first_beat_port :
+  assert property (@(posedge clk) disable iff (!fn_rst_n) !(aw_early && w_entry && (w_beat == 8'd0)));
 
   // untracked counters never wrap
   a_wo_untr_room :
