@@ -77,9 +77,12 @@ module nd_port_monitor #(
   localparam integer IDX_W = $clog2(ENTRIES);
   localparam integer NUM_IDS = 1 << ND_ID_W;
 
-  // untracked commands per ID or in the W order, far above any legal backlog
-  localparam integer UNTR_W = 10;
-  localparam integer OPEN_W = 12;
+  // A target port can have every initiator's 32 transactions open at once.
+  // Untracked counts per ID, in the W order and of early bursts keep two bits
+  // of margin above that, and the count of all untracked ones open keeps four.
+  localparam integer MAX_OPEN = ND_NUM_INITIATORS * 32;
+  localparam integer UNTR_W = $clog2(MAX_OPEN) + 2;
+  localparam integer OPEN_W = $clog2(MAX_OPEN) + 4;
   localparam integer EARLY_BURSTS = 4;
   localparam integer POS_W = $clog2(WAHEAD_BEATS);
   localparam integer CNT_W = POS_W + 1;
@@ -249,6 +252,7 @@ module nd_port_monitor #(
 
   // same-ID order: per-ID lists of reads and of writes
   reg [IDX_W-1:0] ent_next_id_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] ent_linked_q;
   reg [UNTR_W-1:0] ent_ahead_id_q[0:ENTRIES-1];
   reg [NUM_IDS-1:0] rd_busy_q;
   reg [IDX_W-1:0] rd_head_q[0:NUM_IDS-1];
@@ -390,20 +394,20 @@ module nd_port_monitor #(
 
   // per-ID lists after this cycle's response, before this cycle's command
   wire rd_same = r_valid_s1 & (r_id_s1 == ar_id_s1);
-  wire rd_busy_r = r_pop ? (r_idx != rd_tail_q[r_id_s1]) : r_list;
+  // An entry is linked once a younger command of its ID joins behind it, so
+  // a popped head leaves its list busy only when it was linked.
+  wire rd_busy_r = r_pop ? ent_linked_q[r_idx] : r_list;
   wire [IDX_W-1:0] rd_head_r = r_pop ? ent_next_id_q[r_idx] : r_idx;
   wire [UNTR_W-1:0] rd_untr_r = r_untr - {{(UNTR_W - 1) {1'b0}}, r_untr_tail & r_last_s1};
   wire ar_list = rd_same ? rd_busy_r : rd_busy_q[ar_id_s1];
-  wire [IDX_W-1:0] ar_head = rd_same ? rd_head_r : rd_head_q[ar_id_s1];
   wire [IDX_W-1:0] ar_tail = rd_tail_q[ar_id_s1];
   wire [UNTR_W-1:0] ar_untr = rd_same ? rd_untr_r : rd_untr_q[ar_id_s1];
 
   wire wr_same = b_valid_s1 & (b_id_s1 == aw_id_s1);
-  wire wr_busy_b = b_entry ? (b_idx != wr_tail_q[b_id_s1]) : b_list;
+  wire wr_busy_b = b_entry ? ent_linked_q[b_idx] : b_list;
   wire [IDX_W-1:0] wr_head_b = b_entry ? ent_next_id_q[b_idx] : b_idx;
   wire [UNTR_W-1:0] wr_untr_b = b_untr - {{(UNTR_W - 1) {1'b0}}, b_untr_tail};
   wire aw_list = wr_same ? wr_busy_b : wr_busy_q[aw_id_s1];
-  wire [IDX_W-1:0] aw_head = wr_same ? wr_head_b : wr_head_q[aw_id_s1];
   wire [IDX_W-1:0] aw_tail = wr_tail_q[aw_id_s1];
   wire [UNTR_W-1:0] aw_untr = wr_same ? wr_untr_b : wr_untr_q[aw_id_s1];
 
@@ -525,13 +529,17 @@ module nd_port_monitor #(
       end
     end else begin
       for (i = 0; i < NUM_IDS; i = i + 1) begin
-        // reads: the new command goes after the response
+        // Reads: the new command goes after the response. A command that
+        // joins a list leaves its head as the response of the cycle left it.
         if (ar_alloc && (ar_id_s1 == i[ND_ID_W-1:0])) begin
           rd_busy_q[i] <= 1'b1;
-          rd_head_q[i] <= ar_list ? ar_head : ar_idx;
           rd_tail_q[i] <= ar_idx;
         end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
           rd_busy_q[i] <= rd_busy_r;
+        end
+        if (ar_alloc && !ar_list && (ar_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_head_q[i] <= ar_idx;
+        end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
           rd_head_q[i] <= rd_head_r;
         end
         if (ar_valid_s1 && (ar_id_s1 == i[ND_ID_W-1:0])) begin
@@ -543,10 +551,13 @@ module nd_port_monitor #(
         // writes: the same order
         if (aw_alloc && (aw_id_s1 == i[ND_ID_W-1:0])) begin
           wr_busy_q[i] <= 1'b1;
-          wr_head_q[i] <= aw_list ? aw_head : aw_idx;
           wr_tail_q[i] <= aw_idx;
         end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
           wr_busy_q[i] <= wr_busy_b;
+        end
+        if (aw_alloc && !aw_list && (aw_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_head_q[i] <= aw_idx;
+        end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
           wr_head_q[i] <= wr_head_b;
         end
         if (aw_valid_s1 && (aw_id_s1 == i[ND_ID_W-1:0])) begin
@@ -563,6 +574,7 @@ module nd_port_monitor #(
     if (!fn_rst_n) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
         ent_next_id_q[i] <= {IDX_W{1'b0}};
+        ent_linked_q[i] <= 1'b0;
         ent_ahead_id_q[i] <= {UNTR_W{1'b0}};
         ent_next_w_q[i] <= {IDX_W{1'b0}};
         ent_ahead_w_q[i] <= {UNTR_W{1'b0}};
@@ -573,8 +585,12 @@ module nd_port_monitor #(
         // a read entry and a write entry are never the same
         if (aw_alloc && aw_list && (aw_tail == i[IDX_W-1:0])) begin
           ent_next_id_q[i] <= aw_idx;
+          ent_linked_q[i]  <= 1'b1;
         end else if (ar_alloc && ar_list && (ar_tail == i[IDX_W-1:0])) begin
           ent_next_id_q[i] <= ar_idx;
+          ent_linked_q[i]  <= 1'b1;
+        end else if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
+          ent_linked_q[i] <= 1'b0;
         end
 
         if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
@@ -587,7 +603,7 @@ module nd_port_monitor #(
           ent_ahead_id_q[i] <= r_ahead - 1'b1;
         end
 
-        // the W order: the AW joins first, then the beat takes the head
+        // W order link behind the youngest write owed data
         if (aw_wo_add && wo_busy_q && (wo_tail_q == i[IDX_W-1:0])) begin
           ent_next_w_q[i] <= aw_idx;
         end
