@@ -556,6 +556,10 @@ dropped whole. The AW of a dropped burst is untracked. An AW frees its burst's
 slot at its handshake, and the beats of that burst can be reused by W beats
 from the following cycle on.
 
+A smaller buffer (``WAHEAD_BEATS`` a power of two from 16 to 128) follows the
+same rules with its own size in place of 256, so an early burst longer than
+the buffer is dropped and its AW is untracked.
+
 When the AW arrives, all its early beats are judged in the AW's own compare
 stage. Per filter, the beats whose address is in range form one index
 interval, or two for a WRAP burst, and the filter matches when a beat inside

@@ -56,6 +56,10 @@ Unit testbenches
        in the next cycle, overflow and resumption, ID reuse around an
        overflow, a 256-beat write whose data leads its address, functional
        and debug resets.
+   * - monitor_small
+     - ``random_lead``, ``random_overflow``
+     - The monitor bench with ``WAHEAD_BEATS`` at 16, where early bursts
+       longer than the buffer are dropped and their AWs go untracked.
    * - event_unit
      - ``triggers``, ``clear``, ``snapshot``, ``statfilter``, ``secure``,
        ``saturation``, ``random``
