@@ -334,7 +334,9 @@ module nd_port_monitor_early #(
 
   // The ring is cut into blocks, and each block of a filter keeps the OR of
   // its match bits. An interval then reads out and masks only its two end
-  // blocks, and the blocks between them count whole.
+  // blocks, and the blocks between them count whole. With 256 beats in 16
+  // blocks, positions 250 to 40 take block 15 from offset 10, block 2 up to
+  // offset 8, and blocks 0 and 1 whole.
   wire [2*F-1:0] span_valid = {eval_second_valid, eval_first_valid};
   wire [2*F*ND_LEN_W-1:0] span_lo = {eval_second_lo, eval_first_lo};
   wire [2*F*ND_LEN_W-1:0] span_hi = {eval_second_hi, eval_first_hi};

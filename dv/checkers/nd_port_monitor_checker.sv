@@ -99,17 +99,27 @@ module nd_port_monitor_checker #(
   localparam logic [1:0] W_ENTRY = 2'd1;
 
   logic w_hit, r_hit;
+  logic w_hit_d1, r_hit_d1;
+  logic [IDX_W-1:0] w_idx_d1, r_idx_d1;
   logic [ENTRIES-1:0] busy_d1, busy_d2;
   assign w_hit = (w_owner_s2 == W_ENTRY) && (|w_match_raw);
   assign r_hit = r_entry_s2 && (|r_match_raw);
 
   always_ff @(posedge clk or negedge fn_rst_n) begin
     if (!fn_rst_n) begin
-      busy_d1 <= '0;
-      busy_d2 <= '0;
+      busy_d1  <= '0;
+      busy_d2  <= '0;
+      w_hit_d1 <= 1'b0;
+      r_hit_d1 <= 1'b0;
+      w_idx_d1 <= '0;
+      r_idx_d1 <= '0;
     end else begin
-      busy_d1 <= busy_q;
-      busy_d2 <= busy_d1;
+      busy_d1  <= busy_q;
+      busy_d2  <= busy_d1;
+      w_hit_d1 <= w_hit;
+      r_hit_d1 <= r_hit;
+      w_idx_d1 <= w_idx_s2;
+      r_idx_d1 <= r_idx_s2;
     end
   end
 
@@ -121,8 +131,7 @@ module nd_port_monitor_checker #(
 
   c_b2b_match_beats :
   cover property (@(posedge clk) disable iff (!fn_rst_n)
-      (w_hit && $past(w_hit) && w_idx_s2 == $past(w_idx_s2))
-      || (r_hit && $past(r_hit) && r_idx_s2 == $past(r_idx_s2)));
+      (w_hit && w_hit_d1 && (w_idx_s2 == w_idx_d1)) || (r_hit && r_hit_d1 && (r_idx_s2 == r_idx_d1)));
 
   // last beat is beat 0, so the burst had one beat
   c_single_read_match :

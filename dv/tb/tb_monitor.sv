@@ -66,28 +66,28 @@ module tb_monitor #(
   logic dbg_rst_n = 1'b0;
   logic fn_rst_n = 1'b0;
   logic aw_valid = 0, aw_ready = 0;
-  logic [5:0] aw_id = 0;
+  logic [ 5:0] aw_id = 0;
   logic [31:0] aw_addr = 0;
-  logic [7:0] aw_len = 0;
-  logic [2:0] aw_size = 0;
-  logic [1:0] aw_burst = 0;
-  logic [2:0] aw_prot = 0;
+  logic [ 7:0] aw_len = 0;
+  logic [ 2:0] aw_size = 0;
+  logic [ 1:0] aw_burst = 0;
+  logic [ 2:0] aw_prot = 0;
   logic w_valid = 0, w_ready = 0, w_last = 0;
   logic [63:0] w_data = 0;
   logic b_valid = 0, b_ready = 0;
   logic [5:0] b_id = 0;
   logic [1:0] b_resp = 0;
   logic ar_valid = 0, ar_ready = 0;
-  logic [5:0] ar_id = 0;
+  logic [ 5:0] ar_id = 0;
   logic [31:0] ar_addr = 0;
-  logic [7:0] ar_len = 0;
-  logic [2:0] ar_size = 0;
-  logic [1:0] ar_burst = 0;
-  logic [2:0] ar_prot = 0;
+  logic [ 7:0] ar_len = 0;
+  logic [ 2:0] ar_size = 0;
+  logic [ 1:0] ar_burst = 0;
+  logic [ 2:0] ar_prot = 0;
   logic r_valid = 0, r_ready = 0, r_last = 0;
-  logic [5:0] r_id = 0;
-  logic [63:0] r_data = 0;
-  logic [1:0] r_resp = 0;
+  logic [  5:0] r_id = 0;
+  logic [ 63:0] r_data = 0;
+  logic [  1:0] r_resp = 0;
   logic [T-1:0] ts_time = 0;
   logic dbg_en = 0, sec_dbg_en = 0;
   logic [F*ND_FLT_W-1:0] cfg_filter = '0;
@@ -249,7 +249,9 @@ module tb_monitor #(
     t.prot = 3'($urandom);
     t.prot[1] = ($urandom_range(0, 99) < secure_pct) ? 1'b0 : 1'b1;
     t.size = 3'($urandom_range(0, 3));
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0, 1: t.burst = ND_BURST_FIXED;
       2, 3, 4: t.burst = ND_BURST_WRAP;
       default: t.burst = ND_BURST_INCR;
@@ -257,7 +259,7 @@ module tb_monitor #(
     t.addr = addr_base + $urandom_range(0, addr_span - 1);
     nbytes = 1 << t.size;
     if (t.burst == ND_BURST_WRAP) begin
-      t.len = 8'((2 << $urandom_range(0, 3)) - 1);
+      t.len  = 8'((2 << $urandom_range(0, 3)) - 1);
       t.addr = t.addr & ~(nbytes - 1);
     end else if (t.burst == ND_BURST_FIXED) begin
       t.len = 8'($urandom_range(0, 15));
@@ -293,8 +295,8 @@ module tb_monitor #(
 
   bit dbg_hist[int];
   bit sec_hist[int];
-  bit hs_any[int];
-  bit hs_out[int];
+  bit hs_any  [int];
+  bit hs_out  [int];
 
   typedef struct {
     int cnt[F];
@@ -417,7 +419,8 @@ module tb_monitor #(
 
   function automatic void prune(int c);
     Txn keep[$];
-    foreach (held[i]) if (!(held[i].done_cycle >= 0 && held[i].done_cycle <= c - 2)) keep.push_back(held[i]);
+    foreach (held[i])
+    if (!(held[i].done_cycle >= 0 && held[i].done_cycle <= c - 2)) keep.push_back(held[i]);
     held = keep;
     keep = {};
     foreach (stored_q[i])
@@ -456,25 +459,34 @@ module tb_monitor #(
       touch(c);
       if (t.write) begin
         expect_q[c].cplw_v = 1;
-        expect_q[c].cplw = bundle(t, c);
+        expect_q[c].cplw   = bundle(t, c);
       end else begin
         expect_q[c].cplr_v = 1;
-        expect_q[c].cplr = bundle(t, c);
+        expect_q[c].cplr   = bundle(t, c);
       end
     end
   endfunction
 
   // one cycle of handshakes, in the order the rules give: AW before AR for
   // entries, AW before a W beat of the same cycle
-  function automatic void model_cycle(int c, Txn aw_t, Txn ar_t, Txn w_t, int w_n, Txn b_t,
-                                      Txn r_t, int r_n);
+  function automatic void model_cycle(int c, Txn aw_t, Txn ar_t, Txn w_t, int w_n, Txn b_t, Txn r_t,
+                                      int r_n);
     if (debug_on)
-      $display("model: cycle %0d aw %0d ar %0d w %0d/%0d b %0d r %0d/%0d", c, aw_t ? aw_t.uid : -1,
-               ar_t ? ar_t.uid : -1, w_t ? w_t.uid : -1, w_n, b_t ? b_t.uid : -1, r_t ? r_t.uid : -1, r_n);
+      $display(
+          "model: cycle %0d aw %0d ar %0d w %0d/%0d b %0d r %0d/%0d",
+          c,
+          aw_t ? aw_t.uid : -1,
+          ar_t ? ar_t.uid : -1,
+          w_t ? w_t.uid : -1,
+          w_n,
+          b_t ? b_t.uid : -1,
+          r_t ? r_t.uid : -1,
+          r_n
+      );
     prune(c);
     if (aw_t != null || ar_t != null || w_t != null || b_t != null || r_t != null) begin
       hs_any[c] = 1;
-      last_hs = c;
+      last_hs   = c;
     end
     if ((w_t != null || r_t != null || b_t != null) && dbg_hist[c]) hs_out[c] = 1;
     if ((w_t != null || r_t != null) && dbg_hist[c]) begin
@@ -548,7 +560,7 @@ module tb_monitor #(
           model_open++;
           if (slots < EARLY_SLOTS && used < WAHEAD) begin
             w_t.e_stored = 1;
-            w_t.e_count = 1;
+            w_t.e_count  = 1;
             stored_q.push_back(w_t);
           end
         end else if (w_t.e_stored && !w_t.e_dropped) begin
@@ -578,7 +590,7 @@ module tb_monitor #(
     if (lost != 0) begin
       touch(c - 2);
       expect_q[c-2].fnrst_v = 1;
-      expect_q[c-2].fnrst = lost;
+      expect_q[c-2].fnrst   = lost;
     end
     held = {};
     early_q = {};
@@ -601,9 +613,9 @@ module tb_monitor #(
   int fnrst_seen = 0;
 
   task automatic check_outputs();
-    int h = cyc - 2;
+    int   h = cyc - 2;
     exp_t e;
-    bit want_idle;
+    bit   want_idle;
     touch(h);
     e = expect_q[h];
     if (!dbg_rst_n) begin
@@ -614,8 +626,13 @@ module tb_monitor #(
     end else begin
       for (int f = 0; f < F; f++)
       if (mon_match_count[f*3+:3] != 3'(e.cnt[f]))
-        fail($sformatf("filter %0d match count expected %0d seen %0d (handshake cycle %0d)", f,
-                       e.cnt[f], mon_match_count[f*3+:3], h));
+        fail($sformatf(
+             "filter %0d match count expected %0d seen %0d (handshake cycle %0d)",
+             f,
+             e.cnt[f],
+             mon_match_count[f*3+:3],
+             h
+             ));
       if (mon_beat != e.beat) fail($sformatf("mon_beat expected %0d seen %0d", e.beat, mon_beat));
       if (mon_cplw_valid != e.cplw_v)
         fail($sformatf("write completion valid expected %0d seen %0d", e.cplw_v, mon_cplw_valid));
@@ -631,8 +648,13 @@ module tb_monitor #(
       if (mon_untracked_count != 32'(untr_count))
         fail($sformatf("untracked count expected %0d seen %0d", untr_count, mon_untracked_count));
       if (mon_fnrst_lost_valid != e.fnrst_v || (e.fnrst_v && mon_fnrst_lost_count != 7'(e.fnrst)))
-        fail($sformatf("fn reset lost expected %0d/%0d seen %0d/%0d", e.fnrst_v, e.fnrst,
-                       mon_fnrst_lost_valid, mon_fnrst_lost_count));
+        fail($sformatf(
+             "fn reset lost expected %0d/%0d seen %0d/%0d",
+             e.fnrst_v,
+             e.fnrst,
+             mon_fnrst_lost_valid,
+             mon_fnrst_lost_count
+             ));
       if (mon_fnrst_lost_valid) begin
         fnrst_pulses++;
         fnrst_seen = mon_fnrst_lost_count;
@@ -700,9 +722,9 @@ module tb_monitor #(
 
     // B for the oldest write of an ID once its data is complete
     for (int i = 0; i < 64; i++)
-    if (wr_open[i].size() != 0 && wr_open[i][0].cmd_cycle >= 0 && wr_open[i][0].cmd_cycle < c &&
+      if (wr_open[i].size() != 0 && wr_open[i][0].cmd_cycle >= 0 && wr_open[i][0].cmd_cycle < c &&
         wr_open[i][0].last_w_cycle >= 0 && wr_open[i][0].last_w_cycle < c && wr_open[i][0].resp_at <= c)
-      ids.push_back(i);
+        ids.push_back(i);
     if (ids.size() != 0 && chance(p_b)) begin
       b_t = wr_open[ids[$urandom_range(0, ids.size()-1)]].pop_front();
     end
@@ -710,8 +732,8 @@ module tb_monitor #(
     // R beats interleave across IDs, in order within one
     ids = {};
     for (int i = 0; i < 64; i++)
-    if (rd_open[i].size() != 0 && rd_open[i][0].cmd_cycle < c && rd_open[i][0].resp_at <= c)
-      ids.push_back(i);
+      if (rd_open[i].size() != 0 && rd_open[i][0].cmd_cycle < c && rd_open[i][0].resp_at <= c)
+        ids.push_back(i);
     if (ids.size() != 0 && chance(p_r)) begin
       int k = ids[$urandom_range(0, ids.size()-1)];
       r_t = rd_open[k][0];
@@ -754,10 +776,10 @@ module tb_monitor #(
 
   task automatic drive_idle();
     {aw_valid, aw_ready} = 2'b00;
-    {w_valid, w_ready} = 2'b00;
-    {b_valid, b_ready} = 2'b00;
+    {w_valid, w_ready}   = 2'b00;
+    {b_valid, b_ready}   = 2'b00;
     {ar_valid, ar_ready} = 2'b00;
-    {r_valid, r_ready} = 2'b00;
+    {r_valid, r_ready}   = 2'b00;
   endtask
 
   // random traffic generation, a few transactions ahead
@@ -820,7 +842,7 @@ module tb_monitor #(
         f_lo[f] = 0;
         f_hi[f] = 32'hFFFF_FFFF;
       end
-      f_dval[f] = {$urandom, $urandom};
+      f_dval[f]  = {$urandom, $urandom};
       f_dmask[f] = 64'(1) << $urandom_range(0, 63);
       if (chance(50)) f_dmask[f] |= 64'(1) << $urandom_range(0, 63);
       if (chance(10)) f_dmask[f] = 0;
@@ -936,8 +958,10 @@ module tb_monitor #(
       queue_txn(tr);
     end
     wait_drained();
-    expect_true(total_matches[0] == 12, $sformatf("filter 0 expected 12 matches, model has %0d", total_matches[0]));
-    expect_true(total_matches[1] == 12, $sformatf("filter 1 expected 12 matches, model has %0d", total_matches[1]));
+    expect_true(total_matches[0] == 12, $sformatf(
+                "filter 0 expected 12 matches, model has %0d", total_matches[0]));
+    expect_true(total_matches[1] == 12, $sformatf(
+                "filter 1 expected 12 matches, model has %0d", total_matches[1]));
   endtask
 
   task automatic test_single_read();
@@ -950,16 +974,17 @@ module tb_monitor #(
     f_trace[0] = 1;
     pack_filters();
     p_cmd = 100;
-    p_r = 100;
-    p_b = 100;
-    p_w = 100;
+    p_r   = 100;
+    p_b   = 100;
+    p_w   = 100;
     for (int k = 0; k < 20; k++) begin
       t = make(0, 6'(k % 3), 32'h1000_0200 + 8 * k, 0, 3, ND_BURST_INCR, 0, 0);
       t.data[0] = (k % 2 == 0) ? 64'h1111_2222_CAFE_F00D : 64'h1111_2222_0BAD_F00D;
       queue_txn(t);
     end
     wait_drained();
-    expect_true(total_matches[0] == 10, $sformatf("expected 10 single-beat matches, model has %0d", total_matches[0]));
+    expect_true(total_matches[0] == 10, $sformatf(
+                "expected 10 single-beat matches, model has %0d", total_matches[0]));
   endtask
 
   task automatic test_reuse();
@@ -1037,7 +1062,9 @@ module tb_monitor #(
     a = make(0, 6'd5, 32'h1000_0000, 1, 3, ND_BURST_INCR, 10, 200);
     queue_txn(a);
     for (int k = 0; k < ENTRIES - 1; k++) begin
-      Txn t = make(0, 6'(10 + k), 32'h1000_1000 + 64 * k, 0, 3, ND_BURST_INCR, 11, (k == 0) ? 120 : 400);
+      Txn t = make(
+          0, 6'(10 + k), 32'h1000_1000 + 64 * k, 0, 3, ND_BURST_INCR, 11, (k == 0) ? 120 : 400
+      );
       fill.push_back(t);
       queue_txn(t);
     end
@@ -1048,11 +1075,19 @@ module tb_monitor #(
     wait_drained();
     // writes: the same with AW and W order, W data after all three AWs
     p_w = 0;
-    aw = make(1, 6'd5, 32'h1000_0400, 1, 3, ND_BURST_INCR, 0, cyc + 200);
+    aw  = make(1, 6'd5, 32'h1000_0400, 1, 3, ND_BURST_INCR, 0, cyc + 200);
     queue_txn(aw);
     for (int k = 0; k < ENTRIES - 1; k++) begin
-      Txn t = make(0, 6'(10 + k), 32'h1000_1000 + 64 * k, 0, 3, ND_BURST_INCR, 0,
-                   (k == 0) ? cyc + 80 : cyc + 300);
+      Txn t = make(
+          0,
+          6'(10 + k),
+          32'h1000_1000 + 64 * k,
+          0,
+          3,
+          ND_BURST_INCR,
+          0,
+          (k == 0) ? cyc + 80 : cyc + 300
+      );
       queue_txn(t);
     end
     bw = make(1, 6'd5, 32'h1000_2400, 2, 3, ND_BURST_INCR, cyc + 60, cyc + 200);
@@ -1062,8 +1097,10 @@ module tb_monitor #(
     wait_cycles(130);
     p_w = 100;
     wait_drained();
-    expect_true(a.tracked && !b.tracked && cc.tracked, "read scenario A tracked, B untracked, C tracked not reached");
-    expect_true(aw.tracked && !bw.tracked && cw.tracked, "write scenario A tracked, B untracked, C tracked not reached");
+    expect_true(a.tracked && !b.tracked && cc.tracked,
+                "read scenario A tracked, B untracked, C tracked not reached");
+    expect_true(aw.tracked && !bw.tracked && cw.tracked,
+                "write scenario A tracked, B untracked, C tracked not reached");
   endtask
 
   task automatic test_wlead256();
@@ -1108,9 +1145,10 @@ module tb_monitor #(
     queue_txn(r);
     wait_drained();
     expect_true(t.e_count == 256 && t.tracked, "write data did not fully lead its address");
-    expect_true(total_matches[0] == 2 && total_matches[1] == 0 && total_matches[2] == 2,
-                $sformatf("unexpected model matches %0d %0d %0d", total_matches[0], total_matches[1],
-                          total_matches[2]));
+    expect_true(
+        total_matches[0] == 2 && total_matches[1] == 0 && total_matches[2] == 2, $sformatf(
+        "unexpected model matches %0d %0d %0d", total_matches[0], total_matches[1], total_matches[2]
+        ));
   endtask
 
   task automatic test_fnrst();
@@ -1122,10 +1160,10 @@ module tb_monitor #(
     random_filters(1);
     for (int f = 0; f < F; f++) begin
       f_data_en[f] = (f == 3);
-      f_dmask[f] = 0;
+      f_dmask[f]   = 0;
       f_addr_en[f] = 0;
-      f_id_en[f] = 0;
-      f_dir_en[f] = 0;
+      f_id_en[f]   = 0;
+      f_dir_en[f]  = 0;
       f_prot_en[f] = 0;
     end
     pack_filters();
@@ -1144,7 +1182,7 @@ module tb_monitor #(
     wait_cycles(6);
     @(negedge clk);
     #1;
-    fn_rst_n = 1;
+    fn_rst_n   = 1;
     fn_low_now = 0;
     wait_cycles(400);
     gen_until = cyc;
@@ -1167,7 +1205,7 @@ module tb_monitor #(
   // open transaction, traced through the address range or the ID filter
   task automatic ut_open(bit write, bit traced, bit by_id, output Txn t);
     bit [31:0] base = (traced && !by_id) ? TRACED_BASE : PLAIN_BASE;
-    bit [5:0] id = (traced && by_id) ? TRACED_ID : 6'($urandom_range(0, 15));
+    bit [ 5:0] id = (traced && by_id) ? TRACED_ID : 6'($urandom_range(0, 15));
     t = make(write, id, base + 64 * ut_slot, $urandom_range(0, 7), 3, ND_BURST_INCR, 0, WATCHDOG);
     ut_slot++;
     queue_txn(t);
@@ -1199,18 +1237,27 @@ module tb_monitor #(
     wait_cycles(6);
     @(negedge clk);
     #1;
-    fn_rst_n = 1;
+    fn_rst_n   = 1;
     fn_low_now = 0;
     wait_cycles(6);
     if (model_lost != want)
-      fail($sformatf("%s: model counts %0d lost, traffic was built with %0d", round, model_lost,
-                     want));
+      fail($sformatf(
+           "%s: model counts %0d lost, traffic was built with %0d", round, model_lost, want));
     if (want == 0 && fnrst_pulses != pulses_before)
-      fail($sformatf("%s: lost count expected no report seen %0d reports, last count %0d", round,
-                     fnrst_pulses - pulses_before, fnrst_seen));
+      fail($sformatf(
+           "%s: lost count expected no report seen %0d reports, last count %0d",
+           round,
+           fnrst_pulses - pulses_before,
+           fnrst_seen
+           ));
     if (want != 0 && (fnrst_pulses != pulses_before + 1 || fnrst_seen != want))
-      fail($sformatf("%s: lost count expected one report of %0d seen %0d reports, last count %0d",
-                     round, want, fnrst_pulses - pulses_before, fnrst_seen));
+      fail($sformatf(
+           "%s: lost count expected one report of %0d seen %0d reports, last count %0d",
+           round,
+           want,
+           fnrst_pulses - pulses_before,
+           fnrst_seen
+           ));
   endtask
 
   task automatic test_fnrst_untraced();
@@ -1286,8 +1333,9 @@ module tb_monitor #(
     end
     ut_settle(closing);
     foreach (tracked_traced[i])
-    expect_true(tracked_traced[i].tracked, "a traced read inside the table was not tracked");
-    foreach (late[i]) expect_true(!late[i].tracked, "a traced read past the full table was tracked");
+      expect_true(tracked_traced[i].tracked, "a traced read inside the table was not tracked");
+    foreach (late[i])
+      expect_true(!late[i].tracked, "a traced read past the full table was tracked");
     ut_reset_check("table full", want);
 
     // traffic is accepted again afterwards
@@ -1316,7 +1364,7 @@ module tb_monitor #(
     wait_cycles(10);
     @(negedge clk);
     #1;
-    dbg_rst_n = 1;
+    dbg_rst_n   = 1;
     done_before = model_tracked_done;
     wait_cycles(800);
     gen_until = cyc;
