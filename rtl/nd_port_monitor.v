@@ -77,9 +77,12 @@ module nd_port_monitor #(
   localparam integer IDX_W = $clog2(ENTRIES);
   localparam integer NUM_IDS = 1 << ND_ID_W;
 
-  // untracked commands per ID or in the W order, far above any legal backlog
-  localparam integer UNTR_W = 10;
-  localparam integer OPEN_W = 12;
+  // A target port can have every initiator's 32 transactions open at once.
+  // Untracked counts per ID, in the W order and of early bursts keep two bits
+  // of margin above that, and the count of all untracked ones open keeps four.
+  localparam integer MAX_OPEN = ND_NUM_INITIATORS * 32;
+  localparam integer UNTR_W = $clog2(MAX_OPEN) + 2;
+  localparam integer OPEN_W = $clog2(MAX_OPEN) + 4;
   localparam integer EARLY_BURSTS = 4;
   localparam integer POS_W = $clog2(WAHEAD_BEATS);
   localparam integer CNT_W = POS_W + 1;
@@ -249,6 +252,7 @@ module nd_port_monitor #(
 
   // same-ID order: per-ID lists of reads and of writes
   reg [IDX_W-1:0] ent_next_id_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] ent_linked_q;
   reg [UNTR_W-1:0] ent_ahead_id_q[0:ENTRIES-1];
   reg [NUM_IDS-1:0] rd_busy_q;
   reg [IDX_W-1:0] rd_head_q[0:NUM_IDS-1];
@@ -373,6 +377,12 @@ module nd_port_monitor #(
   wire r_pop = r_entry & r_last_s1;
   wire [ND_LEN_W-1:0] r_beat = ent_beat_q[r_idx];
 
+  // read once here and carried to the completion
+  wire [ND_ADDR_W-1:0] r_cmd_addr = ent_addr_q[r_idx];
+  wire [ND_LEN_W-1:0] r_cmd_len = ent_len_q[r_idx];
+  wire [ND_SIZE_W-1:0] r_cmd_size = ent_size_q[r_idx];
+  wire [ND_BURST_W-1:0] r_cmd_burst = ent_burst_q[r_idx];
+
   // ---- B: oldest write of this ID
   wire b_list = wr_busy_q[b_id_s1];
   wire [IDX_W-1:0] b_idx = wr_head_q[b_id_s1];
@@ -384,20 +394,20 @@ module nd_port_monitor #(
 
   // per-ID lists after this cycle's response, before this cycle's command
   wire rd_same = r_valid_s1 & (r_id_s1 == ar_id_s1);
-  wire rd_busy_r = r_pop ? (r_idx != rd_tail_q[r_id_s1]) : r_list;
+  // An entry is linked once a younger command of its ID joins behind it, so
+  // a popped head leaves its list busy only when it was linked.
+  wire rd_busy_r = r_pop ? ent_linked_q[r_idx] : r_list;
   wire [IDX_W-1:0] rd_head_r = r_pop ? ent_next_id_q[r_idx] : r_idx;
   wire [UNTR_W-1:0] rd_untr_r = r_untr - {{(UNTR_W - 1) {1'b0}}, r_untr_tail & r_last_s1};
   wire ar_list = rd_same ? rd_busy_r : rd_busy_q[ar_id_s1];
-  wire [IDX_W-1:0] ar_head = rd_same ? rd_head_r : rd_head_q[ar_id_s1];
   wire [IDX_W-1:0] ar_tail = rd_tail_q[ar_id_s1];
   wire [UNTR_W-1:0] ar_untr = rd_same ? rd_untr_r : rd_untr_q[ar_id_s1];
 
   wire wr_same = b_valid_s1 & (b_id_s1 == aw_id_s1);
-  wire wr_busy_b = b_entry ? (b_idx != wr_tail_q[b_id_s1]) : b_list;
+  wire wr_busy_b = b_entry ? ent_linked_q[b_idx] : b_list;
   wire [IDX_W-1:0] wr_head_b = b_entry ? ent_next_id_q[b_idx] : b_idx;
   wire [UNTR_W-1:0] wr_untr_b = b_untr - {{(UNTR_W - 1) {1'b0}}, b_untr_tail};
   wire aw_list = wr_same ? wr_busy_b : wr_busy_q[aw_id_s1];
-  wire [IDX_W-1:0] aw_head = wr_same ? wr_head_b : wr_head_q[aw_id_s1];
   wire [IDX_W-1:0] aw_tail = wr_tail_q[aw_id_s1];
   wire [UNTR_W-1:0] aw_untr = wr_same ? wr_untr_b : wr_untr_q[aw_id_s1];
 
@@ -415,10 +425,10 @@ module nd_port_monitor #(
   );
 
   nd_port_monitor_addr u_r_addr (
-      .cmd_addr  (ent_addr_q[r_idx]),
-      .cmd_len   (ent_len_q[r_idx]),
-      .cmd_size  (ent_size_q[r_idx]),
-      .cmd_burst (ent_burst_q[r_idx]),
+      .cmd_addr  (r_cmd_addr),
+      .cmd_len   (r_cmd_len),
+      .cmd_size  (r_cmd_size),
+      .cmd_burst (r_cmd_burst),
       .beat_index(r_beat),
       .beat_addr (r_beat_addr)
   );
@@ -502,6 +512,9 @@ module nd_port_monitor #(
   end
 
   // ---- table state update
+  // Every element below takes the last write of the cycle from a per-element
+  // priority chain. Indexed writes to these reset arrays would become one
+  // bitwise mux per port on every bit.
   always @(posedge clk or negedge fn_rst_n) begin
     if (!fn_rst_n) begin
       rd_busy_q <= {NUM_IDS{1'b0}};
@@ -514,89 +527,119 @@ module nd_port_monitor #(
         wr_tail_q[i] <= {IDX_W{1'b0}};
         wr_untr_q[i] <= {UNTR_W{1'b0}};
       end
+    end else begin
+      for (i = 0; i < NUM_IDS; i = i + 1) begin
+        // Reads: the new command goes after the response. A command that
+        // joins a list leaves its head as the response of the cycle left it.
+        if (ar_alloc && (ar_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_busy_q[i] <= 1'b1;
+          rd_tail_q[i] <= ar_idx;
+        end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_busy_q[i] <= rd_busy_r;
+        end
+        if (ar_alloc && !ar_list && (ar_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_head_q[i] <= ar_idx;
+        end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_head_q[i] <= rd_head_r;
+        end
+        if (ar_valid_s1 && (ar_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_untr_q[i] <= ar_alloc ? {UNTR_W{1'b0}} : ar_untr + 1'b1;
+        end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
+          rd_untr_q[i] <= rd_untr_r;
+        end
+
+        // writes: the same order
+        if (aw_alloc && (aw_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_busy_q[i] <= 1'b1;
+          wr_tail_q[i] <= aw_idx;
+        end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_busy_q[i] <= wr_busy_b;
+        end
+        if (aw_alloc && !aw_list && (aw_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_head_q[i] <= aw_idx;
+        end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_head_q[i] <= wr_head_b;
+        end
+        if (aw_valid_s1 && (aw_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_untr_q[i] <= aw_alloc ? {UNTR_W{1'b0}} : aw_untr + 1'b1;
+        end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
+          wr_untr_q[i] <= wr_untr_b;
+        end
+      end
+    end
+  end
+
+  // entry links and counts
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
         ent_next_id_q[i] <= {IDX_W{1'b0}};
+        ent_linked_q[i] <= 1'b0;
         ent_ahead_id_q[i] <= {UNTR_W{1'b0}};
         ent_next_w_q[i] <= {IDX_W{1'b0}};
         ent_ahead_w_q[i] <= {UNTR_W{1'b0}};
         ent_beat_q[i] <= {ND_LEN_W{1'b0}};
       end
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        // a read entry and a write entry are never the same
+        if (aw_alloc && aw_list && (aw_tail == i[IDX_W-1:0])) begin
+          ent_next_id_q[i] <= aw_idx;
+          ent_linked_q[i]  <= 1'b1;
+        end else if (ar_alloc && ar_list && (ar_tail == i[IDX_W-1:0])) begin
+          ent_next_id_q[i] <= ar_idx;
+          ent_linked_q[i]  <= 1'b1;
+        end else if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
+          ent_linked_q[i] <= 1'b0;
+        end
+
+        if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+          ent_ahead_id_q[i] <= aw_untr;
+        end else if (b_untr_head && (b_idx == i[IDX_W-1:0])) begin
+          ent_ahead_id_q[i] <= b_ahead - 1'b1;
+        end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
+          ent_ahead_id_q[i] <= ar_untr;
+        end else if (r_untr_head && r_last_s1 && (r_idx == i[IDX_W-1:0])) begin
+          ent_ahead_id_q[i] <= r_ahead - 1'b1;
+        end
+
+        // W order link behind the youngest write owed data
+        if (aw_wo_add && wo_busy_q && (wo_tail_q == i[IDX_W-1:0])) begin
+          ent_next_w_q[i] <= aw_idx;
+        end
+
+        if (w_untr_head && w_last_s1 && (w_idx == i[IDX_W-1:0])) begin
+          ent_ahead_w_q[i] <= head_ahead_w - 1'b1;
+        end else if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+          ent_ahead_w_q[i] <= aw_ahead_w;
+        end
+
+        if (w_entry && (w_idx == i[IDX_W-1:0])) begin
+          ent_beat_q[i] <= w_beat + 1'b1;
+        end else if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+          ent_beat_q[i] <= aw_first_beat;
+        end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
+          ent_beat_q[i] <= {ND_LEN_W{1'b0}};
+        end else if (r_entry && (r_idx == i[IDX_W-1:0])) begin
+          ent_beat_q[i] <= r_beat + 1'b1;
+        end
+      end
+    end
+  end
+
+  // W order and untracked transactions still open
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
       wo_busy_q   <= 1'b0;
       wo_head_q   <= {IDX_W{1'b0}};
       wo_tail_q   <= {IDX_W{1'b0}};
       wo_untr_q   <= {UNTR_W{1'b0}};
       untr_open_q <= {OPEN_W{1'b0}};
     end else begin
-      // reads: response first, then the new command
-      if (r_valid_s1) begin
-        rd_busy_q[r_id_s1] <= rd_busy_r;
-        rd_head_q[r_id_s1] <= rd_head_r;
-        rd_untr_q[r_id_s1] <= rd_untr_r;
-      end
-      if (r_untr_head && r_last_s1) begin
-        ent_ahead_id_q[r_idx] <= r_ahead - 1'b1;
-      end
-      if (r_entry) begin
-        ent_beat_q[r_idx] <= r_beat + 1'b1;
-      end
-      if (ar_alloc) begin
-        ent_ahead_id_q[ar_idx] <= ar_untr;
-        ent_beat_q[ar_idx] <= {ND_LEN_W{1'b0}};
-        rd_busy_q[ar_id_s1] <= 1'b1;
-        rd_untr_q[ar_id_s1] <= {UNTR_W{1'b0}};
-        rd_tail_q[ar_id_s1] <= ar_idx;
-        if (ar_list) begin
-          rd_head_q[ar_id_s1] <= ar_head;
-          ent_next_id_q[ar_tail] <= ar_idx;
-        end else begin
-          rd_head_q[ar_id_s1] <= ar_idx;
-        end
-      end else if (ar_untracked) begin
-        rd_untr_q[ar_id_s1] <= ar_untr + 1'b1;
-      end
-
-      // writes: response first, then the new command
-      if (b_valid_s1) begin
-        wr_busy_q[b_id_s1] <= wr_busy_b;
-        wr_head_q[b_id_s1] <= wr_head_b;
-        wr_untr_q[b_id_s1] <= wr_untr_b;
-      end
-      if (b_untr_head) begin
-        ent_ahead_id_q[b_idx] <= b_ahead - 1'b1;
-      end
-      if (aw_alloc) begin
-        ent_ahead_id_q[aw_idx] <= aw_untr;
-        ent_ahead_w_q[aw_idx] <= aw_ahead_w;
-        ent_beat_q[aw_idx] <= aw_first_beat;
-        wr_busy_q[aw_id_s1] <= 1'b1;
-        wr_untr_q[aw_id_s1] <= {UNTR_W{1'b0}};
-        wr_tail_q[aw_id_s1] <= aw_idx;
-        if (aw_list) begin
-          wr_head_q[aw_id_s1] <= aw_head;
-          ent_next_id_q[aw_tail] <= aw_idx;
-        end else begin
-          wr_head_q[aw_id_s1] <= aw_idx;
-        end
-      end else if (aw_untracked) begin
-        wr_untr_q[aw_id_s1] <= aw_untr + 1'b1;
-      end
-
-      // W order: the AW joins first, then the beat takes the head
-      if (aw_wo_add && wo_busy_q) begin
-        ent_next_w_q[wo_tail_q] <= aw_idx;
-      end
       wo_busy_q <= w_pop ? (wo_head_a != wo_tail_a) : wo_busy_a;
       wo_head_q <= (w_pop && !head_is_new) ? head_next_w : wo_head_a;
       wo_tail_q <= wo_tail_a;
       wo_untr_q <= wo_untr_a - {{(UNTR_W - 1) {1'b0}}, w_untr_tail & w_last_s1};
-      if (w_untr_head && w_last_s1) begin
-        ent_ahead_w_q[w_idx] <= head_ahead_w - 1'b1;
-      end
-      if (w_entry) begin
-        ent_beat_q[w_idx] <= w_beat + 1'b1;
-      end
-
-      // untracked transactions still open
       untr_open_q <= untr_open_q
           + {{(OPEN_W - 1) {1'b0}}, aw_untracked} + {{(OPEN_W - 1) {1'b0}}, ar_untracked}
           - {{(OPEN_W - 1) {1'b0}}, b_untr_head | b_untr_tail}
@@ -604,34 +647,43 @@ module nd_port_monitor #(
     end
   end
 
+  // An AW claims early data only while no older write owes W beats, and a W
+  // beat of its own burst is then past beat 0. The early first beat and a W
+  // first beat therefore never meet in one cycle and share one write.
+  wire first_write = aw_early | (w_entry & (w_beat == {ND_LEN_W{1'b0}}));
+  wire [IDX_W-1:0] first_idx = aw_early ? aw_idx : w_idx;
+  wire [ND_DATA_W-1:0] first_data = aw_early ? early_head_first : w_data_s1;
+  wire r_first_write = r_entry & (r_beat == {ND_LEN_W{1'b0}});
+
   // command fields and first data beat
   always @(posedge clk) begin
-    if (aw_alloc) begin
-      ent_addr_q[aw_idx] <= aw_addr_s1;
-      ent_len_q[aw_idx] <= aw_len_s1;
-      ent_size_q[aw_idx] <= aw_size_s1;
-      ent_burst_q[aw_idx] <= aw_burst_s1;
-      ent_prot_q[aw_idx] <= aw_prot_s1;
-      ent_id_q[aw_idx] <= aw_id_s1;
-      ent_issue_q[aw_idx] <= time_s1;
-      if (aw_early) begin
-        ent_data_q[aw_idx] <= early_head_first;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+        ent_addr_q[i] <= aw_addr_s1;
+        ent_len_q[i] <= aw_len_s1;
+        ent_size_q[i] <= aw_size_s1;
+        ent_burst_q[i] <= aw_burst_s1;
+        ent_prot_q[i] <= aw_prot_s1;
+        ent_id_q[i] <= aw_id_s1;
+      end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
+        ent_addr_q[i] <= ar_addr_s1;
+        ent_len_q[i] <= ar_len_s1;
+        ent_size_q[i] <= ar_size_s1;
+        ent_burst_q[i] <= ar_burst_s1;
+        ent_prot_q[i] <= ar_prot_s1;
+        ent_id_q[i] <= ar_id_s1;
       end
-    end
-    if (ar_alloc) begin
-      ent_addr_q[ar_idx] <= ar_addr_s1;
-      ent_len_q[ar_idx] <= ar_len_s1;
-      ent_size_q[ar_idx] <= ar_size_s1;
-      ent_burst_q[ar_idx] <= ar_burst_s1;
-      ent_prot_q[ar_idx] <= ar_prot_s1;
-      ent_id_q[ar_idx] <= ar_id_s1;
-      ent_issue_q[ar_idx] <= time_s1;
-    end
-    if (w_entry && (w_beat == {ND_LEN_W{1'b0}})) begin
-      ent_data_q[w_idx] <= w_data_s1;
-    end
-    if (r_entry && (r_beat == {ND_LEN_W{1'b0}})) begin
-      ent_data_q[r_idx] <= r_data_s1;
+
+      if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
+        ent_issue_q[i] <= time_s1;
+      end
+
+      // a read entry is never a write entry
+      if (first_write && (first_idx == i[IDX_W-1:0])) begin
+        ent_data_q[i] <= first_data;
+      end else if (r_first_write && (r_idx == i[IDX_W-1:0])) begin
+        ent_data_q[i] <= r_data_s1;
+      end
     end
   end
 
@@ -679,6 +731,10 @@ module nd_port_monitor #(
   reg [ND_ADDR_W-1:0] r_addr_s2;
   reg [ND_DATA_W-1:0] r_data_s2;
   reg [ND_ID_W-1:0] r_id_s2;
+  reg [ND_ADDR_W-1:0] r_cmd_addr_s2;
+  reg [ND_LEN_W-1:0] r_len_s2;
+  reg [ND_SIZE_W-1:0] r_size_s2;
+  reg [ND_BURST_W-1:0] r_burst_s2;
   reg [ND_PROT_W-1:0] r_prot_s2;
   reg [ND_RESP_W-1:0] r_resp_s2;
   reg [ND_LEN_W-1:0] r_beat_s2;
@@ -761,6 +817,10 @@ module nd_port_monitor #(
     r_addr_s2 <= r_beat_addr;
     r_data_s2 <= r_data_s1;
     r_id_s2 <= r_id_s1;
+    r_cmd_addr_s2 <= r_cmd_addr;
+    r_len_s2 <= r_cmd_len;
+    r_size_s2 <= r_cmd_size;
+    r_burst_s2 <= r_cmd_burst;
     r_prot_s2 <= ent_prot_q[r_idx];
     r_resp_s2 <= r_resp_s1;
     r_beat_s2 <= r_beat;
@@ -857,17 +917,16 @@ module nd_port_monitor #(
   wire [F-1:0] r_final = r_flags | r_match_raw;
 
   always @(posedge clk) begin
-    if (aw_tracked_s2) begin
-      ent_match_q[aw_idx_s2] <= aw_match | (w_shares_aw ? w_match_raw : {F{1'b0}});
-    end
-    if ((w_owner_s2 == W_ENTRY) && !w_shares_aw) begin
-      ent_match_q[w_idx_s2] <= w_flags | w_match_raw;
-    end
-    if (ar_tracked_s2) begin
-      ent_match_q[ar_idx_s2] <= ar_match;
-    end
-    if (r_entry_s2) begin
-      ent_match_q[r_idx_s2] <= r_final;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if (r_entry_s2 && (r_idx_s2 == i[IDX_W-1:0])) begin
+        ent_match_q[i] <= r_final;
+      end else if (ar_tracked_s2 && (ar_idx_s2 == i[IDX_W-1:0])) begin
+        ent_match_q[i] <= ar_match;
+      end else if ((w_owner_s2 == W_ENTRY) && !w_shares_aw && (w_idx_s2 == i[IDX_W-1:0])) begin
+        ent_match_q[i] <= w_flags | w_match_raw;
+      end else if (aw_tracked_s2 && (aw_idx_s2 == i[IDX_W-1:0])) begin
+        ent_match_q[i] <= aw_match | (w_shares_aw ? w_match_raw : {F{1'b0}});
+      end
     end
   end
 
@@ -932,11 +991,11 @@ module nd_port_monitor #(
       cplr[ND_CPL_SECURE] = ~r_prot_s2[ND_PROT_NONSECURE_BIT];
       cplr[ND_CPL_DATA_VALID] = 1'b1;
       cplr[ND_CPL_MATCH_LSB+:F] = r_final;
-      cplr[ND_CPL_LEN_LSB+:ND_LEN_W] = ent_len_q[r_idx_s2];
-      cplr[ND_CPL_SIZE_LSB+:ND_SIZE_W] = ent_size_q[r_idx_s2];
-      cplr[ND_CPL_BURST_LSB+:ND_BURST_W] = ent_burst_q[r_idx_s2];
+      cplr[ND_CPL_LEN_LSB+:ND_LEN_W] = r_len_s2;
+      cplr[ND_CPL_SIZE_LSB+:ND_SIZE_W] = r_size_s2;
+      cplr[ND_CPL_BURST_LSB+:ND_BURST_W] = r_burst_s2;
       cplr[ND_CPL_PROT_LSB+:ND_PROT_W] = r_prot_s2;
-      cplr[ND_CPL_ADDR_LSB+:ND_ADDR_W] = ent_addr_q[r_idx_s2];
+      cplr[ND_CPL_ADDR_LSB+:ND_ADDR_W] = r_cmd_addr_s2;
       cplr[ND_CPL_DATA_LSB+:ND_DATA_W] = (r_beat_s2 == {ND_LEN_W{1'b0}}) ? r_data_s2 : ent_data_q[r_idx_s2];
       cplr[ND_CPL_ISSUE_LSB+:T] = ent_issue_q[r_idx_s2];
       cplr[ND_CPL_DONE_LSB+:T] = time_s2;
