@@ -431,9 +431,10 @@ tracking through a debug reset.
 Counter limits
 ~~~~~~~~~~~~~~
 
-The outstanding and pairing counters are 8 bits wide (parameter ``COUNT_W``).
-A port must not have more than 255 outstanding reads, 255 outstanding writes,
-or 255 W bursts ahead of or owed to their commands.
+A target port can carry every transaction of the eight initiators, so the
+outstanding and pairing counters hold eight times ``NUM_OUTSTANDING`` (256 by
+default, in 9 bits). A port must not have more outstanding reads, outstanding
+writes, or W bursts ahead of or owed to their commands than that.
 
 Command registers
 ~~~~~~~~~~~~~~~~~

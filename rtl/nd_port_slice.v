@@ -137,6 +137,9 @@ module nd_port_slice #(
 
   `include "nd_defs.vh"
 
+  // A target port can hold every transaction of every initiator.
+  localparam integer SH_MAX_OPEN = ND_NUM_INITIATORS * NUM_OUTSTANDING;
+
   wire [ND_SH_WAIT_W-1:0] sh_wait;
   wire [1:0] cfg_gran;
   wire [ND_NUM_FILTERS*ND_FLT_W-1:0] cfg_filter;
@@ -194,7 +197,9 @@ module nd_port_slice #(
   assign s_rresp = m_rresp;
   assign s_rlast = m_rlast;
 
-  nd_shell u_shell (
+  nd_shell #(
+      .MAX_OPEN(SH_MAX_OPEN)
+  ) u_shell (
       .clk            (clk),
       .dbg_rst_n      (dbg_rst_n),
       .fn_rst_n       (fn_rst_n),

@@ -6,7 +6,8 @@
 // domain give quiescence, AW to W burst pairing and the wait status.
 
 module nd_shell #(
-    parameter integer COUNT_W = 8
+    parameter integer MAX_OPEN = 256,
+    parameter integer COUNT_W  = $clog2(MAX_OPEN + 1)
 ) (
     clk,
     dbg_rst_n,

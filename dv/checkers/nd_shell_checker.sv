@@ -1,7 +1,7 @@
 // Handshake, blocking and counter properties of nd_shell
 
 module nd_shell_checker #(
-    parameter int COUNT_W = 8
+    parameter int COUNT_W = 9
 ) (
     input logic clk,
     input logic dbg_rst_n,

@@ -85,6 +85,8 @@ module tb_shell;
   int max_len = 7;
   int w_lead = 1;  // writes the W channel may run ahead of raised AWs
   bit joint = 0;  // slave takes AW only with WVALID, early W only with its AW
+  int slv_max_open = 15;  // writes and reads the slave holds, each
+  bit slv_hold_resp = 0;  // slave sends no B and no R
   int p_aw = 50, p_w = 60, p_ar = 50, p_bready = 70, p_rready = 70;
   int p_awready = 60, p_wready = 70, p_arready = 60, p_bvalid = 50, p_rvalid = 60;
 
@@ -351,7 +353,7 @@ module tb_shell;
       // B in write order once address and whole burst are in
       if (m_bvalid && m_bready) b_next++;
       if (!(m_bvalid && !m_bready)) begin
-        if (slv_write_seen[b_next] == 2'b11 && chance_s(p_bvalid)) begin
+        if (slv_write_seen[b_next] == 2'b11 && !slv_hold_resp && chance_s(p_bvalid)) begin
           m_bvalid <= 1'b1;
           slv_b_tag <= b_next;
         end else begin
@@ -374,7 +376,7 @@ module tb_shell;
           for (int j = 0; j < i; j++) if (slv_reads[j].id == slv_reads[i].id) older = 1;
           if (!older) choice.push_back(i);
         end
-        if (choice.size() > 0 && chance_s(p_rvalid)) begin
+        if (choice.size() > 0 && !slv_hold_resp && chance_s(p_rvalid)) begin
           r_index = choice[next_rand(rng_slave) % choice.size()];
           m_rvalid <= 1'b1;
           m_rlast <= (slv_reads[r_index].sent == slv_reads[r_index].len);
@@ -391,10 +393,9 @@ module tb_shell;
       slv_w_beat <= w_beat;
       slv_b_next <= b_next;
       slv_r_index <= r_index;
-      // a slave holds at most 16 writes and 16 reads
-      slv_awready_q <= chance_s(p_awready) && aw_count - b_next < 15;
+      slv_awready_q <= chance_s(p_awready) && aw_count - b_next < slv_max_open;
       slv_wready_q <= chance_s(p_wready);
-      slv_arready_q <= chance_s(p_arready) && slv_reads.size() < 15;
+      slv_arready_q <= chance_s(p_arready) && slv_reads.size() < slv_max_open;
     end
   end
 
@@ -1204,6 +1205,77 @@ module tb_shell;
     drain_and_check();
   endtask
 
+  // Target port with every initiator's transactions open. The counts reach
+  // 256 writes, 256 owed W bursts and 256 reads, and a transaction step there
+  // must first wait for all of them.
+  localparam int TARGET_OPEN = 256;
+
+  task automatic wait_open(int writes, int bursts, int reads);
+    int n;
+    n = 0;
+    while (!(mst_aw_done == writes && mst_wl_done == bursts && mst_ar_done == reads)) begin
+      sync();
+      n++;
+      if (n > 20000) begin
+        fail($sformatf("opened aw=%0d w=%0d ar=%0d, expected %0d %0d %0d", mst_aw_done,
+                       mst_wl_done, mst_ar_done, writes, bursts, reads));
+      end
+    end
+    tick(4);
+  endtask
+
+  task automatic expect_busy(bit burst_open, string what);
+    if (sh_quiescent !== 1'b0) fail($sformatf("%s: quiescent", what));
+    if (sh_wait[4] !== 1'b1 || sh_wait[5] !== 1'b1 || sh_wait[3] !== burst_open) begin
+      fail($sformatf("%s: wait bits %b", what, sh_wait));
+    end
+  endtask
+
+  task automatic test_target_open();
+    n_writes = TARGET_OPEN + 20;
+    n_reads = TARGET_OPEN + 20;
+    slv_max_open = TARGET_OPEN + 20;
+    slv_hold_resp = 1;
+    p_aw = 90;
+    p_ar = 90;
+    p_awready = 90;
+    p_arready = 90;
+    cfg_gran = GRAN_TXN;
+
+    // every AW owes its W burst, then every burst is sent
+    allow(TARGET_OPEN, 0, TARGET_OPEN);
+    wait_open(TARGET_OPEN, 0, TARGET_OPEN);
+    expect_busy(1, "256 writes owing data");
+    allow(TARGET_OPEN, MAX_TXN * 8, TARGET_OPEN);
+    wait_open(TARGET_OPEN, TARGET_OPEN, TARGET_OPEN);
+    expect_busy(0, "256 writes and 256 reads open");
+
+    // stop with more requests behind it, then step while nothing can settle
+    pulse(1, 0, 0);
+    allow(MAX_TXN, MAX_TXN * 8, MAX_TXN);
+    tick(20);
+    expect_held(1, 0, 1, "stopped at 256 open");
+    expect_state(1, 0, 0, "stopped at 256 open");
+    pulse(0, 0, 1);
+    tick(200);
+    if (cnt_aw + cnt_w + cnt_ar != 0) begin
+      fail($sformatf("step at 256 open passed aw=%0d w=%0d ar=%0d", cnt_aw, cnt_w, cnt_ar));
+    end
+    expect_state(1, 1, 0, "step at 256 open");
+    expect_busy(0, "step at 256 open");
+
+    // responses drain, the step ends without a new unit, and the next step takes one
+    slv_hold_resp = 0;
+    wait_step_done(20000);
+    if (cnt_aw + cnt_w + cnt_ar != 0) fail("closing step passed a new unit");
+    if (mst_b_done != TARGET_OPEN || mst_r_done != TARGET_OPEN) fail("step ended before the drain");
+    wait_settled(100);
+    pulse(0, 0, 1);
+    wait_step_done(5000);
+    check_unit(GRAN_TXN);
+    drain_and_check();
+  endtask
+
   // ---------------------------------------------------------------------
   // Directed tests, one per counterexample of the Murphi model of the shell.
   // Each replays the model's trace with the master limits and the directed
@@ -1640,6 +1712,7 @@ module tb_shell;
       "fn_reset": test_fn_reset();
       "dbg_reset": test_dbg_reset();
       "random_all": test_random_all();
+      "target_open": test_target_open();
       "mc_f1": test_mc_f1();
       "mc_f2": test_mc_f2();
       "mc_f3": test_mc_f3();

@@ -30,6 +30,7 @@ localparam [1:0] ND_RESP_DECERR = 2'd3;
 localparam integer ND_PROT_NONSECURE_BIT = 1;
 
 // Global sizes
+localparam integer ND_NUM_INITIATORS = 8;
 localparam integer ND_NUM_FILTERS = 4;
 localparam integer ND_TIME_W = 48;
 localparam integer ND_PORT_IDX_W = 4;
