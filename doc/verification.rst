@@ -631,8 +631,8 @@ Results
 ~~~~~~~
 
 All 30 rows of the first draw were run. Every unit passed its own tests
-before its rows were run. No row had a build error, a time-out or a lost
-line. The shell and the stop network changed after their first run, so their
+before its rows were run. No row had a build error or a time-out. M08 has
+since lost its line (see below). The shell and the stop network changed after their first run, so their
 rows were run again on the new RTL, with the same outcomes. Six mutants
 survived the test first named for them and are caught by another test of the
 suite, which the table now names (M12, M13, M14), or by a test added for
@@ -647,7 +647,9 @@ M26 by ``monitor/fnrst_untraced``).
    * - killed
      - 27
    * - equivalent (eqy)
-     - 2 (M08, M27)
+     - 1 (M27)
+   * - line-gone
+     - 1 (M08)
    * - waived
      - 1 (M24)
    * - survived
@@ -663,8 +665,8 @@ The draw placed no row in funnel, tap, event_unit or the top level.
      - Outcome
    * - M08 (regs)
      - reset polarity in the single-stage branch of ``nd_sync``
-     - Equivalent. Every instance uses two stages, so the branch is never
-       elaborated. eqy proves ``nd_sync`` with two stages equivalent.
+     - Line gone. The single-stage branch was removed, because one flop is
+       no synchronizer, and the row is kept as a record.
    * - M27 (regs)
      - reset value of ``cfg_own_rdata_s1_q`` in ``nd_config_regs``
      - Equivalent. The value reaches the response mux only in a cycle in
