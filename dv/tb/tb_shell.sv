@@ -1232,6 +1232,9 @@ module tb_shell;
   endtask
 
   task automatic test_target_open();
+    int open_beats;
+    open_beats = 0;
+    for (int i = 0; i < TARGET_OPEN; i++) open_beats += wr_len[i] + 1;
     n_writes = TARGET_OPEN + 20;
     n_reads = TARGET_OPEN + 20;
     slv_max_open = TARGET_OPEN + 20;
@@ -1242,11 +1245,11 @@ module tb_shell;
     p_arready = 90;
     cfg_gran = GRAN_TXN;
 
-    // every AW owes its W burst, then every burst is sent
+    // every AW owes its W burst, then exactly those bursts are sent
     allow(TARGET_OPEN, 0, TARGET_OPEN);
     wait_open(TARGET_OPEN, 0, TARGET_OPEN);
     expect_busy(1, "256 writes owing data");
-    allow(TARGET_OPEN, MAX_TXN * 8, TARGET_OPEN);
+    allow(TARGET_OPEN, open_beats, TARGET_OPEN);
     wait_open(TARGET_OPEN, TARGET_OPEN, TARGET_OPEN);
     expect_busy(0, "256 writes and 256 reads open");
 
