@@ -190,6 +190,18 @@ matched to a stale command. A functional reset keeps every debug setting and
 every stop, so a breakpoint programmed before it catches the first
 transaction after it.
 
+Naming
+------
+
+Modules are named ``nd_<unit>``, and their signals carry the unit prefix
+(``sh_``, ``ev_``, ``enc_``, ``pr_``) and a stage suffix (``_q`` for a flop,
+``_s1`` and ``_s2`` for pipeline stages). Parameters and localparams are
+UPPER_CASE, shared widths and fields come from ``rtl/include/nd_defs.vh``
+with the ``ND_`` prefix, and port lists are non-ANSI, with the names in the
+header and the declarations in the body. No parameter differs between the
+port slices, because the port index is an input tied at the top level, so
+synthesis maps the slice once.
+
 Budgets
 -------
 

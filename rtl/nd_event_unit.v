@@ -40,36 +40,36 @@ module nd_event_unit (
   `include "nd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NumFilters = ND_NUM_FILTERS;
-  localparam integer CountW = 32;
-  localparam integer WordW = 32;
-  localparam integer BlockW = 128;
-  localparam [CountW-1:0] CountMax = {CountW{1'b1}};
-  localparam [ND_TIME_W-1:0] TimeMax = {ND_TIME_W{1'b1}};
+  localparam integer NUM_FILTERS = ND_NUM_FILTERS;
+  localparam integer COUNT_W = 32;
+  localparam integer WORD_W = 32;
+  localparam integer BLOCK_W = 128;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam [ND_TIME_W-1:0] TIME_MAX = {ND_TIME_W{1'b1}};
 
-  // word indices inside the event region
+  // region and word indices
   localparam [7:0] EV_REGION_FIRST = ND_REGION_PORT[15:8] + ND_PORT_EVENT_OFFSET[15:8];
   localparam integer REGION_SHIFT = $clog2(ND_PORT_STRIDE) - 8;
-  localparam [5:0] WordCtrl = ND_REG_EV_CTRL[7:2];
-  localparam [5:0] WordMatch = ND_REG_EV_MATCH[7:2];
-  localparam [5:0] WordCyclesLo = ND_REG_EV_CYCLES_LO[7:2];
-  localparam [5:0] WordCyclesHi = ND_REG_EV_CYCLES_HI[7:2];
-  localparam [5:0] WordBusyLo = ND_REG_EV_BUSY_LO[7:2];
-  localparam [5:0] WordBusyHi = ND_REG_EV_BUSY_HI[7:2];
-  localparam [5:0] WordRlatMin = ND_REG_EV_RLAT_MIN[7:2];
-  localparam [5:0] WordRlatMax = ND_REG_EV_RLAT_MAX[7:2];
-  localparam [5:0] WordRlatSumLo = ND_REG_EV_RLAT_SUM_LO[7:2];
-  localparam [5:0] WordRlatSumHi = ND_REG_EV_RLAT_SUM_HI[7:2];
-  localparam [5:0] WordRlatCount = ND_REG_EV_RLAT_COUNT[7:2];
-  localparam [5:0] WordWlatMin = ND_REG_EV_WLAT_MIN[7:2];
-  localparam [5:0] WordWlatMax = ND_REG_EV_WLAT_MAX[7:2];
-  localparam [5:0] WordWlatSumLo = ND_REG_EV_WLAT_SUM_LO[7:2];
-  localparam [5:0] WordWlatSumHi = ND_REG_EV_WLAT_SUM_HI[7:2];
-  localparam [5:0] WordWlatCount = ND_REG_EV_WLAT_COUNT[7:2];
-  localparam [5:0] WordCrc = ND_REG_EV_CRC[7:2];
-  localparam [5:0] WordTrigStatus = ND_REG_EV_TRIG_STATUS[7:2];
-  localparam [1:0] HistRead = ND_REG_EV_RHIST[7:6];
-  localparam [1:0] HistWrite = ND_REG_EV_WHIST[7:6];
+  localparam [5:0] WORD_CTRL = ND_REG_EV_CTRL[7:2];
+  localparam [5:0] WORD_MATCH = ND_REG_EV_MATCH[7:2];
+  localparam [5:0] WORD_CYCLES_LO = ND_REG_EV_CYCLES_LO[7:2];
+  localparam [5:0] WORD_CYCLES_HI = ND_REG_EV_CYCLES_HI[7:2];
+  localparam [5:0] WORD_BUSY_LO = ND_REG_EV_BUSY_LO[7:2];
+  localparam [5:0] WORD_BUSY_HI = ND_REG_EV_BUSY_HI[7:2];
+  localparam [5:0] WORD_RLAT_MIN = ND_REG_EV_RLAT_MIN[7:2];
+  localparam [5:0] WORD_RLAT_MAX = ND_REG_EV_RLAT_MAX[7:2];
+  localparam [5:0] WORD_RLAT_SUM_LO = ND_REG_EV_RLAT_SUM_LO[7:2];
+  localparam [5:0] WORD_RLAT_SUM_HI = ND_REG_EV_RLAT_SUM_HI[7:2];
+  localparam [5:0] WORD_RLAT_COUNT = ND_REG_EV_RLAT_COUNT[7:2];
+  localparam [5:0] WORD_WLAT_MIN = ND_REG_EV_WLAT_MIN[7:2];
+  localparam [5:0] WORD_WLAT_MAX = ND_REG_EV_WLAT_MAX[7:2];
+  localparam [5:0] WORD_WLAT_SUM_LO = ND_REG_EV_WLAT_SUM_LO[7:2];
+  localparam [5:0] WORD_WLAT_SUM_HI = ND_REG_EV_WLAT_SUM_HI[7:2];
+  localparam [5:0] WORD_WLAT_COUNT = ND_REG_EV_WLAT_COUNT[7:2];
+  localparam [5:0] WORD_CRC = ND_REG_EV_CRC[7:2];
+  localparam [5:0] WORD_TRIG_STATUS = ND_REG_EV_TRIG_STATUS[7:2];
+  localparam [1:0] HIST_READ = ND_REG_EV_RHIST[7:6];
+  localparam [1:0] HIST_WRITE = ND_REG_EV_WHIST[7:6];
 
   input clk;
   input dbg_rst_n;
@@ -82,13 +82,13 @@ module nd_event_unit (
   input sec_dbg_en;
   /* verilator lint_off UNUSEDSIGNAL */
   // only ACTION and THRESH of each filter are used here
-  input [NumFilters*ND_FLT_W-1:0] cfg_filter;
+  input [NUM_FILTERS*ND_FLT_W-1:0] cfg_filter;
   /* verilator lint_on UNUSEDSIGNAL */
   input cfg_stat_filt_en;
   input [1:0] cfg_stat_filt_sel;
   input [15:0] cfg_hist_base;
   input [3:0] cfg_hist_shift;
-  input [NumFilters*3-1:0] mon_match_count;
+  input [NUM_FILTERS*3-1:0] mon_match_count;
   input mon_beat;
   input mon_cplw_valid;
   input [ND_CPL_W-1:0] mon_cplw;
@@ -115,7 +115,8 @@ module nd_event_unit (
   integer f;
 
   // The region compare runs against a strapped input and ends in a flop.
-  wire [7:0] ev_region = EV_REGION_FIRST + ({{(8 - ND_PORT_IDX_W) {1'b0}}, port_index} << REGION_SHIFT);
+  wire [7:0] ev_region = EV_REGION_FIRST +
+      ({{(8 - ND_PORT_IDX_W) {1'b0}}, port_index} << REGION_SHIFT);
 
   // register request, cycle 1
   reg ev_rb_sel_s1;
@@ -137,40 +138,40 @@ module nd_event_unit (
     end
   end
 
-  wire ev_ctrl_write = ev_rb_sel_s1 & ev_rb_write_s1 & (ev_rb_word_s1 == WordCtrl);
+  wire ev_ctrl_write = ev_rb_sel_s1 & ev_rb_write_s1 & (ev_rb_word_s1 == WORD_CTRL);
   wire ev_snap_e0 = ev_ctrl_write & ev_rb_cmd_s1[ND_EV_CTRL_SNAPSHOT];
   wire ev_clear_e0 = ev_ctrl_write & ev_rb_cmd_s1[ND_EV_CTRL_CLEAR];
 
   // match counters and triggers
-  reg [CountW-1:0] ev_match_q[0:NumFilters-1];
-  reg [NumFilters-1:0] ev_trig_status_q;
+  reg [COUNT_W-1:0] ev_match_q[0:NUM_FILTERS-1];
+  reg [NUM_FILTERS-1:0] ev_trig_status_q;
   reg ev_trig_stop_q;
   reg ev_trig_halt_q;
   reg ev_trig_irq_q;
   reg ev_trig_trace_q;
 
-  reg [NumFilters-1:0] ev_fire;
-  reg [NumFilters-1:0] ev_act_stop;
-  reg [NumFilters-1:0] ev_act_halt;
-  reg [NumFilters-1:0] ev_act_irq;
-  reg [NumFilters-1:0] ev_act_trace;
-  reg [CountW-1:0] ev_match_next[0:NumFilters-1];
+  reg [NUM_FILTERS-1:0] ev_fire;
+  reg [NUM_FILTERS-1:0] ev_act_stop;
+  reg [NUM_FILTERS-1:0] ev_act_halt;
+  reg [NUM_FILTERS-1:0] ev_act_irq;
+  reg [NUM_FILTERS-1:0] ev_act_trace;
+  reg [COUNT_W-1:0] ev_match_next[0:NUM_FILTERS-1];
   reg [2:0] ev_add;
-  reg [CountW:0] ev_sum;
-  reg [CountW-1:0] ev_thresh;
-  reg [CountW:0] ev_gap;
+  reg [COUNT_W:0] ev_sum;
+  reg [COUNT_W-1:0] ev_thresh;
+  reg [COUNT_W:0] ev_gap;
 
   // A filter fires when its count is below THRESH and the gap to THRESH is at most this cycle's
   // increment. The subtraction replaces an add followed by a compare on the cycle 3 path.
   always @(*) begin
-    for (f = 0; f < NumFilters; f = f + 1) begin
+    for (f = 0; f < NUM_FILTERS; f = f + 1) begin
       ev_add = dbg_en ? mon_match_count[f*3+:3] : 3'd0;
       ev_sum = {1'b0, ev_match_q[f]} + {30'd0, ev_add};
-      ev_match_next[f] = ev_sum[CountW] ? CountMax : ev_sum[CountW-1:0];
+      ev_match_next[f] = ev_sum[COUNT_W] ? COUNT_MAX : ev_sum[COUNT_W-1:0];
       ev_thresh = cfg_filter[f*ND_FLT_W+ND_FLT_THRESH_LSB+:ND_THRESH_W];
       ev_gap = {1'b0, ev_thresh} - {1'b0, ev_match_q[f]};
-      ev_fire[f] = ~ev_gap[CountW] & (ev_gap[CountW-1:0] != {CountW{1'b0}}) &
-          (ev_gap[CountW-1:3] == {(CountW - 3) {1'b0}}) & (ev_gap[2:0] <= ev_add) & ~ev_clear_e0;
+      ev_fire[f] = ~ev_gap[COUNT_W] & (ev_gap[COUNT_W-1:0] != {COUNT_W{1'b0}}) &
+          (ev_gap[COUNT_W-1:3] == {(COUNT_W - 3) {1'b0}}) & (ev_gap[2:0] <= ev_add) & ~ev_clear_e0;
       ev_act_stop[f] = cfg_filter[f*ND_FLT_W+ND_FLT_ACTION_LSB+ND_ACT_STOP];
       ev_act_halt[f] = cfg_filter[f*ND_FLT_W+ND_FLT_ACTION_LSB+ND_ACT_HALT];
       ev_act_irq[f] = cfg_filter[f*ND_FLT_W+ND_FLT_ACTION_LSB+ND_ACT_IRQ];
@@ -180,19 +181,19 @@ module nd_event_unit (
 
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
-      for (f = 0; f < NumFilters; f = f + 1) begin
-        ev_match_q[f] <= {CountW{1'b0}};
+      for (f = 0; f < NUM_FILTERS; f = f + 1) begin
+        ev_match_q[f] <= {COUNT_W{1'b0}};
       end
-      ev_trig_status_q <= {NumFilters{1'b0}};
+      ev_trig_status_q <= {NUM_FILTERS{1'b0}};
       ev_trig_stop_q <= 1'b0;
       ev_trig_halt_q <= 1'b0;
       ev_trig_irq_q <= 1'b0;
       ev_trig_trace_q <= 1'b0;
     end else begin
-      for (f = 0; f < NumFilters; f = f + 1) begin
-        ev_match_q[f] <= ev_clear_e0 ? {CountW{1'b0}} : ev_match_next[f];
+      for (f = 0; f < NUM_FILTERS; f = f + 1) begin
+        ev_match_q[f] <= ev_clear_e0 ? {COUNT_W{1'b0}} : ev_match_next[f];
       end
-      ev_trig_status_q <= ev_clear_e0 ? {NumFilters{1'b0}} : (ev_trig_status_q | ev_fire);
+      ev_trig_status_q <= ev_clear_e0 ? {NUM_FILTERS{1'b0}} : (ev_trig_status_q | ev_fire);
       ev_trig_stop_q <= |(ev_fire & ev_act_stop);
       ev_trig_halt_q <= |(ev_fire & ev_act_halt);
       ev_trig_irq_q <= |(ev_fire & ev_act_irq);
@@ -214,8 +215,8 @@ module nd_event_unit (
       ev_cycles_q <= {ND_TIME_W{1'b0}};
       ev_busy_q   <= {ND_TIME_W{1'b0}};
     end else if (dbg_en) begin
-      if (ev_cycles_q != TimeMax) ev_cycles_q <= ev_cycles_q + 1'b1;
-      if (mon_beat && ev_busy_q != TimeMax) ev_busy_q <= ev_busy_q + 1'b1;
+      if (ev_cycles_q != TIME_MAX) ev_cycles_q <= ev_cycles_q + 1'b1;
+      if (mon_beat && ev_busy_q != TIME_MAX) ev_busy_q <= ev_busy_q + 1'b1;
     end
   end
 
@@ -245,7 +246,7 @@ module nd_event_unit (
   wire ev_w_data_shown = mon_cplw[ND_CPL_DATA_VALID] & ~ev_w_hidden;
   wire ev_r_data_shown = mon_cplr[ND_CPL_DATA_VALID] & ~ev_r_hidden;
 
-  wire [BlockW-1:0] ev_w_block = {
+  wire [BLOCK_W-1:0] ev_w_block = {
     mon_cplw[ND_CPL_DATA_LSB+:ND_DATA_W] & {ND_DATA_W{ev_w_data_shown}},
     4'd0,
     ev_w_match,
@@ -258,7 +259,7 @@ module nd_event_unit (
     mon_cplw[ND_CPL_ID_LSB+:ND_ID_W],
     mon_cplw[ND_CPL_ADDR_LSB+:ND_ADDR_W] & {ND_ADDR_W{~ev_w_hidden}}
   };
-  wire [BlockW-1:0] ev_r_block = {
+  wire [BLOCK_W-1:0] ev_r_block = {
     mon_cplr[ND_CPL_DATA_LSB+:ND_DATA_W] & {ND_DATA_W{ev_r_data_shown}},
     4'd0,
     ev_r_match,
@@ -276,17 +277,17 @@ module nd_event_unit (
   wire ev_rlat_busy;
   wire ev_wlat_busy;
   wire ev_crc_busy;
-  wire [CountW-1:0] ev_rlat_min;
-  wire [CountW-1:0] ev_rlat_max;
+  wire [COUNT_W-1:0] ev_rlat_min;
+  wire [COUNT_W-1:0] ev_rlat_max;
   wire [ND_TIME_W-1:0] ev_rlat_sum;
-  wire [CountW-1:0] ev_rlat_count;
-  wire [CountW-1:0] ev_rlat_hist;
-  wire [CountW-1:0] ev_wlat_min;
-  wire [CountW-1:0] ev_wlat_max;
+  wire [COUNT_W-1:0] ev_rlat_count;
+  wire [COUNT_W-1:0] ev_rlat_hist;
+  wire [COUNT_W-1:0] ev_wlat_min;
+  wire [COUNT_W-1:0] ev_wlat_max;
   wire [ND_TIME_W-1:0] ev_wlat_sum;
-  wire [CountW-1:0] ev_wlat_count;
-  wire [CountW-1:0] ev_wlat_hist;
-  wire [WordW-1:0] ev_crc;
+  wire [COUNT_W-1:0] ev_wlat_count;
+  wire [COUNT_W-1:0] ev_wlat_hist;
+  wire [WORD_W-1:0] ev_crc;
 
   nd_event_unit_lat u_rlat (
       .clk(clk),
@@ -340,39 +341,39 @@ module nd_event_unit (
   );
 
   // register read, response in cycle 2
-  reg [WordW-1:0] ev_read_value;
+  reg [WORD_W-1:0] ev_read_value;
   reg ev_rb_hit_q;
-  reg [WordW-1:0] ev_rb_rdata_q;
+  reg [WORD_W-1:0] ev_rb_rdata_q;
 
   always @(*) begin
-    ev_read_value = {WordW{1'b0}};
-    if (ev_rb_word_s1[5:4] == HistRead) begin
+    ev_read_value = {WORD_W{1'b0}};
+    if (ev_rb_word_s1[5:4] == HIST_READ) begin
       ev_read_value = ev_rlat_hist;
-    end else if (ev_rb_word_s1[5:4] == HistWrite) begin
+    end else if (ev_rb_word_s1[5:4] == HIST_WRITE) begin
       ev_read_value = ev_wlat_hist;
     end else begin
       case (ev_rb_word_s1)
-        WordMatch: ev_read_value = ev_match_q[0];
-        WordMatch + 6'd1: ev_read_value = ev_match_q[1];
-        WordMatch + 6'd2: ev_read_value = ev_match_q[2];
-        WordMatch + 6'd3: ev_read_value = ev_match_q[3];
-        WordCyclesLo: ev_read_value = ev_cycles_snap_q[WordW-1:0];
-        WordCyclesHi: ev_read_value = {16'd0, ev_cycles_snap_q[ND_TIME_W-1:WordW]};
-        WordBusyLo: ev_read_value = ev_busy_snap_q[WordW-1:0];
-        WordBusyHi: ev_read_value = {16'd0, ev_busy_snap_q[ND_TIME_W-1:WordW]};
-        WordRlatMin: ev_read_value = ev_rlat_min;
-        WordRlatMax: ev_read_value = ev_rlat_max;
-        WordRlatSumLo: ev_read_value = ev_rlat_sum[WordW-1:0];
-        WordRlatSumHi: ev_read_value = {16'd0, ev_rlat_sum[ND_TIME_W-1:WordW]};
-        WordRlatCount: ev_read_value = ev_rlat_count;
-        WordWlatMin: ev_read_value = ev_wlat_min;
-        WordWlatMax: ev_read_value = ev_wlat_max;
-        WordWlatSumLo: ev_read_value = ev_wlat_sum[WordW-1:0];
-        WordWlatSumHi: ev_read_value = {16'd0, ev_wlat_sum[ND_TIME_W-1:WordW]};
-        WordWlatCount: ev_read_value = ev_wlat_count;
-        WordCrc: ev_read_value = ev_crc;
-        WordTrigStatus: ev_read_value = {{(WordW - NumFilters) {1'b0}}, ev_trig_status_q};
-        default: ev_read_value = {WordW{1'b0}};
+        WORD_MATCH: ev_read_value = ev_match_q[0];
+        WORD_MATCH + 6'd1: ev_read_value = ev_match_q[1];
+        WORD_MATCH + 6'd2: ev_read_value = ev_match_q[2];
+        WORD_MATCH + 6'd3: ev_read_value = ev_match_q[3];
+        WORD_CYCLES_LO: ev_read_value = ev_cycles_snap_q[WORD_W-1:0];
+        WORD_CYCLES_HI: ev_read_value = {16'd0, ev_cycles_snap_q[ND_TIME_W-1:WORD_W]};
+        WORD_BUSY_LO: ev_read_value = ev_busy_snap_q[WORD_W-1:0];
+        WORD_BUSY_HI: ev_read_value = {16'd0, ev_busy_snap_q[ND_TIME_W-1:WORD_W]};
+        WORD_RLAT_MIN: ev_read_value = ev_rlat_min;
+        WORD_RLAT_MAX: ev_read_value = ev_rlat_max;
+        WORD_RLAT_SUM_LO: ev_read_value = ev_rlat_sum[WORD_W-1:0];
+        WORD_RLAT_SUM_HI: ev_read_value = {16'd0, ev_rlat_sum[ND_TIME_W-1:WORD_W]};
+        WORD_RLAT_COUNT: ev_read_value = ev_rlat_count;
+        WORD_WLAT_MIN: ev_read_value = ev_wlat_min;
+        WORD_WLAT_MAX: ev_read_value = ev_wlat_max;
+        WORD_WLAT_SUM_LO: ev_read_value = ev_wlat_sum[WORD_W-1:0];
+        WORD_WLAT_SUM_HI: ev_read_value = {16'd0, ev_wlat_sum[ND_TIME_W-1:WORD_W]};
+        WORD_WLAT_COUNT: ev_read_value = ev_wlat_count;
+        WORD_CRC: ev_read_value = ev_crc;
+        WORD_TRIG_STATUS: ev_read_value = {{(WORD_W - NUM_FILTERS) {1'b0}}, ev_trig_status_q};
+        default: ev_read_value = {WORD_W{1'b0}};
       endcase
     end
   end
@@ -380,10 +381,10 @@ module nd_event_unit (
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
       ev_rb_hit_q   <= 1'b0;
-      ev_rb_rdata_q <= {WordW{1'b0}};
+      ev_rb_rdata_q <= {WORD_W{1'b0}};
     end else begin
       ev_rb_hit_q   <= ev_rb_sel_s1;
-      ev_rb_rdata_q <= (ev_rb_sel_s1 & ~ev_rb_write_s1) ? ev_read_value : {WordW{1'b0}};
+      ev_rb_rdata_q <= (ev_rb_sel_s1 & ~ev_rb_write_s1) ? ev_read_value : {WORD_W{1'b0}};
     end
   end
 

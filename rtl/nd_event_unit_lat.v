@@ -25,11 +25,11 @@ module nd_event_unit_lat (
   `include "nd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer LatW = 32;
-  localparam integer SumW = ND_TIME_W;
-  localparam integer BinW = 4;
-  localparam [LatW-1:0] LatMax = {LatW{1'b1}};
-  localparam [SumW-1:0] SumMax = {SumW{1'b1}};
+  localparam integer LAT_W = 32;
+  localparam integer SUM_W = ND_TIME_W;
+  localparam integer BIN_W = 4;
+  localparam [LAT_W-1:0] LAT_MAX = {LAT_W{1'b1}};
+  localparam [SUM_W-1:0] SUM_MAX = {SUM_W{1'b1}};
 
   input clk;
   input dbg_rst_n;
@@ -40,29 +40,29 @@ module nd_event_unit_lat (
   input [3:0] cfg_hist_shift;
   input clear_e0;
   input snap_e0;
-  input [BinW-1:0] rd_bin;
+  input [BIN_W-1:0] rd_bin;
   output lat_busy;
-  output [LatW-1:0] snap_min;
-  output [LatW-1:0] snap_max;
-  output [SumW-1:0] snap_sum;
-  output [LatW-1:0] snap_count;
-  output [LatW-1:0] rd_hist;
+  output [LAT_W-1:0] snap_min;
+  output [LAT_W-1:0] snap_max;
+  output [SUM_W-1:0] snap_sum;
+  output [LAT_W-1:0] snap_count;
+  output [LAT_W-1:0] rd_hist;
 
   integer bin;
 
   // latency, saturated to 32 bits
   wire [ND_TIME_W-1:0] ev_lat_wide = lat_done - lat_issue;
-  wire [LatW-1:0] ev_lat = (|ev_lat_wide[ND_TIME_W-1:LatW]) ? LatMax : ev_lat_wide[LatW-1:0];
+  wire [LAT_W-1:0] ev_lat = (|ev_lat_wide[ND_TIME_W-1:LAT_W]) ? LAT_MAX : ev_lat_wide[LAT_W-1:0];
 
   reg ev_valid_s1;
-  reg [LatW-1:0] ev_lat_s1;
+  reg [LAT_W-1:0] ev_lat_s1;
   reg ev_clear_e1;
   reg ev_snap_e1;
 
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
       ev_valid_s1 <= 1'b0;
-      ev_lat_s1   <= {LatW{1'b0}};
+      ev_lat_s1   <= {LAT_W{1'b0}};
       ev_clear_e1 <= 1'b0;
       ev_snap_e1  <= 1'b0;
     end else begin
@@ -74,30 +74,30 @@ module nd_event_unit_lat (
   end
 
   // minimum, maximum, sum and count
-  reg  [LatW-1:0] ev_min_q;
-  reg  [LatW-1:0] ev_max_q;
-  reg  [SumW-1:0] ev_sum_q;
-  reg  [LatW-1:0] ev_count_q;
-  reg  [LatW-1:0] ev_min_snap_q;
-  reg  [LatW-1:0] ev_max_snap_q;
-  reg  [SumW-1:0] ev_sum_snap_q;
-  reg  [LatW-1:0] ev_count_snap_q;
+  reg  [LAT_W-1:0] ev_min_q;
+  reg  [LAT_W-1:0] ev_max_q;
+  reg  [SUM_W-1:0] ev_sum_q;
+  reg  [LAT_W-1:0] ev_count_q;
+  reg  [LAT_W-1:0] ev_min_snap_q;
+  reg  [LAT_W-1:0] ev_max_snap_q;
+  reg  [SUM_W-1:0] ev_sum_snap_q;
+  reg  [LAT_W-1:0] ev_count_snap_q;
 
-  wire [  SumW:0] ev_sum_add = {1'b0, ev_sum_q} + {{(SumW + 1 - LatW) {1'b0}}, ev_lat_s1};
-  wire [SumW-1:0] ev_sum_next = ev_sum_add[SumW] ? SumMax : ev_sum_add[SumW-1:0];
-  wire [LatW-1:0] ev_count_next = (ev_count_q == LatMax) ? LatMax : ev_count_q + 1'b1;
+  wire [  SUM_W:0] ev_sum_add = {1'b0, ev_sum_q} + {{(SUM_W + 1 - LAT_W) {1'b0}}, ev_lat_s1};
+  wire [SUM_W-1:0] ev_sum_next = ev_sum_add[SUM_W] ? SUM_MAX : ev_sum_add[SUM_W-1:0];
+  wire [LAT_W-1:0] ev_count_next = (ev_count_q == LAT_MAX) ? LAT_MAX : ev_count_q + 1'b1;
 
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
-      ev_min_q   <= LatMax;
-      ev_max_q   <= {LatW{1'b0}};
-      ev_sum_q   <= {SumW{1'b0}};
-      ev_count_q <= {LatW{1'b0}};
+      ev_min_q   <= LAT_MAX;
+      ev_max_q   <= {LAT_W{1'b0}};
+      ev_sum_q   <= {SUM_W{1'b0}};
+      ev_count_q <= {LAT_W{1'b0}};
     end else if (ev_clear_e1) begin
-      ev_min_q   <= LatMax;
-      ev_max_q   <= {LatW{1'b0}};
-      ev_sum_q   <= {SumW{1'b0}};
-      ev_count_q <= {LatW{1'b0}};
+      ev_min_q   <= LAT_MAX;
+      ev_max_q   <= {LAT_W{1'b0}};
+      ev_sum_q   <= {SUM_W{1'b0}};
+      ev_count_q <= {LAT_W{1'b0}};
     end else if (ev_valid_s1) begin
       if (ev_lat_s1 < ev_min_q) ev_min_q <= ev_lat_s1;
       if (ev_lat_s1 > ev_max_q) ev_max_q <= ev_lat_s1;
@@ -108,10 +108,10 @@ module nd_event_unit_lat (
 
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
-      ev_min_snap_q   <= LatMax;
-      ev_max_snap_q   <= {LatW{1'b0}};
-      ev_sum_snap_q   <= {SumW{1'b0}};
-      ev_count_snap_q <= {LatW{1'b0}};
+      ev_min_snap_q   <= LAT_MAX;
+      ev_max_snap_q   <= {LAT_W{1'b0}};
+      ev_sum_snap_q   <= {SUM_W{1'b0}};
+      ev_count_snap_q <= {LAT_W{1'b0}};
     end else if (ev_snap_e1) begin
       ev_min_snap_q   <= ev_min_q;
       ev_max_snap_q   <= ev_max_q;
@@ -123,7 +123,7 @@ module nd_event_unit_lat (
   // histogram bin, split over two stages
   reg ev_valid_s2;
   reg ev_below_s2;
-  reg [LatW-1:0] ev_diff_s2;
+  reg [LAT_W-1:0] ev_diff_s2;
   reg ev_clear_e2;
   reg ev_snap_e2;
 
@@ -131,7 +131,7 @@ module nd_event_unit_lat (
     if (!dbg_rst_n) begin
       ev_valid_s2 <= 1'b0;
       ev_below_s2 <= 1'b0;
-      ev_diff_s2  <= {LatW{1'b0}};
+      ev_diff_s2  <= {LAT_W{1'b0}};
       ev_clear_e2 <= 1'b0;
       ev_snap_e2  <= 1'b0;
     end else begin
@@ -143,25 +143,25 @@ module nd_event_unit_lat (
     end
   end
 
-  wire [LatW-1:0] ev_diff_shifted = ev_diff_s2 >> cfg_hist_shift;
-  wire [BinW-1:0] ev_bin_s2 = ev_below_s2 ? {BinW{1'b0}} :
-      (|ev_diff_shifted[LatW-1:BinW]) ? {BinW{1'b1}} : ev_diff_shifted[BinW-1:0];
+  wire [LAT_W-1:0] ev_diff_shifted = ev_diff_s2 >> cfg_hist_shift;
+  wire [BIN_W-1:0] ev_bin_s2 = ev_below_s2 ? {BIN_W{1'b0}} :
+      (|ev_diff_shifted[LAT_W-1:BIN_W]) ? {BIN_W{1'b1}} : ev_diff_shifted[BIN_W-1:0];
 
-  reg [LatW-1:0] ev_hist_q[0:ND_HIST_BINS-1];
-  reg [LatW-1:0] ev_hist_snap_q[0:ND_HIST_BINS-1];
+  reg [LAT_W-1:0] ev_hist_q[0:ND_HIST_BINS-1];
+  reg [LAT_W-1:0] ev_hist_snap_q[0:ND_HIST_BINS-1];
 
-  wire [LatW-1:0] ev_hist_bin_value = ev_hist_q[ev_bin_s2];
-  wire [LatW-1:0] ev_hist_bin_next = (ev_hist_bin_value == LatMax) ? LatMax :
+  wire [LAT_W-1:0] ev_hist_bin_value = ev_hist_q[ev_bin_s2];
+  wire [LAT_W-1:0] ev_hist_bin_next = (ev_hist_bin_value == LAT_MAX) ? LAT_MAX :
       ev_hist_bin_value + 1'b1;
 
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
       for (bin = 0; bin < ND_HIST_BINS; bin = bin + 1) begin
-        ev_hist_q[bin] <= {LatW{1'b0}};
+        ev_hist_q[bin] <= {LAT_W{1'b0}};
       end
     end else if (ev_clear_e2) begin
       for (bin = 0; bin < ND_HIST_BINS; bin = bin + 1) begin
-        ev_hist_q[bin] <= {LatW{1'b0}};
+        ev_hist_q[bin] <= {LAT_W{1'b0}};
       end
     end else if (ev_valid_s2) begin
       ev_hist_q[ev_bin_s2] <= ev_hist_bin_next;
@@ -171,7 +171,7 @@ module nd_event_unit_lat (
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
       for (bin = 0; bin < ND_HIST_BINS; bin = bin + 1) begin
-        ev_hist_snap_q[bin] <= {LatW{1'b0}};
+        ev_hist_snap_q[bin] <= {LAT_W{1'b0}};
       end
     end else if (ev_snap_e2) begin
       for (bin = 0; bin < ND_HIST_BINS; bin = bin + 1) begin

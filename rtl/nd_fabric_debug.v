@@ -4,144 +4,263 @@
 // and TAP are shared by all ports.
 
 module nd_fabric_debug #(
-    parameter NUM_PORTS = 16,
-    parameter NUM_OUTSTANDING = 32,
-    parameter WAHEAD_BEATS = 256,
-    parameter NUM_CLUSTERS = 4
+    parameter integer NUM_PORTS = 16,
+    parameter integer NUM_OUTSTANDING = 32,
+    parameter integer WAHEAD_BEATS = 256,
+    parameter integer NUM_CLUSTERS = 4
 ) (
-    input clk,
-    input dbg_rst_n,
-    input fn_rst_n,
-
-    // upstream side of every port
-    input  [   NUM_PORTS-1:0] s_awvalid,
-    output [   NUM_PORTS-1:0] s_awready,
-    input  [ NUM_PORTS*6-1:0] s_awid,
-    input  [NUM_PORTS*32-1:0] s_awaddr,
-    input  [ NUM_PORTS*8-1:0] s_awlen,
-    input  [ NUM_PORTS*3-1:0] s_awsize,
-    input  [ NUM_PORTS*2-1:0] s_awburst,
-    input  [   NUM_PORTS-1:0] s_awlock,
-    input  [ NUM_PORTS*4-1:0] s_awcache,
-    input  [ NUM_PORTS*3-1:0] s_awprot,
-    input  [ NUM_PORTS*4-1:0] s_awqos,
-    input  [   NUM_PORTS-1:0] s_wvalid,
-    output [   NUM_PORTS-1:0] s_wready,
-    input  [NUM_PORTS*64-1:0] s_wdata,
-    input  [ NUM_PORTS*8-1:0] s_wstrb,
-    input  [   NUM_PORTS-1:0] s_wlast,
-    output [   NUM_PORTS-1:0] s_bvalid,
-    input  [   NUM_PORTS-1:0] s_bready,
-    output [ NUM_PORTS*6-1:0] s_bid,
-    output [ NUM_PORTS*2-1:0] s_bresp,
-    input  [   NUM_PORTS-1:0] s_arvalid,
-    output [   NUM_PORTS-1:0] s_arready,
-    input  [ NUM_PORTS*6-1:0] s_arid,
-    input  [NUM_PORTS*32-1:0] s_araddr,
-    input  [ NUM_PORTS*8-1:0] s_arlen,
-    input  [ NUM_PORTS*3-1:0] s_arsize,
-    input  [ NUM_PORTS*2-1:0] s_arburst,
-    input  [   NUM_PORTS-1:0] s_arlock,
-    input  [ NUM_PORTS*4-1:0] s_arcache,
-    input  [ NUM_PORTS*3-1:0] s_arprot,
-    input  [ NUM_PORTS*4-1:0] s_arqos,
-    output [   NUM_PORTS-1:0] s_rvalid,
-    input  [   NUM_PORTS-1:0] s_rready,
-    output [ NUM_PORTS*6-1:0] s_rid,
-    output [NUM_PORTS*64-1:0] s_rdata,
-    output [ NUM_PORTS*2-1:0] s_rresp,
-    output [   NUM_PORTS-1:0] s_rlast,
-
-    // downstream side of every port
-    output [   NUM_PORTS-1:0] m_awvalid,
-    input  [   NUM_PORTS-1:0] m_awready,
-    output [ NUM_PORTS*6-1:0] m_awid,
-    output [NUM_PORTS*32-1:0] m_awaddr,
-    output [ NUM_PORTS*8-1:0] m_awlen,
-    output [ NUM_PORTS*3-1:0] m_awsize,
-    output [ NUM_PORTS*2-1:0] m_awburst,
-    output [   NUM_PORTS-1:0] m_awlock,
-    output [ NUM_PORTS*4-1:0] m_awcache,
-    output [ NUM_PORTS*3-1:0] m_awprot,
-    output [ NUM_PORTS*4-1:0] m_awqos,
-    output [   NUM_PORTS-1:0] m_wvalid,
-    input  [   NUM_PORTS-1:0] m_wready,
-    output [NUM_PORTS*64-1:0] m_wdata,
-    output [ NUM_PORTS*8-1:0] m_wstrb,
-    output [   NUM_PORTS-1:0] m_wlast,
-    input  [   NUM_PORTS-1:0] m_bvalid,
-    output [   NUM_PORTS-1:0] m_bready,
-    input  [ NUM_PORTS*6-1:0] m_bid,
-    input  [ NUM_PORTS*2-1:0] m_bresp,
-    output [   NUM_PORTS-1:0] m_arvalid,
-    input  [   NUM_PORTS-1:0] m_arready,
-    output [ NUM_PORTS*6-1:0] m_arid,
-    output [NUM_PORTS*32-1:0] m_araddr,
-    output [ NUM_PORTS*8-1:0] m_arlen,
-    output [ NUM_PORTS*3-1:0] m_arsize,
-    output [ NUM_PORTS*2-1:0] m_arburst,
-    output [   NUM_PORTS-1:0] m_arlock,
-    output [ NUM_PORTS*4-1:0] m_arcache,
-    output [ NUM_PORTS*3-1:0] m_arprot,
-    output [ NUM_PORTS*4-1:0] m_arqos,
-    input  [   NUM_PORTS-1:0] m_rvalid,
-    output [   NUM_PORTS-1:0] m_rready,
-    input  [ NUM_PORTS*6-1:0] m_rid,
-    input  [NUM_PORTS*64-1:0] m_rdata,
-    input  [ NUM_PORTS*2-1:0] m_rresp,
-    input  [   NUM_PORTS-1:0] m_rlast,
-
-    // trace sink write master
-    output        snk_awvalid,
-    input         snk_awready,
-    output [ 5:0] snk_awid,
-    output [31:0] snk_awaddr,
-    output [ 7:0] snk_awlen,
-    output [ 2:0] snk_awsize,
-    output [ 1:0] snk_awburst,
-    output [ 3:0] snk_awcache,
-    output [ 2:0] snk_awprot,
-    output        snk_wvalid,
-    input         snk_wready,
-    output [63:0] snk_wdata,
-    output [ 7:0] snk_wstrb,
-    output        snk_wlast,
-    input         snk_bvalid,
-    output        snk_bready,
-    input  [ 5:0] snk_bid,
-    input  [ 1:0] snk_bresp,
-
-    // APB4
-    input         psel,
-    input         penable,
-    input         pwrite,
-    input  [15:0] paddr,
-    input  [31:0] pwdata,
-    input  [ 3:0] pstrb,
-    input  [ 2:0] pprot,
-    output [31:0] prdata,
-    output        pready,
-    output        pslverr,
-
-    // JTAG
-    input  tck,
-    input  trst_n,
-    input  tms,
-    input  tdi,
-    output tdo,
-    output tdo_en,
-
-    // system
-    input  [NUM_CLUSTERS-1:0] halt_in,
-    output [NUM_CLUSTERS-1:0] halt_req,
-    input                     dbg_req,
-    output                    irq,
-    input                     dbgen,
-    input                     spiden,
-    output                    fn_rst_req
+    clk,
+    dbg_rst_n,
+    fn_rst_n,
+    s_awvalid,
+    s_awready,
+    s_awid,
+    s_awaddr,
+    s_awlen,
+    s_awsize,
+    s_awburst,
+    s_awlock,
+    s_awcache,
+    s_awprot,
+    s_awqos,
+    s_wvalid,
+    s_wready,
+    s_wdata,
+    s_wstrb,
+    s_wlast,
+    s_bvalid,
+    s_bready,
+    s_bid,
+    s_bresp,
+    s_arvalid,
+    s_arready,
+    s_arid,
+    s_araddr,
+    s_arlen,
+    s_arsize,
+    s_arburst,
+    s_arlock,
+    s_arcache,
+    s_arprot,
+    s_arqos,
+    s_rvalid,
+    s_rready,
+    s_rid,
+    s_rdata,
+    s_rresp,
+    s_rlast,
+    m_awvalid,
+    m_awready,
+    m_awid,
+    m_awaddr,
+    m_awlen,
+    m_awsize,
+    m_awburst,
+    m_awlock,
+    m_awcache,
+    m_awprot,
+    m_awqos,
+    m_wvalid,
+    m_wready,
+    m_wdata,
+    m_wstrb,
+    m_wlast,
+    m_bvalid,
+    m_bready,
+    m_bid,
+    m_bresp,
+    m_arvalid,
+    m_arready,
+    m_arid,
+    m_araddr,
+    m_arlen,
+    m_arsize,
+    m_arburst,
+    m_arlock,
+    m_arcache,
+    m_arprot,
+    m_arqos,
+    m_rvalid,
+    m_rready,
+    m_rid,
+    m_rdata,
+    m_rresp,
+    m_rlast,
+    snk_awvalid,
+    snk_awready,
+    snk_awid,
+    snk_awaddr,
+    snk_awlen,
+    snk_awsize,
+    snk_awburst,
+    snk_awcache,
+    snk_awprot,
+    snk_wvalid,
+    snk_wready,
+    snk_wdata,
+    snk_wstrb,
+    snk_wlast,
+    snk_bvalid,
+    snk_bready,
+    snk_bid,
+    snk_bresp,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    tck,
+    trst_n,
+    tms,
+    tdi,
+    tdo,
+    tdo_en,
+    halt_in,
+    halt_req,
+    dbg_req,
+    irq,
+    dbgen,
+    spiden,
+    fn_rst_req
 );
 
   `include "nd_defs.vh"
+
+  input clk;
+  input dbg_rst_n;
+  input fn_rst_n;
+
+  // upstream side of every port
+  input [NUM_PORTS-1:0] s_awvalid;
+  output [NUM_PORTS-1:0] s_awready;
+  input [NUM_PORTS*ND_ID_W-1:0] s_awid;
+  input [NUM_PORTS*ND_ADDR_W-1:0] s_awaddr;
+  input [NUM_PORTS*ND_LEN_W-1:0] s_awlen;
+  input [NUM_PORTS*ND_SIZE_W-1:0] s_awsize;
+  input [NUM_PORTS*ND_BURST_W-1:0] s_awburst;
+  input [NUM_PORTS-1:0] s_awlock;
+  input [NUM_PORTS*ND_CACHE_W-1:0] s_awcache;
+  input [NUM_PORTS*ND_PROT_W-1:0] s_awprot;
+  input [NUM_PORTS*ND_QOS_W-1:0] s_awqos;
+  input [NUM_PORTS-1:0] s_wvalid;
+  output [NUM_PORTS-1:0] s_wready;
+  input [NUM_PORTS*ND_DATA_W-1:0] s_wdata;
+  input [NUM_PORTS*ND_STRB_W-1:0] s_wstrb;
+  input [NUM_PORTS-1:0] s_wlast;
+  output [NUM_PORTS-1:0] s_bvalid;
+  input [NUM_PORTS-1:0] s_bready;
+  output [NUM_PORTS*ND_ID_W-1:0] s_bid;
+  output [NUM_PORTS*ND_RESP_W-1:0] s_bresp;
+  input [NUM_PORTS-1:0] s_arvalid;
+  output [NUM_PORTS-1:0] s_arready;
+  input [NUM_PORTS*ND_ID_W-1:0] s_arid;
+  input [NUM_PORTS*ND_ADDR_W-1:0] s_araddr;
+  input [NUM_PORTS*ND_LEN_W-1:0] s_arlen;
+  input [NUM_PORTS*ND_SIZE_W-1:0] s_arsize;
+  input [NUM_PORTS*ND_BURST_W-1:0] s_arburst;
+  input [NUM_PORTS-1:0] s_arlock;
+  input [NUM_PORTS*ND_CACHE_W-1:0] s_arcache;
+  input [NUM_PORTS*ND_PROT_W-1:0] s_arprot;
+  input [NUM_PORTS*ND_QOS_W-1:0] s_arqos;
+  output [NUM_PORTS-1:0] s_rvalid;
+  input [NUM_PORTS-1:0] s_rready;
+  output [NUM_PORTS*ND_ID_W-1:0] s_rid;
+  output [NUM_PORTS*ND_DATA_W-1:0] s_rdata;
+  output [NUM_PORTS*ND_RESP_W-1:0] s_rresp;
+  output [NUM_PORTS-1:0] s_rlast;
+
+  // downstream side of every port
+  output [NUM_PORTS-1:0] m_awvalid;
+  input [NUM_PORTS-1:0] m_awready;
+  output [NUM_PORTS*ND_ID_W-1:0] m_awid;
+  output [NUM_PORTS*ND_ADDR_W-1:0] m_awaddr;
+  output [NUM_PORTS*ND_LEN_W-1:0] m_awlen;
+  output [NUM_PORTS*ND_SIZE_W-1:0] m_awsize;
+  output [NUM_PORTS*ND_BURST_W-1:0] m_awburst;
+  output [NUM_PORTS-1:0] m_awlock;
+  output [NUM_PORTS*ND_CACHE_W-1:0] m_awcache;
+  output [NUM_PORTS*ND_PROT_W-1:0] m_awprot;
+  output [NUM_PORTS*ND_QOS_W-1:0] m_awqos;
+  output [NUM_PORTS-1:0] m_wvalid;
+  input [NUM_PORTS-1:0] m_wready;
+  output [NUM_PORTS*ND_DATA_W-1:0] m_wdata;
+  output [NUM_PORTS*ND_STRB_W-1:0] m_wstrb;
+  output [NUM_PORTS-1:0] m_wlast;
+  input [NUM_PORTS-1:0] m_bvalid;
+  output [NUM_PORTS-1:0] m_bready;
+  input [NUM_PORTS*ND_ID_W-1:0] m_bid;
+  input [NUM_PORTS*ND_RESP_W-1:0] m_bresp;
+  output [NUM_PORTS-1:0] m_arvalid;
+  input [NUM_PORTS-1:0] m_arready;
+  output [NUM_PORTS*ND_ID_W-1:0] m_arid;
+  output [NUM_PORTS*ND_ADDR_W-1:0] m_araddr;
+  output [NUM_PORTS*ND_LEN_W-1:0] m_arlen;
+  output [NUM_PORTS*ND_SIZE_W-1:0] m_arsize;
+  output [NUM_PORTS*ND_BURST_W-1:0] m_arburst;
+  output [NUM_PORTS-1:0] m_arlock;
+  output [NUM_PORTS*ND_CACHE_W-1:0] m_arcache;
+  output [NUM_PORTS*ND_PROT_W-1:0] m_arprot;
+  output [NUM_PORTS*ND_QOS_W-1:0] m_arqos;
+  input [NUM_PORTS-1:0] m_rvalid;
+  output [NUM_PORTS-1:0] m_rready;
+  input [NUM_PORTS*ND_ID_W-1:0] m_rid;
+  input [NUM_PORTS*ND_DATA_W-1:0] m_rdata;
+  input [NUM_PORTS*ND_RESP_W-1:0] m_rresp;
+  input [NUM_PORTS-1:0] m_rlast;
+
+  // trace sink write master
+  output snk_awvalid;
+  input snk_awready;
+  output [ND_ID_W-1:0] snk_awid;
+  output [ND_ADDR_W-1:0] snk_awaddr;
+  output [ND_LEN_W-1:0] snk_awlen;
+  output [ND_SIZE_W-1:0] snk_awsize;
+  output [ND_BURST_W-1:0] snk_awburst;
+  output [ND_CACHE_W-1:0] snk_awcache;
+  output [ND_PROT_W-1:0] snk_awprot;
+  output snk_wvalid;
+  input snk_wready;
+  output [ND_DATA_W-1:0] snk_wdata;
+  output [ND_STRB_W-1:0] snk_wstrb;
+  output snk_wlast;
+  input snk_bvalid;
+  output snk_bready;
+  input [ND_ID_W-1:0] snk_bid;
+  input [ND_RESP_W-1:0] snk_bresp;
+
+  // APB4
+  input psel;
+  input penable;
+  input pwrite;
+  input [ND_RB_ADDR_W-1:0] paddr;
+  input [ND_RB_DATA_W-1:0] pwdata;
+  input [ND_RB_STRB_W-1:0] pstrb;
+  input [ND_PROT_W-1:0] pprot;
+  output [ND_RB_DATA_W-1:0] prdata;
+  output pready;
+  output pslverr;
+
+  // JTAG
+  input tck;
+  input trst_n;
+  input tms;
+  input tdi;
+  output tdo;
+  output tdo_en;
+
+  // system
+  input [NUM_CLUSTERS-1:0] halt_in;
+  output [NUM_CLUSTERS-1:0] halt_req;
+  input dbg_req;
+  output irq;
+  input dbgen;
+  input spiden;
+  output fn_rst_req;
 
   localparam integer NUM_TARGETS = NUM_PORTS + 3;
   localparam integer TARGET_RC = NUM_PORTS;

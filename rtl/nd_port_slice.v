@@ -3,139 +3,251 @@
 // to the downstream side, and the shell only gates VALID and READY.
 
 module nd_port_slice #(
-    parameter NUM_OUTSTANDING = 32,
-    parameter WAHEAD_BEATS = 256
+    parameter integer NUM_OUTSTANDING = 32,
+    parameter integer WAHEAD_BEATS = 256
 ) (
-    input clk,
-    input dbg_rst_n,
-    input fn_rst_n,
-    input [3:0] port_index,
-
-    // upstream side
-    input         s_awvalid,
-    output        s_awready,
-    input  [ 5:0] s_awid,
-    input  [31:0] s_awaddr,
-    input  [ 7:0] s_awlen,
-    input  [ 2:0] s_awsize,
-    input  [ 1:0] s_awburst,
-    input         s_awlock,
-    input  [ 3:0] s_awcache,
-    input  [ 2:0] s_awprot,
-    input  [ 3:0] s_awqos,
-    input         s_wvalid,
-    output        s_wready,
-    input  [63:0] s_wdata,
-    input  [ 7:0] s_wstrb,
-    input         s_wlast,
-    output        s_bvalid,
-    input         s_bready,
-    output [ 5:0] s_bid,
-    output [ 1:0] s_bresp,
-    input         s_arvalid,
-    output        s_arready,
-    input  [ 5:0] s_arid,
-    input  [31:0] s_araddr,
-    input  [ 7:0] s_arlen,
-    input  [ 2:0] s_arsize,
-    input  [ 1:0] s_arburst,
-    input         s_arlock,
-    input  [ 3:0] s_arcache,
-    input  [ 2:0] s_arprot,
-    input  [ 3:0] s_arqos,
-    output        s_rvalid,
-    input         s_rready,
-    output [ 5:0] s_rid,
-    output [63:0] s_rdata,
-    output [ 1:0] s_rresp,
-    output        s_rlast,
-
-    // downstream side
-    output        m_awvalid,
-    input         m_awready,
-    output [ 5:0] m_awid,
-    output [31:0] m_awaddr,
-    output [ 7:0] m_awlen,
-    output [ 2:0] m_awsize,
-    output [ 1:0] m_awburst,
-    output        m_awlock,
-    output [ 3:0] m_awcache,
-    output [ 2:0] m_awprot,
-    output [ 3:0] m_awqos,
-    output        m_wvalid,
-    input         m_wready,
-    output [63:0] m_wdata,
-    output [ 7:0] m_wstrb,
-    output        m_wlast,
-    input         m_bvalid,
-    output        m_bready,
-    input  [ 5:0] m_bid,
-    input  [ 1:0] m_bresp,
-    output        m_arvalid,
-    input         m_arready,
-    output [ 5:0] m_arid,
-    output [31:0] m_araddr,
-    output [ 7:0] m_arlen,
-    output [ 2:0] m_arsize,
-    output [ 1:0] m_arburst,
-    output        m_arlock,
-    output [ 3:0] m_arcache,
-    output [ 2:0] m_arprot,
-    output [ 3:0] m_arqos,
-    input         m_rvalid,
-    output        m_rready,
-    input  [ 5:0] m_rid,
-    input  [63:0] m_rdata,
-    input  [ 1:0] m_rresp,
-    input         m_rlast,
-
-    // shared debug state
-    input dbg_en,
-    input sec_dbg_en,
-    input [47:0] ts_time,
-
-    // run control
-    input  rc_stop,
-    input  rc_continue,
-    input  rc_step,
-    input  rc_port_en,
-    output sh_stopped,
-    output sh_settled,
-    output sh_quiescent,
-    output sh_step_pending,
-
-    // triggers
-    output ev_trig_stop,
-    output ev_trig_halt,
-    output ev_trig_irq,
-    output ev_trig_trace,
-
-    // commit
-    input  commit,
-    output commit_pending,
-
-    // register bus
-    input         rb_valid,
-    input         rb_write,
-    input  [15:0] rb_addr,
-    input  [31:0] rb_wdata,
-    input  [ 3:0] rb_wstrb,
-    input         rb_secure,
-    output        ps_rb_hit,
-    output [31:0] ps_rb_rdata,
-
-    // trace path
-    input          snk_sync_req,
-    input  [  4:0] fn_free,
-    input  [  3:0] fn_drop,
-    output         enc_rec_valid,
-    output [255:0] enc_rec_data,
-    output [  1:0] enc_rec_nwords_m1,
-    output         enc_rec_secure,
-    output [  3:0] enc_loss_inc
+    clk,
+    dbg_rst_n,
+    fn_rst_n,
+    port_index,
+    s_awvalid,
+    s_awready,
+    s_awid,
+    s_awaddr,
+    s_awlen,
+    s_awsize,
+    s_awburst,
+    s_awlock,
+    s_awcache,
+    s_awprot,
+    s_awqos,
+    s_wvalid,
+    s_wready,
+    s_wdata,
+    s_wstrb,
+    s_wlast,
+    s_bvalid,
+    s_bready,
+    s_bid,
+    s_bresp,
+    s_arvalid,
+    s_arready,
+    s_arid,
+    s_araddr,
+    s_arlen,
+    s_arsize,
+    s_arburst,
+    s_arlock,
+    s_arcache,
+    s_arprot,
+    s_arqos,
+    s_rvalid,
+    s_rready,
+    s_rid,
+    s_rdata,
+    s_rresp,
+    s_rlast,
+    m_awvalid,
+    m_awready,
+    m_awid,
+    m_awaddr,
+    m_awlen,
+    m_awsize,
+    m_awburst,
+    m_awlock,
+    m_awcache,
+    m_awprot,
+    m_awqos,
+    m_wvalid,
+    m_wready,
+    m_wdata,
+    m_wstrb,
+    m_wlast,
+    m_bvalid,
+    m_bready,
+    m_bid,
+    m_bresp,
+    m_arvalid,
+    m_arready,
+    m_arid,
+    m_araddr,
+    m_arlen,
+    m_arsize,
+    m_arburst,
+    m_arlock,
+    m_arcache,
+    m_arprot,
+    m_arqos,
+    m_rvalid,
+    m_rready,
+    m_rid,
+    m_rdata,
+    m_rresp,
+    m_rlast,
+    dbg_en,
+    sec_dbg_en,
+    ts_time,
+    rc_stop,
+    rc_continue,
+    rc_step,
+    rc_port_en,
+    sh_stopped,
+    sh_settled,
+    sh_quiescent,
+    sh_step_pending,
+    ev_trig_stop,
+    ev_trig_halt,
+    ev_trig_irq,
+    ev_trig_trace,
+    commit,
+    commit_pending,
+    rb_valid,
+    rb_write,
+    rb_addr,
+    rb_wdata,
+    rb_wstrb,
+    rb_secure,
+    ps_rb_hit,
+    ps_rb_rdata,
+    snk_sync_req,
+    fn_free,
+    fn_drop,
+    enc_rec_valid,
+    enc_rec_data,
+    enc_rec_nwords_m1,
+    enc_rec_secure,
+    enc_loss_inc
 );
 
   `include "nd_defs.vh"
+
+  input clk;
+  input dbg_rst_n;
+  input fn_rst_n;
+  input [ND_PORT_IDX_W-1:0] port_index;
+
+  // upstream side
+  input s_awvalid;
+  output s_awready;
+  input [ND_ID_W-1:0] s_awid;
+  input [ND_ADDR_W-1:0] s_awaddr;
+  input [ND_LEN_W-1:0] s_awlen;
+  input [ND_SIZE_W-1:0] s_awsize;
+  input [ND_BURST_W-1:0] s_awburst;
+  input s_awlock;
+  input [ND_CACHE_W-1:0] s_awcache;
+  input [ND_PROT_W-1:0] s_awprot;
+  input [ND_QOS_W-1:0] s_awqos;
+  input s_wvalid;
+  output s_wready;
+  input [ND_DATA_W-1:0] s_wdata;
+  input [ND_STRB_W-1:0] s_wstrb;
+  input s_wlast;
+  output s_bvalid;
+  input s_bready;
+  output [ND_ID_W-1:0] s_bid;
+  output [ND_RESP_W-1:0] s_bresp;
+  input s_arvalid;
+  output s_arready;
+  input [ND_ID_W-1:0] s_arid;
+  input [ND_ADDR_W-1:0] s_araddr;
+  input [ND_LEN_W-1:0] s_arlen;
+  input [ND_SIZE_W-1:0] s_arsize;
+  input [ND_BURST_W-1:0] s_arburst;
+  input s_arlock;
+  input [ND_CACHE_W-1:0] s_arcache;
+  input [ND_PROT_W-1:0] s_arprot;
+  input [ND_QOS_W-1:0] s_arqos;
+  output s_rvalid;
+  input s_rready;
+  output [ND_ID_W-1:0] s_rid;
+  output [ND_DATA_W-1:0] s_rdata;
+  output [ND_RESP_W-1:0] s_rresp;
+  output s_rlast;
+
+  // downstream side
+  output m_awvalid;
+  input m_awready;
+  output [ND_ID_W-1:0] m_awid;
+  output [ND_ADDR_W-1:0] m_awaddr;
+  output [ND_LEN_W-1:0] m_awlen;
+  output [ND_SIZE_W-1:0] m_awsize;
+  output [ND_BURST_W-1:0] m_awburst;
+  output m_awlock;
+  output [ND_CACHE_W-1:0] m_awcache;
+  output [ND_PROT_W-1:0] m_awprot;
+  output [ND_QOS_W-1:0] m_awqos;
+  output m_wvalid;
+  input m_wready;
+  output [ND_DATA_W-1:0] m_wdata;
+  output [ND_STRB_W-1:0] m_wstrb;
+  output m_wlast;
+  input m_bvalid;
+  output m_bready;
+  input [ND_ID_W-1:0] m_bid;
+  input [ND_RESP_W-1:0] m_bresp;
+  output m_arvalid;
+  input m_arready;
+  output [ND_ID_W-1:0] m_arid;
+  output [ND_ADDR_W-1:0] m_araddr;
+  output [ND_LEN_W-1:0] m_arlen;
+  output [ND_SIZE_W-1:0] m_arsize;
+  output [ND_BURST_W-1:0] m_arburst;
+  output m_arlock;
+  output [ND_CACHE_W-1:0] m_arcache;
+  output [ND_PROT_W-1:0] m_arprot;
+  output [ND_QOS_W-1:0] m_arqos;
+  input m_rvalid;
+  output m_rready;
+  input [ND_ID_W-1:0] m_rid;
+  input [ND_DATA_W-1:0] m_rdata;
+  input [ND_RESP_W-1:0] m_rresp;
+  input m_rlast;
+
+  // shared debug state
+  input dbg_en;
+  input sec_dbg_en;
+  input [ND_TIME_W-1:0] ts_time;
+
+  // run control
+  input rc_stop;
+  input rc_continue;
+  input rc_step;
+  input rc_port_en;
+  output sh_stopped;
+  output sh_settled;
+  output sh_quiescent;
+  output sh_step_pending;
+
+  // triggers
+  output ev_trig_stop;
+  output ev_trig_halt;
+  output ev_trig_irq;
+  output ev_trig_trace;
+
+  // commit
+  input commit;
+  output commit_pending;
+
+  // register bus
+  input rb_valid;
+  input rb_write;
+  input [ND_RB_ADDR_W-1:0] rb_addr;
+  input [ND_RB_DATA_W-1:0] rb_wdata;
+  input [ND_RB_STRB_W-1:0] rb_wstrb;
+  input rb_secure;
+  output ps_rb_hit;
+  output [ND_RB_DATA_W-1:0] ps_rb_rdata;
+
+  // trace path
+  input snk_sync_req;
+  input [ND_FIFO_FREE_W-1:0] fn_free;
+  input [ND_LOSS_INC_W-1:0] fn_drop;
+  output enc_rec_valid;
+  output [ND_REC_BUS_W-1:0] enc_rec_data;
+  output [1:0] enc_rec_nwords_m1;
+  output enc_rec_secure;
+  output [ND_LOSS_INC_W-1:0] enc_loss_inc;
 
   // A target port can hold every transaction of every initiator.
   localparam integer SH_MAX_OPEN = ND_NUM_INITIATORS * NUM_OUTSTANDING;

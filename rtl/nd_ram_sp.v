@@ -4,13 +4,20 @@ module nd_ram_sp #(
     parameter integer WIDTH  = 64,
     parameter integer ADDR_W = 11
 ) (
-    input               clk,
-    input               en,
-    input               we,
-    input  [ADDR_W-1:0] addr,
-    input  [ WIDTH-1:0] wdata,
-    output [ WIDTH-1:0] rdata
+    clk,
+    en,
+    we,
+    addr,
+    wdata,
+    rdata
 );
+
+  input clk;
+  input en;
+  input we;
+  input [ADDR_W-1:0] addr;
+  input [WIDTH-1:0] wdata;
+  output [WIDTH-1:0] rdata;
 
 `ifdef ND_SG13G2_MACRO
 

@@ -1,9 +1,13 @@
 // Reset synchronizer, asynchronous assertion and two-flop release.
 module nd_rst_sync (
-    input  clk,
-    input  rst_n_in,
-    output rst_n_out
+    clk,
+    rst_n_in,
+    rst_n_out
 );
+
+  input clk;
+  input rst_n_in;
+  output rst_n_out;
 
   reg rst_meta_q;
   // The shell and the sink's AXI writer sample the debug reset at a clock

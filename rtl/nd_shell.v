@@ -52,50 +52,50 @@ module nd_shell #(
   `include "nd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  input wire clk;
-  input wire dbg_rst_n;
-  input wire fn_rst_n;
+  input clk;
+  input dbg_rst_n;
+  input fn_rst_n;
 
   // upstream side
-  input wire s_awvalid;
-  output wire s_awready;
-  input wire s_wvalid;
-  output wire s_wready;
-  input wire s_wlast;
-  output wire s_bvalid;
-  input wire s_bready;
-  input wire s_arvalid;
-  output wire s_arready;
-  output wire s_rvalid;
-  input wire s_rready;
+  input s_awvalid;
+  output s_awready;
+  input s_wvalid;
+  output s_wready;
+  input s_wlast;
+  output s_bvalid;
+  input s_bready;
+  input s_arvalid;
+  output s_arready;
+  output s_rvalid;
+  input s_rready;
 
   // downstream side
-  output wire m_awvalid;
-  input wire m_awready;
-  output wire m_wvalid;
-  input wire m_wready;
-  input wire m_bvalid;
-  output wire m_bready;
-  output wire m_arvalid;
-  input wire m_arready;
-  input wire m_rvalid;
-  output wire m_rready;
-  input wire m_rlast;
+  output m_awvalid;
+  input m_awready;
+  output m_wvalid;
+  input m_wready;
+  input m_bvalid;
+  output m_bready;
+  output m_arvalid;
+  input m_arready;
+  input m_rvalid;
+  output m_rready;
+  input m_rlast;
 
   // control
-  input wire dbg_en;
-  input wire cfg_stop_en;
-  input wire [ND_GRAN_W-1:0] cfg_gran;
-  input wire rc_stop;
-  input wire rc_continue;
-  input wire rc_step;
+  input dbg_en;
+  input cfg_stop_en;
+  input [ND_GRAN_W-1:0] cfg_gran;
+  input rc_stop;
+  input rc_continue;
+  input rc_step;
 
   // status
-  output wire sh_stopped;
-  output wire sh_settled;
-  output wire sh_quiescent;
-  output wire sh_step_pending;
-  output wire [ND_SH_WAIT_W-1:0] sh_wait;
+  output sh_stopped;
+  output sh_settled;
+  output sh_quiescent;
+  output sh_step_pending;
+  output [ND_SH_WAIT_W-1:0] sh_wait;
 
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
@@ -154,7 +154,10 @@ module nd_shell #(
                   | (sh_w_pend_q & ~sh_w_owed)
                   | sh_need_aw_q
                   | (~sh_rule_beat & sh_w_ahead);
-  wire sh_w_pass = sh_w_pend_q | (sh_aw_pend_q & ~sh_w_ahead) | sh_need_w_q | (~sh_rule_beat & sh_w_due);
+  wire sh_w_pass = sh_w_pend_q
+                 | (sh_aw_pend_q & ~sh_w_ahead)
+                 | sh_need_w_q
+                 | (~sh_rule_beat & sh_w_due);
   wire sh_ar_pass = sh_ar_pend_q | sh_need_ar_q;
 
   wire sh_block_aw = sh_stop_now & ~sh_aw_pass;

@@ -35,37 +35,37 @@ module nd_trace_encoder (
   `include "nd_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer NumFilters = ND_NUM_FILTERS;
-  localparam integer TimeW = ND_TIME_W;
-  localparam integer TailW = ND_REC_TAIL_W;
-  localparam integer LatW = 32;
-  localparam integer WordW = ND_REC_WORD_W;
-  localparam integer FreeW = ND_FIFO_FREE_W;
-  localparam integer LossW = ND_LOSS_INC_W;
-  localparam integer ReportW = 9;
-  localparam integer RunW = 8;
-  localparam integer QuietW = 5;
-  localparam [QuietW-1:0] QuietHold = 5'd16;
-  localparam [TailW-1:0] TailMax = {TailW{1'b1}};
-  localparam [LossW-1:0] LossIncMax = {LossW{1'b1}};
-  localparam integer RunLastValue = ND_SYNC_PERIOD - 1;
-  localparam [RunW-1:0] RunLast = RunLastValue[RunW-1:0];
+  localparam integer NUM_FILTERS = ND_NUM_FILTERS;
+  localparam integer TIME_W = ND_TIME_W;
+  localparam integer TAIL_W = ND_REC_TAIL_W;
+  localparam integer LAT_W = 32;
+  localparam integer WORD_W = ND_REC_WORD_W;
+  localparam integer FREE_W = ND_FIFO_FREE_W;
+  localparam integer LOSS_W = ND_LOSS_INC_W;
+  localparam integer REPORT_W = 9;
+  localparam integer RUN_W = 8;
+  localparam integer QUIET_W = 5;
+  localparam [QUIET_W-1:0] QUIET_HOLD = 5'd16;
+  localparam [TAIL_W-1:0] TAIL_MAX = {TAIL_W{1'b1}};
+  localparam [LOSS_W-1:0] LOSS_INC_MAX = {LOSS_W{1'b1}};
+  localparam integer RUN_LAST_VALUE = ND_SYNC_PERIOD - 1;
+  localparam [RUN_W-1:0] RUN_LAST = RUN_LAST_VALUE[RUN_W-1:0];
 
   // queue entry fields
-  localparam integer EntWrite = 0;
-  localparam integer EntSecure = 1;
-  localparam integer EntHidden = 2;
-  localparam integer EntDataValid = 3;
-  localparam integer EntIdLsb = 4;
-  localparam integer EntLenLsb = EntIdLsb + ND_ID_W;
-  localparam integer EntSizeLsb = EntLenLsb + ND_LEN_W;
-  localparam integer EntBurstLsb = EntSizeLsb + ND_SIZE_W;
-  localparam integer EntRespLsb = EntBurstLsb + ND_BURST_W;
-  localparam integer EntAddrLsb = EntRespLsb + ND_RESP_W;
-  localparam integer EntDataLsb = EntAddrLsb + ND_ADDR_W;
-  localparam integer EntDoneLsb = EntDataLsb + ND_DATA_W;
-  localparam integer EntLatLsb = EntDoneLsb + TimeW;
-  localparam integer EntryW = EntLatLsb + LatW;
+  localparam integer ENT_WRITE = 0;
+  localparam integer ENT_SECURE = 1;
+  localparam integer ENT_HIDDEN = 2;
+  localparam integer ENT_DATA_VALID = 3;
+  localparam integer ENT_ID_LSB = 4;
+  localparam integer ENT_LEN_LSB = ENT_ID_LSB + ND_ID_W;
+  localparam integer ENT_SIZE_LSB = ENT_LEN_LSB + ND_LEN_W;
+  localparam integer ENT_BURST_LSB = ENT_SIZE_LSB + ND_SIZE_W;
+  localparam integer ENT_RESP_LSB = ENT_BURST_LSB + ND_BURST_W;
+  localparam integer ENT_ADDR_LSB = ENT_RESP_LSB + ND_RESP_W;
+  localparam integer ENT_DATA_LSB = ENT_ADDR_LSB + ND_ADDR_W;
+  localparam integer ENT_DONE_LSB = ENT_DATA_LSB + ND_DATA_W;
+  localparam integer ENT_LAT_LSB = ENT_DONE_LSB + TIME_W;
+  localparam integer ENTRY_W = ENT_LAT_LSB + LAT_W;
 
   input clk;
   input dbg_rst_n;
@@ -75,7 +75,7 @@ module nd_trace_encoder (
   input sec_dbg_en;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the TRACE_EN bit of each filter is used here, and PROT of a completion is not traced
-  input [NumFilters*ND_FLT_W-1:0] cfg_filter;
+  input [NUM_FILTERS*ND_FLT_W-1:0] cfg_filter;
   input cfg_trace_data;
   input mon_cplw_valid;
   input [ND_CPL_W-1:0] mon_cplw;
@@ -85,15 +85,15 @@ module nd_trace_encoder (
   input [1:0] mon_untracked_lost;
   input mon_fnrst_lost_valid;
   input [6:0] mon_fnrst_lost_count;
-  input [TimeW-1:0] ts_time;
+  input [TIME_W-1:0] ts_time;
   input snk_sync_req;
-  input [FreeW-1:0] fn_free;
-  input [LossW-1:0] fn_drop;
+  input [FREE_W-1:0] fn_free;
+  input [LOSS_W-1:0] fn_drop;
   output enc_rec_valid;
   output [ND_REC_BUS_W-1:0] enc_rec_data;
   output [1:0] enc_rec_nwords_m1;
   output enc_rec_secure;
-  output [LossW-1:0] enc_loss_inc;
+  output [LOSS_W-1:0] enc_loss_inc;
   output enc_idle;
 
   integer f;
@@ -110,30 +110,30 @@ module nd_trace_encoder (
   wire enc_flush = ~enc_fn_live_q;
 
   // traced completions
-  reg [NumFilters-1:0] enc_trace_mask;
+  reg [NUM_FILTERS-1:0] enc_trace_mask;
   always @(*) begin
-    for (f = 0; f < NumFilters; f = f + 1) begin
+    for (f = 0; f < NUM_FILTERS; f = f + 1) begin
       enc_trace_mask[f] = cfg_filter[f*ND_FLT_W+ND_FLT_TRACE_EN];
     end
   end
 
   wire enc_w_traced = mon_cplw_valid & mon_cplw[ND_CPL_TRACKED] & dbg_en &
-      (|(mon_cplw[ND_CPL_MATCH_LSB+:NumFilters] & enc_trace_mask));
+      (|(mon_cplw[ND_CPL_MATCH_LSB+:NUM_FILTERS] & enc_trace_mask));
   wire enc_r_traced = mon_cplr_valid & mon_cplr[ND_CPL_TRACKED] & dbg_en &
-      (|(mon_cplr[ND_CPL_MATCH_LSB+:NumFilters] & enc_trace_mask));
+      (|(mon_cplr[ND_CPL_MATCH_LSB+:NUM_FILTERS] & enc_trace_mask));
 
-  wire [TimeW-1:0] enc_w_lat_wide = mon_cplw[ND_CPL_DONE_LSB+:TimeW] -
-      mon_cplw[ND_CPL_ISSUE_LSB+:TimeW];
-  wire [TimeW-1:0] enc_r_lat_wide = mon_cplr[ND_CPL_DONE_LSB+:TimeW] -
-      mon_cplr[ND_CPL_ISSUE_LSB+:TimeW];
-  wire [LatW-1:0] enc_w_lat = (|enc_w_lat_wide[TimeW-1:LatW]) ? {LatW{1'b1}} :
-      enc_w_lat_wide[LatW-1:0];
-  wire [LatW-1:0] enc_r_lat = (|enc_r_lat_wide[TimeW-1:LatW]) ? {LatW{1'b1}} :
-      enc_r_lat_wide[LatW-1:0];
+  wire [TIME_W-1:0] enc_w_lat_wide = mon_cplw[ND_CPL_DONE_LSB+:TIME_W] -
+      mon_cplw[ND_CPL_ISSUE_LSB+:TIME_W];
+  wire [TIME_W-1:0] enc_r_lat_wide = mon_cplr[ND_CPL_DONE_LSB+:TIME_W] -
+      mon_cplr[ND_CPL_ISSUE_LSB+:TIME_W];
+  wire [LAT_W-1:0] enc_w_lat = (|enc_w_lat_wide[TIME_W-1:LAT_W]) ? {LAT_W{1'b1}} :
+      enc_w_lat_wide[LAT_W-1:0];
+  wire [LAT_W-1:0] enc_r_lat = (|enc_r_lat_wide[TIME_W-1:LAT_W]) ? {LAT_W{1'b1}} :
+      enc_r_lat_wide[LAT_W-1:0];
 
-  wire [EntryW-1:0] enc_w_entry = {
+  wire [ENTRY_W-1:0] enc_w_entry = {
     enc_w_lat,
-    mon_cplw[ND_CPL_DONE_LSB+:TimeW],
+    mon_cplw[ND_CPL_DONE_LSB+:TIME_W],
     mon_cplw[ND_CPL_DATA_LSB+:ND_DATA_W],
     mon_cplw[ND_CPL_ADDR_LSB+:ND_ADDR_W],
     mon_cplw[ND_CPL_RESP_LSB+:ND_RESP_W],
@@ -146,9 +146,9 @@ module nd_trace_encoder (
     mon_cplw[ND_CPL_SECURE],
     1'b1
   };
-  wire [EntryW-1:0] enc_r_entry = {
+  wire [ENTRY_W-1:0] enc_r_entry = {
     enc_r_lat,
-    mon_cplr[ND_CPL_DONE_LSB+:TimeW],
+    mon_cplr[ND_CPL_DONE_LSB+:TIME_W],
     mon_cplr[ND_CPL_DATA_LSB+:ND_DATA_W],
     mon_cplr[ND_CPL_ADDR_LSB+:ND_ADDR_W],
     mon_cplr[ND_CPL_RESP_LSB+:ND_RESP_W],
@@ -164,14 +164,14 @@ module nd_trace_encoder (
 
   // completion queue
   wire enc_head_valid;
-  wire [EntryW-1:0] enc_head;
+  wire [ENTRY_W-1:0] enc_head;
   wire [1:0] enc_head_lost;
   wire [4:0] enc_flush_lost;
   wire enc_queue_empty;
   wire enc_pop;
 
   nd_trace_encoder_queue #(
-      .ENTRY_W(EntryW)
+      .ENTRY_W(ENTRY_W)
   ) u_queue (
       .clk(clk),
       .dbg_rst_n(dbg_rst_n),
@@ -189,7 +189,7 @@ module nd_trace_encoder (
   );
 
   // record state
-  reg [TimeW-1:0] enc_time_base_q;
+  reg [TIME_W-1:0] enc_time_base_q;
   reg [ND_ADDR_W-1:0] enc_addr_base_q;
   reg enc_base_secure_q;
   reg enc_addr_known_q;
@@ -197,59 +197,59 @@ module nd_trace_encoder (
   reg enc_need_full_q;
   reg enc_sync_q;
   reg enc_sec_q;
-  reg [RunW-1:0] enc_run_q;
-  reg [TailW-1:0] enc_loss_q;
-  reg [QuietW-1:0] enc_quiet_q;
+  reg [RUN_W-1:0] enc_run_q;
+  reg [TAIL_W-1:0] enc_loss_q;
+  reg [QUIET_W-1:0] enc_quiet_q;
   reg enc_rec_valid_q;
   reg [ND_REC_BUS_W-1:0] enc_rec_data_q;
   reg [1:0] enc_rec_nwords_m1_q;
   reg enc_rec_secure_q;
 
   // head fields
-  wire enc_h_write = enc_head[EntWrite];
-  wire enc_h_secure = enc_head[EntSecure];
-  wire enc_h_hidden = enc_head[EntHidden];
-  wire enc_h_data_valid = enc_head[EntDataValid];
-  wire [ND_ID_W-1:0] enc_h_id = enc_head[EntIdLsb+:ND_ID_W];
-  wire [ND_LEN_W-1:0] enc_h_len = enc_head[EntLenLsb+:ND_LEN_W];
-  wire [ND_SIZE_W-1:0] enc_h_size = enc_head[EntSizeLsb+:ND_SIZE_W];
-  wire [ND_BURST_W-1:0] enc_h_burst = enc_head[EntBurstLsb+:ND_BURST_W];
-  wire [ND_RESP_W-1:0] enc_h_resp = enc_head[EntRespLsb+:ND_RESP_W];
-  wire [ND_ADDR_W-1:0] enc_h_addr = enc_head[EntAddrLsb+:ND_ADDR_W];
-  wire [ND_DATA_W-1:0] enc_h_data = enc_head[EntDataLsb+:ND_DATA_W];
-  wire [TimeW-1:0] enc_h_done = enc_head[EntDoneLsb+:TimeW];
-  wire [LatW-1:0] enc_h_lat = enc_head[EntLatLsb+:LatW];
+  wire enc_h_write = enc_head[ENT_WRITE];
+  wire enc_h_secure = enc_head[ENT_SECURE];
+  wire enc_h_hidden = enc_head[ENT_HIDDEN];
+  wire enc_h_data_valid = enc_head[ENT_DATA_VALID];
+  wire [ND_ID_W-1:0] enc_h_id = enc_head[ENT_ID_LSB+:ND_ID_W];
+  wire [ND_LEN_W-1:0] enc_h_len = enc_head[ENT_LEN_LSB+:ND_LEN_W];
+  wire [ND_SIZE_W-1:0] enc_h_size = enc_head[ENT_SIZE_LSB+:ND_SIZE_W];
+  wire [ND_BURST_W-1:0] enc_h_burst = enc_head[ENT_BURST_LSB+:ND_BURST_W];
+  wire [ND_RESP_W-1:0] enc_h_resp = enc_head[ENT_RESP_LSB+:ND_RESP_W];
+  wire [ND_ADDR_W-1:0] enc_h_addr = enc_head[ENT_ADDR_LSB+:ND_ADDR_W];
+  wire [ND_DATA_W-1:0] enc_h_data = enc_head[ENT_DATA_LSB+:ND_DATA_W];
+  wire [TIME_W-1:0] enc_h_done = enc_head[ENT_DONE_LSB+:TIME_W];
+  wire [LAT_W-1:0] enc_h_lat = enc_head[ENT_LAT_LSB+:LAT_W];
 
   // Redaction is decided both at entry and at build, so a record built after secure debug is
   // withdrawn never carries secure content.
   wire enc_redacted = enc_h_secure & (enc_h_hidden | ~sec_dbg_en);
   wire enc_sec_tag = enc_h_secure & ~enc_redacted;
   wire enc_has_data = cfg_trace_data & enc_h_data_valid;
-  wire [TimeW-1:0] enc_delta = enc_h_done - enc_time_base_q;
-  wire enc_delta_fits = ~|enc_delta[TimeW-1:TailW];
+  wire [TIME_W-1:0] enc_delta = enc_h_done - enc_time_base_q;
+  wire enc_delta_fits = ~|enc_delta[TIME_W-1:TAIL_W];
   wire enc_sec_fall = enc_sec_q & ~sec_dbg_en;
 
   // A compact record that carries an address needs a base the decoder has seen, and must not
   // measure a non-secure address against a secure one.
   wire enc_addr_ok = enc_addr_known_q & ~(enc_base_secure_q & ~enc_h_secure);
-  wire enc_full = enc_first_q | (enc_run_q == RunLast) | enc_need_full_q | (|fn_drop) |
+  wire enc_full = enc_first_q | (enc_run_q == RUN_LAST) | enc_need_full_q | (|fn_drop) |
       enc_sync_q | snk_sync_req | enc_sec_fall | ~enc_delta_fits | (~enc_redacted & ~enc_addr_ok);
   wire [2:0] enc_words = (enc_full ? 3'd3 : 3'd2) + {2'd0, enc_has_data};
 
   // free words after the record already on its way
-  wire [FreeW-1:0] enc_inflight = enc_rec_valid_q ? {{(FreeW - 2) {1'b0}}, enc_rec_nwords_m1_q} +
-      1'b1 : {FreeW{1'b0}};
-  wire [FreeW-1:0] enc_avail = (fn_free > enc_inflight) ? fn_free - enc_inflight : {FreeW{1'b0}};
+  wire [FREE_W-1:0] enc_inflight = enc_rec_valid_q ? {{(FREE_W - 2) {1'b0}}, enc_rec_nwords_m1_q} +
+      1'b1 : {FREE_W{1'b0}};
+  wire [FREE_W-1:0] enc_avail = (fn_free > enc_inflight) ? fn_free - enc_inflight : {FREE_W{1'b0}};
 
   wire enc_build = enc_head_valid & ~enc_flush;
-  wire enc_push_txn = enc_build & ({{(FreeW - 3) {1'b0}}, enc_words} <= enc_avail);
+  wire enc_push_txn = enc_build & ({{(FREE_W - 3) {1'b0}}, enc_words} <= enc_avail);
   wire enc_drop = enc_build & ~enc_push_txn;
 
-  // A standalone loss record waits for a quiet stretch of QuietHold cycles. Under a steady
+  // A standalone loss record waits for a quiet stretch of QUIET_HOLD cycles. Under a steady
   // stream the count rides on the next full record instead, because loss records taking every
   // freed slot would starve the transaction records.
-  wire enc_push_loss = ~enc_build & enc_queue_empty & (enc_quiet_q == QuietHold) &
-      (enc_loss_q != {TailW{1'b0}}) & (enc_avail >= {{(FreeW - 2) {1'b0}}, 2'd2});
+  wire enc_push_loss = ~enc_build & enc_queue_empty & (enc_quiet_q == QUIET_HOLD) &
+      (enc_loss_q != {TAIL_W{1'b0}}) & (enc_avail >= {{(FREE_W - 2) {1'b0}}, 2'd2});
   wire enc_push_full = enc_push_txn & enc_full;
   assign enc_pop = enc_build;
 
@@ -262,13 +262,13 @@ module nd_trace_encoder (
   wire enc_loss_event = (enc_tail_lost != 9'd0);
 
   // loss count carried in TAIL, saturating
-  wire [TailW-1:0] enc_loss_kept = (enc_push_full | enc_push_loss) ? {TailW{1'b0}} : enc_loss_q;
-  wire [TailW:0] enc_loss_sum = {1'b0, enc_loss_kept} + {{(TailW - 8) {1'b0}}, enc_tail_lost};
-  wire [TailW-1:0] enc_loss_next = enc_loss_sum[TailW] ? TailMax : enc_loss_sum[TailW-1:0];
+  wire [TAIL_W-1:0] enc_loss_kept = (enc_push_full | enc_push_loss) ? {TAIL_W{1'b0}} : enc_loss_q;
+  wire [TAIL_W:0] enc_loss_sum = {1'b0, enc_loss_kept} + {{(TAIL_W - 8) {1'b0}}, enc_tail_lost};
+  wire [TAIL_W-1:0] enc_loss_next = enc_loss_sum[TAIL_W] ? TAIL_MAX : enc_loss_sum[TAIL_W-1:0];
 
   // record words
-  wire [WordW-1:0] enc_txn_header = {
-    enc_full ? enc_loss_q : enc_delta[TailW-1:0],
+  wire [WORD_W-1:0] enc_txn_header = {
+    enc_full ? enc_loss_q : enc_delta[TAIL_W-1:0],
     enc_h_id,
     enc_h_burst,
     enc_h_size,
@@ -290,29 +290,29 @@ module nd_trace_encoder (
   reg [ND_REC_BUS_W-1:0] enc_txn_record;
   always @(*) begin
     enc_txn_record = {ND_REC_BUS_W{1'b0}};
-    enc_txn_record[0+:WordW] = enc_txn_header;
+    enc_txn_record[0+:WORD_W] = enc_txn_header;
     if (enc_full) begin
-      enc_txn_record[WordW+:WordW]   = {{(WordW - TimeW) {1'b0}}, enc_h_done};
-      enc_txn_record[2*WordW+:WordW] = {enc_h_lat, enc_shown_addr};
-      if (enc_has_data) enc_txn_record[3*WordW+:WordW] = enc_shown_data;
+      enc_txn_record[WORD_W+:WORD_W]   = {{(WORD_W - TIME_W) {1'b0}}, enc_h_done};
+      enc_txn_record[2*WORD_W+:WORD_W] = {enc_h_lat, enc_shown_addr};
+      if (enc_has_data) enc_txn_record[3*WORD_W+:WORD_W] = enc_shown_data;
     end else begin
-      enc_txn_record[WordW+:WordW] = {enc_h_lat, enc_addr_delta};
-      if (enc_has_data) enc_txn_record[2*WordW+:WordW] = enc_shown_data;
+      enc_txn_record[WORD_W+:WORD_W] = {enc_h_lat, enc_addr_delta};
+      if (enc_has_data) enc_txn_record[2*WORD_W+:WORD_W] = enc_shown_data;
     end
   end
 
-  wire [WordW-1:0] enc_loss_header = {
+  wire [WORD_W-1:0] enc_loss_header = {
     enc_loss_q, {(ND_REC_TAIL_LSB - ND_REC_SECURE) {1'b0}}, 2'd1, port_index, ND_REC_LOSS
   };
   wire [ND_REC_BUS_W-1:0] enc_loss_record = {
-    {(2 * WordW) {1'b0}}, {(WordW - TimeW) {1'b0}}, ts_time, enc_loss_header
+    {(2 * WORD_W) {1'b0}}, {(WORD_W - TIME_W) {1'b0}}, ts_time, enc_loss_header
   };
 
   // record state update
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
-      enc_time_base_q <= {TimeW{1'b0}};
-      enc_quiet_q <= {QuietW{1'b0}};
+      enc_time_base_q <= {TIME_W{1'b0}};
+      enc_quiet_q <= {QUIET_W{1'b0}};
       enc_addr_base_q <= {ND_ADDR_W{1'b0}};
       enc_base_secure_q <= 1'b0;
       enc_addr_known_q <= 1'b0;
@@ -320,16 +320,16 @@ module nd_trace_encoder (
       enc_need_full_q <= 1'b0;
       enc_sync_q <= 1'b0;
       enc_sec_q <= 1'b0;
-      enc_run_q <= {RunW{1'b0}};
-      enc_loss_q <= {TailW{1'b0}};
+      enc_run_q <= {RUN_W{1'b0}};
+      enc_loss_q <= {TAIL_W{1'b0}};
       enc_rec_valid_q <= 1'b0;
       enc_rec_data_q <= {ND_REC_BUS_W{1'b0}};
       enc_rec_nwords_m1_q <= 2'd0;
       enc_rec_secure_q <= 1'b0;
     end else begin
       enc_sec_q <= sec_dbg_en;
-      if (!enc_queue_empty || enc_w_traced || enc_r_traced) enc_quiet_q <= {QuietW{1'b0}};
-      else if (enc_quiet_q != QuietHold) enc_quiet_q <= enc_quiet_q + 1'b1;
+      if (!enc_queue_empty || enc_w_traced || enc_r_traced) enc_quiet_q <= {QUIET_W{1'b0}};
+      else if (enc_quiet_q != QUIET_HOLD) enc_quiet_q <= enc_quiet_q + 1'b1;
       enc_loss_q <= enc_loss_next;
       enc_need_full_q <= (enc_need_full_q & ~enc_push_full) | enc_loss_event;
       enc_sync_q <= (enc_sync_q | snk_sync_req | enc_sec_fall) & ~enc_push_full;
@@ -337,7 +337,7 @@ module nd_trace_encoder (
 
       if (enc_push_txn) begin
         enc_time_base_q <= enc_h_done;
-        enc_run_q <= enc_full ? {RunW{1'b0}} : enc_run_q + 1'b1;
+        enc_run_q <= enc_full ? {RUN_W{1'b0}} : enc_run_q + 1'b1;
       end else if (enc_push_loss) begin
         enc_time_base_q <= ts_time;
       end
@@ -364,19 +364,19 @@ module nd_trace_encoder (
     end
   end
 
-  // loss report to the funnel, at most LossIncMax per cycle
-  reg [ReportW-1:0] enc_report_q;
-  reg [LossW-1:0] enc_loss_inc_q;
-  wire [ReportW-1:0] enc_report_sum = enc_report_q + {1'b0, enc_local_lost};
-  wire [LossW-1:0] enc_report_now = (enc_report_sum > {{(ReportW - LossW) {1'b0}}, LossIncMax}) ?
-      LossIncMax : enc_report_sum[LossW-1:0];
+  // loss report to the funnel, at most LOSS_INC_MAX per cycle
+  reg [REPORT_W-1:0] enc_report_q;
+  reg [LOSS_W-1:0] enc_loss_inc_q;
+  wire [REPORT_W-1:0] enc_report_sum = enc_report_q + {1'b0, enc_local_lost};
+  wire enc_report_cap = enc_report_sum > {{(REPORT_W - LOSS_W) {1'b0}}, LOSS_INC_MAX};
+  wire [LOSS_W-1:0] enc_report_now = enc_report_cap ? LOSS_INC_MAX : enc_report_sum[LOSS_W-1:0];
 
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
-      enc_report_q   <= {ReportW{1'b0}};
-      enc_loss_inc_q <= {LossW{1'b0}};
+      enc_report_q   <= {REPORT_W{1'b0}};
+      enc_loss_inc_q <= {LOSS_W{1'b0}};
     end else begin
-      enc_report_q   <= enc_report_sum - {{(ReportW - LossW) {1'b0}}, enc_report_now};
+      enc_report_q   <= enc_report_sum - {{(REPORT_W - LOSS_W) {1'b0}}, enc_report_now};
       enc_loss_inc_q <= enc_report_now;
     end
   end

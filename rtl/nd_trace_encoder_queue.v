@@ -18,10 +18,10 @@ module nd_trace_encoder_queue #(
     flush_lost,
     queue_empty
 );
-  localparam integer Depth = 4;
-  localparam integer IndexW = 2;
-  localparam integer CountW = 3;
-  localparam integer MarkW = 2;
+  localparam integer DEPTH = 4;
+  localparam integer INDEX_W = 2;
+  localparam integer COUNT_W = 3;
+  localparam integer MARK_W = 2;
 
   input clk;
   input dbg_rst_n;
@@ -33,37 +33,37 @@ module nd_trace_encoder_queue #(
   input pop;
   output head_valid;
   output [ENTRY_W-1:0] head_entry;
-  output [MarkW-1:0] head_lost;
+  output [MARK_W-1:0] head_lost;
   output [4:0] flush_lost;
   output queue_empty;
 
   integer i;
 
-  reg [ENTRY_W-1:0] enc_entry_q[0:Depth-1];
-  reg [MarkW-1:0] enc_mark_q[0:Depth-1];
-  reg [IndexW-1:0] enc_rd_q;
-  reg [IndexW-1:0] enc_wr_q;
-  reg [CountW-1:0] enc_count_q;
+  reg [ENTRY_W-1:0] enc_entry_q[0:DEPTH-1];
+  reg [MARK_W-1:0] enc_mark_q[0:DEPTH-1];
+  reg [INDEX_W-1:0] enc_rd_q;
+  reg [INDEX_W-1:0] enc_wr_q;
+  reg [COUNT_W-1:0] enc_count_q;
 
   // room after this cycle's read
-  wire enc_pop = pop & (enc_count_q != {CountW{1'b0}});
-  wire [CountW-1:0] enc_kept = enc_count_q - {{(CountW - 1) {1'b0}}, enc_pop};
-  wire [CountW-1:0] enc_room = Depth[CountW-1:0] - enc_kept;
-  wire enc_take_w = in_w_valid & (enc_room != {CountW{1'b0}});
-  wire enc_take_r = in_r_valid & (enc_room > {{(CountW - 1) {1'b0}}, enc_take_w});
-  wire [MarkW-1:0] enc_drops = {1'b0, in_w_valid & ~enc_take_w} + {1'b0, in_r_valid & ~enc_take_r};
-  wire [CountW-1:0] enc_takes = {{(CountW - 1) {1'b0}}, enc_take_w} +
-      {{(CountW - 1) {1'b0}}, enc_take_r};
-  wire [IndexW-1:0] enc_r_slot = enc_wr_q + {{(IndexW - 1) {1'b0}}, enc_take_w};
-  wire [IndexW-1:0] enc_tail_slot = enc_wr_q + enc_takes[IndexW-1:0] - 1'b1;
+  wire enc_pop = pop & (enc_count_q != {COUNT_W{1'b0}});
+  wire [COUNT_W-1:0] enc_kept = enc_count_q - {{(COUNT_W - 1) {1'b0}}, enc_pop};
+  wire [COUNT_W-1:0] enc_room = DEPTH[COUNT_W-1:0] - enc_kept;
+  wire enc_take_w = in_w_valid & (enc_room != {COUNT_W{1'b0}});
+  wire enc_take_r = in_r_valid & (enc_room > {{(COUNT_W - 1) {1'b0}}, enc_take_w});
+  wire [MARK_W-1:0] enc_drops = {1'b0, in_w_valid & ~enc_take_w} + {1'b0, in_r_valid & ~enc_take_r};
+  wire [COUNT_W-1:0] enc_takes = {{(COUNT_W - 1) {1'b0}}, enc_take_w} +
+      {{(COUNT_W - 1) {1'b0}}, enc_take_r};
+  wire [INDEX_W-1:0] enc_r_slot = enc_wr_q + {{(INDEX_W - 1) {1'b0}}, enc_take_w};
+  wire [INDEX_W-1:0] enc_tail_slot = enc_wr_q + enc_takes[INDEX_W-1:0] - 1'b1;
 
   // lost completions of a flush: every entry plus the losses counted on it
   reg [4:0] enc_flush_lost;
   always @(*) begin
     enc_flush_lost = {2'd0, enc_count_q};
-    for (i = 0; i < Depth; i = i + 1) begin
-      if (i[CountW-1:0] < enc_count_q) begin
-        enc_flush_lost = enc_flush_lost + {3'd0, enc_mark_q[enc_rd_q+i[IndexW-1:0]]};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (i[COUNT_W-1:0] < enc_count_q) begin
+        enc_flush_lost = enc_flush_lost + {3'd0, enc_mark_q[enc_rd_q+i[INDEX_W-1:0]]};
       end
     end
   end
@@ -75,36 +75,36 @@ module nd_trace_encoder_queue #(
 
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
-      for (i = 0; i < Depth; i = i + 1) begin
-        enc_mark_q[i] <= {MarkW{1'b0}};
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        enc_mark_q[i] <= {MARK_W{1'b0}};
       end
-      enc_rd_q <= {IndexW{1'b0}};
-      enc_wr_q <= {IndexW{1'b0}};
-      enc_count_q <= {CountW{1'b0}};
+      enc_rd_q <= {INDEX_W{1'b0}};
+      enc_wr_q <= {INDEX_W{1'b0}};
+      enc_count_q <= {COUNT_W{1'b0}};
     end else if (flush) begin
-      for (i = 0; i < Depth; i = i + 1) begin
-        enc_mark_q[i] <= {MarkW{1'b0}};
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        enc_mark_q[i] <= {MARK_W{1'b0}};
       end
-      enc_rd_q <= {IndexW{1'b0}};
-      enc_wr_q <= {IndexW{1'b0}};
-      enc_count_q <= {CountW{1'b0}};
+      enc_rd_q <= {INDEX_W{1'b0}};
+      enc_wr_q <= {INDEX_W{1'b0}};
+      enc_count_q <= {COUNT_W{1'b0}};
     end else begin
-      if (enc_take_w) enc_mark_q[enc_wr_q] <= {MarkW{1'b0}};
-      if (enc_take_r) enc_mark_q[enc_r_slot] <= {MarkW{1'b0}};
-      if (enc_drops != {MarkW{1'b0}}) begin
-        if (enc_takes != {CountW{1'b0}}) enc_mark_q[enc_tail_slot] <= enc_drops;
+      if (enc_take_w) enc_mark_q[enc_wr_q] <= {MARK_W{1'b0}};
+      if (enc_take_r) enc_mark_q[enc_r_slot] <= {MARK_W{1'b0}};
+      if (enc_drops != {MARK_W{1'b0}}) begin
+        if (enc_takes != {COUNT_W{1'b0}}) enc_mark_q[enc_tail_slot] <= enc_drops;
         else enc_mark_q[enc_tail_slot] <= enc_mark_q[enc_tail_slot] + enc_drops;
       end
-      enc_rd_q <= enc_rd_q + {{(IndexW - 1) {1'b0}}, enc_pop};
-      enc_wr_q <= enc_wr_q + enc_takes[IndexW-1:0];
+      enc_rd_q <= enc_rd_q + {{(INDEX_W - 1) {1'b0}}, enc_pop};
+      enc_wr_q <= enc_wr_q + enc_takes[INDEX_W-1:0];
       enc_count_q <= enc_kept + enc_takes;
     end
   end
 
-  assign head_valid  = (enc_count_q != {CountW{1'b0}});
+  assign head_valid  = (enc_count_q != {COUNT_W{1'b0}});
   assign head_entry  = enc_entry_q[enc_rd_q];
   assign head_lost   = enc_mark_q[enc_rd_q];
   assign flush_lost  = enc_flush_lost;
-  assign queue_empty = (enc_count_q == {CountW{1'b0}});
+  assign queue_empty = (enc_count_q == {COUNT_W{1'b0}});
 
 endmodule
