@@ -83,6 +83,7 @@ module nd_port_regs (
 
   localparam integer NUM_FILTERS = ND_NUM_FILTERS;
   localparam integer REGION_SHIFT = $clog2(ND_PORT_STRIDE) - 8;
+  localparam integer LANES = ND_RB_STRB_W;
 
   // Writable bits
   localparam [31:0] PR_FLT_CTRL_MASK = 32'h3F3F_777F;
@@ -92,17 +93,7 @@ module nd_port_regs (
   localparam [31:0] PR_HIST_MASK = 32'h000F_FFFF;
   localparam [7:0] PR_FLT_LAST = ND_REG_FLT_ACTION[7:0];
 
-  function [31:0] strobe_merge;
-    input [31:0] old_value;
-    input [31:0] new_value;
-    input [3:0] strb;
-    input [31:0] writable;
-    reg [31:0] lanes;
-    begin
-      lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & writable;
-      strobe_merge = (old_value & ~lanes) | (new_value & lanes);
-    end
-  endfunction
+  integer lane;
 
   // Decode
   wire [7:0] pr_region = ND_REGION_PORT[15:8] +
@@ -116,33 +107,34 @@ module nd_port_regs (
   reg [31:0] pr_trace_sh_q;
   reg [31:0] pr_hist_sh_q;
 
+  // Each byte lane is a flop enable, so no bit needs a merge mux. A bit that
+  // is not writable is written with zero and stays at its reset value.
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
       pr_rc_q       <= 32'd0;
       pr_trace_sh_q <= 32'd0;
       pr_hist_sh_q  <= 32'd0;
     end else if (pr_write) begin
-      case (pr_offset)
-        ND_REG_PORT_RC[7:0]: pr_rc_q <= strobe_merge(pr_rc_q, rb_wdata, rb_wstrb, PR_RC_MASK);
-        ND_REG_PORT_TRACE[7:0]:
-        pr_trace_sh_q <= strobe_merge(pr_trace_sh_q, rb_wdata, rb_wstrb, PR_TRACE_MASK);
-        ND_REG_PORT_HIST[7:0]:
-        pr_hist_sh_q <= strobe_merge(pr_hist_sh_q, rb_wdata, rb_wstrb, PR_HIST_MASK);
-        default: ;
-      endcase
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (rb_wstrb[lane]) begin
+          case (pr_offset)
+            ND_REG_PORT_RC[7:0]: pr_rc_q[lane*8+:8] <= rb_wdata[lane*8+:8] & PR_RC_MASK[lane*8+:8];
+            ND_REG_PORT_TRACE[7:0]:
+            pr_trace_sh_q[lane*8+:8] <= rb_wdata[lane*8+:8] & PR_TRACE_MASK[lane*8+:8];
+            ND_REG_PORT_HIST[7:0]:
+            pr_hist_sh_q[lane*8+:8] <= rb_wdata[lane*8+:8] & PR_HIST_MASK[lane*8+:8];
+            default: ;
+          endcase
+        end
+      end
     end
   end
 
   // Filter shadows
-  wire [NUM_FILTERS*32-1:0] pr_flt_ctrl;
-  wire [NUM_FILTERS*32-1:0] pr_flt_addr_lo;
-  wire [NUM_FILTERS*32-1:0] pr_flt_addr_hi;
-  wire [NUM_FILTERS*32-1:0] pr_flt_data_lo;
-  wire [NUM_FILTERS*32-1:0] pr_flt_data_hi;
-  wire [NUM_FILTERS*32-1:0] pr_flt_mask_lo;
-  wire [NUM_FILTERS*32-1:0] pr_flt_mask_hi;
-  wire [NUM_FILTERS*32-1:0] pr_flt_thresh;
-  wire [NUM_FILTERS*32-1:0] pr_flt_action;
+  wire [31:0] pr_ctrl_wdata = rb_wdata & PR_FLT_CTRL_MASK;
+  wire [31:0] pr_action_wdata = rb_wdata & PR_FLT_ACTION_MASK;
+  wire [NUM_FILTERS-1:0] pr_in_filter;
+  wire [NUM_FILTERS*32-1:0] pr_flt_rdata;
   wire [NUM_FILTERS*ND_FLT_W-1:0] pr_flt_bundle;
 
   genvar filter;
@@ -159,6 +151,7 @@ module nd_port_regs (
       reg [31:0] mask_hi_q;
       reg [31:0] thresh_q;
       reg [31:0] action_q;
+      integer flt_lane;
 
       wire [7:0] reg_offset = pr_offset - FLT_FIRST;
       wire in_filter = (pr_offset >= FLT_FIRST) && (reg_offset <= PR_FLT_LAST);
@@ -175,39 +168,51 @@ module nd_port_regs (
           thresh_q  <= 32'd0;
           action_q  <= 32'd0;
         end else if (pr_write && in_filter) begin
-          case (reg_offset)
-            ND_REG_FLT_CTRL[7:0]:
-            ctrl_q <= strobe_merge(ctrl_q, rb_wdata, rb_wstrb, PR_FLT_CTRL_MASK);
-            ND_REG_FLT_ADDR_LO[7:0]:
-            addr_lo_q <= strobe_merge(addr_lo_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
-            ND_REG_FLT_ADDR_HI[7:0]:
-            addr_hi_q <= strobe_merge(addr_hi_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
-            ND_REG_FLT_DATA_LO[7:0]:
-            data_lo_q <= strobe_merge(data_lo_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
-            ND_REG_FLT_DATA_HI[7:0]:
-            data_hi_q <= strobe_merge(data_hi_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
-            ND_REG_FLT_MASK_LO[7:0]:
-            mask_lo_q <= strobe_merge(mask_lo_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
-            ND_REG_FLT_MASK_HI[7:0]:
-            mask_hi_q <= strobe_merge(mask_hi_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
-            ND_REG_FLT_THRESH[7:0]:
-            thresh_q <= strobe_merge(thresh_q, rb_wdata, rb_wstrb, 32'hFFFF_FFFF);
-            ND_REG_FLT_ACTION[7:0]:
-            action_q <= strobe_merge(action_q, rb_wdata, rb_wstrb, PR_FLT_ACTION_MASK);
-            default: ;
-          endcase
+          for (flt_lane = 0; flt_lane < LANES; flt_lane = flt_lane + 1) begin
+            if (rb_wstrb[flt_lane]) begin
+              case (reg_offset)
+                ND_REG_FLT_CTRL[7:0]: ctrl_q[flt_lane*8+:8] <= pr_ctrl_wdata[flt_lane*8+:8];
+                ND_REG_FLT_ADDR_LO[7:0]: addr_lo_q[flt_lane*8+:8] <= rb_wdata[flt_lane*8+:8];
+                ND_REG_FLT_ADDR_HI[7:0]: addr_hi_q[flt_lane*8+:8] <= rb_wdata[flt_lane*8+:8];
+                ND_REG_FLT_DATA_LO[7:0]: data_lo_q[flt_lane*8+:8] <= rb_wdata[flt_lane*8+:8];
+                ND_REG_FLT_DATA_HI[7:0]: data_hi_q[flt_lane*8+:8] <= rb_wdata[flt_lane*8+:8];
+                ND_REG_FLT_MASK_LO[7:0]: mask_lo_q[flt_lane*8+:8] <= rb_wdata[flt_lane*8+:8];
+                ND_REG_FLT_MASK_HI[7:0]: mask_hi_q[flt_lane*8+:8] <= rb_wdata[flt_lane*8+:8];
+                ND_REG_FLT_THRESH[7:0]: thresh_q[flt_lane*8+:8] <= rb_wdata[flt_lane*8+:8];
+                ND_REG_FLT_ACTION[7:0]: action_q[flt_lane*8+:8] <= pr_action_wdata[flt_lane*8+:8];
+                default: ;
+              endcase
+            end
+          end
         end
       end
 
-      assign pr_flt_ctrl[filter*32+:32]    = ctrl_q;
-      assign pr_flt_addr_lo[filter*32+:32] = addr_lo_q;
-      assign pr_flt_addr_hi[filter*32+:32] = addr_hi_q;
-      assign pr_flt_data_lo[filter*32+:32] = data_lo_q;
-      assign pr_flt_data_hi[filter*32+:32] = data_hi_q;
-      assign pr_flt_mask_lo[filter*32+:32] = mask_lo_q;
-      assign pr_flt_mask_hi[filter*32+:32] = mask_hi_q;
-      assign pr_flt_thresh[filter*32+:32]  = thresh_q;
-      assign pr_flt_action[filter*32+:32]  = action_q;
+      // read word, selected in cycle 1
+      reg [ 3:0] word_s1;
+      reg [31:0] read_value;
+
+      always @(posedge clk or negedge dbg_rst_n) begin
+        if (!dbg_rst_n) word_s1 <= 4'd0;
+        else if (pr_sel) word_s1 <= reg_offset[5:2];
+      end
+
+      always @(*) begin
+        case (word_s1)
+          ND_REG_FLT_CTRL[5:2]: read_value = ctrl_q;
+          ND_REG_FLT_ADDR_LO[5:2]: read_value = addr_lo_q;
+          ND_REG_FLT_ADDR_HI[5:2]: read_value = addr_hi_q;
+          ND_REG_FLT_DATA_LO[5:2]: read_value = data_lo_q;
+          ND_REG_FLT_DATA_HI[5:2]: read_value = data_hi_q;
+          ND_REG_FLT_MASK_LO[5:2]: read_value = mask_lo_q;
+          ND_REG_FLT_MASK_HI[5:2]: read_value = mask_hi_q;
+          ND_REG_FLT_THRESH[5:2]: read_value = thresh_q;
+          ND_REG_FLT_ACTION[5:2]: read_value = action_q;
+          default: read_value = 32'd0;
+        endcase
+      end
+
+      assign pr_in_filter[filter] = in_filter;
+      assign pr_flt_rdata[filter*32+:32] = read_value;
 
       // Shadow bundle in the cfg_filter layout
       wire [ND_FLT_W-1:0] bundle;
@@ -276,13 +281,17 @@ module nd_port_regs (
   assign cfg_hist_shift    = pr_act_hist_shift_q;
   assign commit_pending    = pr_pending_q;
 
-  // Read path, offset in cycle 1, data in cycle 2
+  // Read path, offset in cycle 1, data in cycle 2. The filter is found in the
+  // request cycle, so cycle 1 only has two levels of word select.
   reg pr_hit_s1_q;
   reg pr_read_s1_q;
   reg [7:0] pr_offset_s1_q;
+  reg pr_flt_hit_s1_q;
+  reg [1:0] pr_flt_index_s1_q;
   reg pr_hit_s2_q;
   reg [31:0] pr_rdata_s2_q;
   reg [31:0] pr_rdata_s1;
+  reg [1:0] pr_flt_index;
 
   wire [31:0] pr_status_value = {
     16'd0,
@@ -299,52 +308,47 @@ module nd_port_regs (
   };
 
   integer read_filter;
-  reg [7:0] read_first;
-  reg [7:0] read_offset;
+
+  always @(*) begin
+    pr_flt_index = 2'd0;
+    for (read_filter = 0; read_filter < NUM_FILTERS; read_filter = read_filter + 1) begin
+      if (pr_in_filter[read_filter]) pr_flt_index = read_filter[1:0];
+    end
+  end
 
   always @(*) begin
     pr_rdata_s1 = 32'd0;
-    case (pr_offset_s1_q)
-      ND_REG_PORT_RC[7:0]: pr_rdata_s1 = pr_rc_q;
-      ND_REG_PORT_STATUS[7:0]: pr_rdata_s1 = pr_status_value;
-      ND_REG_PORT_TRACE[7:0]: pr_rdata_s1 = pr_trace_sh_q;
-      ND_REG_PORT_HIST[7:0]: pr_rdata_s1 = pr_hist_sh_q;
-      ND_REG_PORT_UNTRACKED[7:0]: pr_rdata_s1 = mon_untracked_count;
-      default: ;
-    endcase
-    for (read_filter = 0; read_filter < NUM_FILTERS; read_filter = read_filter + 1) begin
-      read_first  = ND_REG_FLT_BASE[7:0] + read_filter[7:0] * ND_REG_FLT_STRIDE[7:0];
-      read_offset = pr_offset_s1_q - read_first;
-      if (pr_offset_s1_q >= read_first && read_offset <= PR_FLT_LAST) begin
-        case (read_offset)
-          ND_REG_FLT_CTRL[7:0]: pr_rdata_s1 = pr_flt_ctrl[read_filter*32+:32];
-          ND_REG_FLT_ADDR_LO[7:0]: pr_rdata_s1 = pr_flt_addr_lo[read_filter*32+:32];
-          ND_REG_FLT_ADDR_HI[7:0]: pr_rdata_s1 = pr_flt_addr_hi[read_filter*32+:32];
-          ND_REG_FLT_DATA_LO[7:0]: pr_rdata_s1 = pr_flt_data_lo[read_filter*32+:32];
-          ND_REG_FLT_DATA_HI[7:0]: pr_rdata_s1 = pr_flt_data_hi[read_filter*32+:32];
-          ND_REG_FLT_MASK_LO[7:0]: pr_rdata_s1 = pr_flt_mask_lo[read_filter*32+:32];
-          ND_REG_FLT_MASK_HI[7:0]: pr_rdata_s1 = pr_flt_mask_hi[read_filter*32+:32];
-          ND_REG_FLT_THRESH[7:0]: pr_rdata_s1 = pr_flt_thresh[read_filter*32+:32];
-          ND_REG_FLT_ACTION[7:0]: pr_rdata_s1 = pr_flt_action[read_filter*32+:32];
-          default: ;
-        endcase
-      end
+    if (pr_flt_hit_s1_q) begin
+      pr_rdata_s1 = pr_flt_rdata[pr_flt_index_s1_q*32+:32];
+    end else begin
+      case (pr_offset_s1_q)
+        ND_REG_PORT_RC[7:0]: pr_rdata_s1 = pr_rc_q;
+        ND_REG_PORT_STATUS[7:0]: pr_rdata_s1 = pr_status_value;
+        ND_REG_PORT_TRACE[7:0]: pr_rdata_s1 = pr_trace_sh_q;
+        ND_REG_PORT_HIST[7:0]: pr_rdata_s1 = pr_hist_sh_q;
+        ND_REG_PORT_UNTRACKED[7:0]: pr_rdata_s1 = mon_untracked_count;
+        default: ;
+      endcase
     end
   end
 
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
-      pr_hit_s1_q    <= 1'b0;
-      pr_read_s1_q   <= 1'b0;
-      pr_offset_s1_q <= 8'd0;
-      pr_hit_s2_q    <= 1'b0;
-      pr_rdata_s2_q  <= 32'd0;
+      pr_hit_s1_q       <= 1'b0;
+      pr_read_s1_q      <= 1'b0;
+      pr_offset_s1_q    <= 8'd0;
+      pr_flt_hit_s1_q   <= 1'b0;
+      pr_flt_index_s1_q <= 2'd0;
+      pr_hit_s2_q       <= 1'b0;
+      pr_rdata_s2_q     <= 32'd0;
     end else begin
-      pr_hit_s1_q    <= pr_sel;
-      pr_read_s1_q   <= pr_sel & ~rb_write;
-      pr_offset_s1_q <= pr_sel ? pr_offset : 8'd0;
-      pr_hit_s2_q    <= pr_hit_s1_q;
-      pr_rdata_s2_q  <= pr_read_s1_q ? pr_rdata_s1 : 32'd0;
+      pr_hit_s1_q       <= pr_sel;
+      pr_read_s1_q      <= pr_sel & ~rb_write;
+      pr_offset_s1_q    <= pr_sel ? pr_offset : 8'd0;
+      pr_flt_hit_s1_q   <= pr_sel & (|pr_in_filter);
+      pr_flt_index_s1_q <= pr_flt_index;
+      pr_hit_s2_q       <= pr_hit_s1_q;
+      pr_rdata_s2_q     <= pr_read_s1_q ? pr_rdata_s1 : 32'd0;
     end
   end
 
