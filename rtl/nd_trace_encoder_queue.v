@@ -39,7 +39,6 @@ module nd_trace_encoder_queue #(
 
   integer i;
 
-  reg [ENTRY_W-1:0] enc_entry_q[0:DEPTH-1];
   reg [MARK_W-1:0] enc_mark_q[0:DEPTH-1];
   reg [INDEX_W-1:0] enc_rd_q;
   reg [INDEX_W-1:0] enc_wr_q;
@@ -68,10 +67,26 @@ module nd_trace_encoder_queue #(
     end
   end
 
-  always @(posedge clk) begin
-    if (enc_take_w) enc_entry_q[enc_wr_q] <= in_w_entry;
-    if (enc_take_r) enc_entry_q[enc_r_slot] <= in_r_entry;
-  end
+  // Each slot takes either completion through one mux, instead of two write
+  // ports on an array.
+  wire [DEPTH-1:0] enc_fill_w = {{(DEPTH - 1) {1'b0}}, enc_take_w} << enc_wr_q;
+  wire [DEPTH-1:0] enc_fill_r = {{(DEPTH - 1) {1'b0}}, enc_take_r} << enc_r_slot;
+  wire [DEPTH*ENTRY_W-1:0] enc_entries;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin : g_slot
+      reg [ENTRY_W-1:0] entry_q;
+
+      always @(posedge clk) begin
+        if (enc_fill_w[slot] | enc_fill_r[slot]) begin
+          entry_q <= enc_fill_r[slot] ? in_r_entry : in_w_entry;
+        end
+      end
+
+      assign enc_entries[slot*ENTRY_W+:ENTRY_W] = entry_q;
+    end
+  endgenerate
 
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
@@ -102,7 +117,7 @@ module nd_trace_encoder_queue #(
   end
 
   assign head_valid  = (enc_count_q != {COUNT_W{1'b0}});
-  assign head_entry  = enc_entry_q[enc_rd_q];
+  assign head_entry  = enc_entries[enc_rd_q*ENTRY_W+:ENTRY_W];
   assign head_lost   = enc_mark_q[enc_rd_q];
   assign flush_lost  = enc_flush_lost;
   assign queue_empty = (enc_count_q == {COUNT_W{1'b0}});
