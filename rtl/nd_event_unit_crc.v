@@ -1,7 +1,8 @@
-// CRC-32 signature (zlib polynomial, reflected, inverted) over 16-byte transaction blocks, up to two
-// blocks per cycle with the write block first. Stage 1 folds the blocks into one data term through
-// a constant XOR matrix, stage 2 advances the state by 16 or 32 bytes and adds the term. The
-// matrices come from a constant function that runs the bit-serial CRC on symbolic inputs.
+// CRC-32 signature (zlib polynomial, reflected, inverted) over 16-byte transaction blocks, up
+// to two blocks per cycle with the write block first. Stage 1 turns each block into a data term
+// through a constant XOR matrix and joins the terms, stage 2 advances the state by 16 or 32
+// bytes and adds the term. The matrices come from a constant function that runs the bit-serial
+// CRC on symbolic inputs.
 module nd_event_unit_crc (
     clk,
     dbg_rst_n,
@@ -85,19 +86,25 @@ module nd_event_unit_crc (
     end
   end
 
-  // data terms, zero initial state
-  wire [BLOCK_W-1:0] crc_single_block_s1 = crc_w_valid_s1 ? crc_w_block_s1 : crc_r_block_s1;
-  wire [2*BLOCK_W-1:0] crc_double_block_s1 = {crc_r_block_s1, crc_w_block_s1};
-  wire [CRC_W-1:0] crc_single_term_s1;
-  wire [CRC_W-1:0] crc_double_term_s1;
+  // Data terms from a zero state. Two blocks share the one-block matrix,
+  // because the write term advanced by 16 bytes and added to the read term
+  // equals the two-block term, and an invalid block is zero.
+  wire [CRC_W-1:0] crc_w_term_s1;
+  wire [CRC_W-1:0] crc_r_term_s1;
+  wire [CRC_W-1:0] crc_w_term_moved_s1;
 
   genvar row;
   generate
     for (row = 0; row < CRC_W; row = row + 1) begin : gen_term
-      assign crc_single_term_s1[row] = ^(CRC_ONE[row*COL_W+CRC_W+:BLOCK_W] & crc_single_block_s1);
-      assign crc_double_term_s1[row] = ^(CRC_TWO[row*COL_W+CRC_W+:2*BLOCK_W] & crc_double_block_s1);
+      assign crc_w_term_s1[row] = ^(CRC_ONE[row*COL_W+CRC_W+:BLOCK_W] & crc_w_block_s1);
+      assign crc_r_term_s1[row] = ^(CRC_ONE[row*COL_W+CRC_W+:BLOCK_W] & crc_r_block_s1);
+      assign crc_w_term_moved_s1[row] = ^(CRC_ONE[row*COL_W+:CRC_W] & crc_w_term_s1);
     end
   endgenerate
+
+  wire crc_both_s1 = crc_w_valid_s1 & crc_r_valid_s1;
+  wire [CRC_W-1:0] crc_w_part_s1 = crc_both_s1 ? crc_w_term_moved_s1 : crc_w_term_s1;
+  wire [CRC_W-1:0] crc_term_s1 = crc_w_part_s1 ^ crc_r_term_s1;
 
   // stage 2: term and length
   reg [CRC_W-1:0] crc_term_s2;
@@ -114,9 +121,9 @@ module nd_event_unit_crc (
       crc_clear_e2 <= 1'b0;
       crc_snap_e2  <= 1'b0;
     end else begin
-      crc_term_s2  <= (crc_w_valid_s1 & crc_r_valid_s1) ? crc_double_term_s1 : crc_single_term_s1;
+      crc_term_s2  <= crc_term_s1;
       crc_one_s2   <= crc_w_valid_s1 ^ crc_r_valid_s1;
-      crc_two_s2   <= crc_w_valid_s1 & crc_r_valid_s1;
+      crc_two_s2   <= crc_both_s1;
       crc_clear_e2 <= crc_clear_e1;
       crc_snap_e2  <= crc_snap_e1;
     end
