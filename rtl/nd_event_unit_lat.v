@@ -154,17 +154,21 @@ module nd_event_unit_lat (
   wire [LAT_W-1:0] ev_hist_bin_next = (ev_hist_bin_value == LAT_MAX) ? LAT_MAX :
       ev_hist_bin_value + 1'b1;
 
+  // Clear and count share one data word for every bin, so a bin costs only
+  // its enable.
+  wire [LAT_W-1:0] ev_hist_d = ev_clear_e2 ? {LAT_W{1'b0}} : ev_hist_bin_next;
+
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
       for (bin = 0; bin < ND_HIST_BINS; bin = bin + 1) begin
         ev_hist_q[bin] <= {LAT_W{1'b0}};
       end
-    end else if (ev_clear_e2) begin
+    end else begin
       for (bin = 0; bin < ND_HIST_BINS; bin = bin + 1) begin
-        ev_hist_q[bin] <= {LAT_W{1'b0}};
+        if (ev_clear_e2 || (ev_valid_s2 && ev_bin_s2 == bin[BIN_W-1:0])) begin
+          ev_hist_q[bin] <= ev_hist_d;
+        end
       end
-    end else if (ev_valid_s2) begin
-      ev_hist_q[ev_bin_s2] <= ev_hist_bin_next;
     end
   end
 
