@@ -859,7 +859,8 @@ with its reason.
        average 30 to 48). There ``make test`` took 62 minutes without the
        system bench, whose build passed the one-hour limit of that time, and
        the mutant builds passed their 900 s limit, so that run proves the
-       flow but not the half-hour aim. ``make lint`` took 45 s of CPU time.
+       flow but not the half-hour aim. ``make lint`` took 45 s and
+       ``make elab`` 157 s of CPU time.
    * - ``make synth`` has no timing figures yet
      - The full-size hierarchical synthesis with the stock flow did not
        reach timing: after almost three hours it was still mapping modules.
