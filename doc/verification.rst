@@ -860,7 +860,10 @@ with its reason.
        system bench, whose build passed the one-hour limit of that time, and
        the mutant builds passed their 900 s limit, so that run proves the
        flow but not the half-hour aim. ``make lint`` took 45 s and
-       ``make elab`` 157 s of CPU time.
+       ``make elab`` 157 s of CPU time. With counters still in the bench
+       code, single class files of the system bench took from 7 to over 22
+       minutes of CPU time to compile, and that build was stopped after 2
+       hours without being timed without them.
    * - ``make synth`` has no timing figures yet
      - The full-size hierarchical synthesis with the stock flow did not
        reach timing: after almost three hours it was still mapping modules.
