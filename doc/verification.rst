@@ -862,8 +862,8 @@ with its reason.
        flow but not the half-hour aim. ``make lint`` took 45 s and
        ``make elab`` 157 s of CPU time. With counters still in the bench
        code, single class files of the system bench took from 7 to over 22
-       minutes of CPU time to compile, and that build was stopped after 2
-       hours without being timed without them.
+       minutes of CPU time to compile. That build was stopped after two
+       hours, and the system bench build without them has not been timed.
    * - ``make synth`` has no timing figures yet
      - The full-size hierarchical synthesis with the stock flow did not
        reach timing: after almost three hours it was still mapping modules.
