@@ -1008,7 +1008,11 @@ fail on them. These are the open points, each with its reason.
        average 30 to 48). There ``make test`` took 62 minutes without the
        system bench, whose build passed the one-hour limit of that time, and
        the mutant builds passed their 900 s limit, so that run proves the
-       flow but not the half-hour aim. ``make lint`` took 45 s of CPU time.
+       flow but not the half-hour aim. ``make lint`` took 45 s and
+       ``make elab`` 157 s of CPU time. With counters still in the bench
+       code, single class files of the system bench took from 7 to over 22
+       minutes of CPU time to compile. That build was stopped after two
+       hours, and the system bench build without them has not been timed.
    * - ``make synth`` has no timing figures yet
      - The full-size hierarchical synthesis with the stock flow did not
        reach timing: after almost three hours it was still mapping modules.
