@@ -729,10 +729,19 @@ with its reason.
        reached frame 152 without a counterexample). Only the bounded
        versions pass, ``fair_bmc`` to depth 40 and ``count_bmc`` to depth
        12. The proofs need strengthening invariants.
-   * - Fairness and sink share are measured in the unit testbenches only
-     - The top-level tests ``fairness`` and ``sink_share`` (16 saturated
-       sources through the real encoders, and the sink port in memory mode
-       against the DDR model) are not written yet.
+   * - Buffer-mode fairness windows rest on a probe inside the block
+     - The buffer holds half a window, so ``fairness_equal`` and
+       ``fairness_weights`` place each record by the cycle the sink took its
+       header, from a probe bound to the sink's funnel input. The probe log
+       is checked against SNK_WORDS, SNK_WRPTR, FN_RECORDS and the buffer
+       read back, but it is not a port of the block.
+   * - Standalone loss records take turns from transaction records
+     - An encoder that sees no completion for 16 cycles sends its loss count
+       in a loss record, which uses one of its turns. The fairness tests
+       therefore keep every port busy (each initiator to one target, no
+       READY delays). With the default bench traffic the share of
+       transaction records was off by up to 53 % while the share of all
+       records stayed within 1.6 %.
    * - Top-level corner cases not written yet
      - A beat step on interleaved read IDs and a stop while the funnel is
        full and the sink's memory is stalled are tested in the shell and
