@@ -739,9 +739,10 @@ with its reason.
      - An encoder that sees no completion for 16 cycles sends its loss count
        in a loss record, which uses one of its turns. The fairness tests
        therefore keep every port busy (each initiator to one target, no
-       READY delays). With the default bench traffic the share of
-       transaction records was off by up to 53 % while the share of all
-       records stayed within 1.6 %.
+       READY delays). An earlier version of the tests sent every initiator
+       to every target, and the ID ordering stalls in the NoC left gaps that
+       put the share of transaction records far outside 5 %, while the
+       share of all records still met it.
    * - Top-level corner cases not written yet
      - A beat step on interleaved read IDs and a stop while the funnel is
        full and the sink's memory is stalled are tested in the shell and
