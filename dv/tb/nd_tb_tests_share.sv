@@ -283,7 +283,7 @@
   endtask
 
   // ------------------------------------------------------------------
-  // sink share: stalls of the DDR port, one of them across a refill with the bucket full
+  // sink share: three DDR stalls longer than a refill period, each with a W beat raised
 
   task automatic share_stall(input int cycles);
     int waited;
