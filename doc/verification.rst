@@ -983,10 +983,6 @@ fail on them. These are the open points, each with its reason.
 
    * - Issue
      - Reason
-   * - Fairness and sink share are measured in the unit testbenches only
-     - The top-level tests ``fairness`` and ``sink_share`` (16 saturated
-       sources through the real encoders, and the sink port in memory mode
-       against the DDR model) are not written yet.
    * - ``top/target_256_reads`` and ``top/target_256_writes`` fail
      - The shell's outstanding and pairing counters are 8 bits wide
        (``COUNT_W``), so with 256 transactions open at a target port (eight
@@ -1013,6 +1009,20 @@ fail on them. These are the open points, each with its reason.
        code, single class files of the system bench took from 7 to over 22
        minutes of CPU time to compile. That build was stopped after two
        hours, and the system bench build without them has not been timed.
+   * - Buffer-mode fairness windows rest on a probe inside the block
+     - The buffer holds half a window, so ``fairness_equal`` and
+       ``fairness_weights`` place each record by the cycle the sink took its
+       header, from a probe bound to the sink's funnel input. The probe log
+       is checked against SNK_WORDS, SNK_WRPTR, FN_RECORDS and the buffer
+       read back, but it is not a port of the block.
+   * - Standalone loss records take turns from transaction records
+     - An encoder that sees no completion for 16 cycles sends its loss count
+       in a loss record, which uses one of its turns. The fairness tests
+       therefore keep every port busy (each initiator to one target, no
+       READY delays). An earlier version of the tests sent every initiator
+       to every target, and the ID ordering stalls in the NoC left gaps that
+       put the share of transaction records far outside 5 %, while the
+       share of all records still met it.
    * - ``make synth`` has no timing figures yet
      - The full-size hierarchical synthesis with the stock flow did not
        reach timing: after almost three hours it was still mapping modules.
