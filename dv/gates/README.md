@@ -67,3 +67,31 @@ In the reset check the inputs are idle: no VALID, every READY high, APB idle,
 TMS high with TCK running, `dbgen` high and the other system inputs low. The
 checked outputs are every VALID and READY of both ports and of the sink's
 memory port, `pready`, `pslverr`, `halt_req`, `irq`, `fn_rst_req` and `tdo_en`.
+
+## Results
+
+The netlist was made by `dv/gates/synth.sh` (the stock flow's Yosys step with
+`syn/config.mk` at the sizes above). It has 266,133 cells, of which 32,569 are
+flip-flops and two are the SRAM macros. Flattened with the Liberty functions it
+is 630,857 generic gates for Verilator. Synthesis took an hour on the shared
+machine, and the Verilator build of the netlist bench about a quarter of an
+hour.
+
+The results below were measured with the scripts that `make gates` runs.
+
+| Check | Result |
+|-------|--------|
+| Sink tests on the macro model | 27 of 27 pass |
+| `stop_latency` on the netlist, seeds 1 and 2 | pass, 8 triggers each, first withheld handshake 6 cycles after the match |
+| `e2e_trace` on the netlist, seeds 1 and 2 | pass, 36 and 37 records, 0 lost, 32 words also read through the TAP |
+| Reset from X | pass, no control output X or Z in 68 cycles |
+
+The same four top-level tests also pass on the RTL at two ports. Two
+deliberate faults were tried to see that the checks can fail. A model that
+reads the word at the address with bit 0 flipped fails 24 of the 27 sink tests,
+and the reset check without any reset pulse fails with 10 of its 19 control
+outputs unknown.
+
+The model check at two ports still counts 16 ports in its stopped-port total,
+because `dv/model/nd_check.py` is sized for 16. Ports 2 to 15 have no events in
+the logs, so nothing is checked for them.
