@@ -34,12 +34,12 @@ here is our own behavioural model of the protocol in the datasheet.
 | 1 | 1 | 0 | write under the bit mask A_BM, A_DOUT holds |
 | 1 | 1 | 1 | write-through, A_DOUT takes the merged word |
 
-The array starts unknown. The model prints a line starting with `SRAM ERROR`
-when A_BIST_EN is not low, A_DLY is not high, an enable is unknown at a clock
-edge, or an access has an unknown address. Every runner here fails a run that
-prints such a line. An unknown enable or address also makes A_DOUT unknown, and
-an unknown write address poisons the whole array, so that a later read shows
-it. BIST mode is not modelled.
+The array starts unknown (random in Verilator). The model prints a line
+starting with `SRAM ERROR` when A_BIST_EN is not low, A_DLY is not high, an
+enable is unknown at a clock edge, or an access has an unknown address. Every
+runner here fails a run that prints such a line. An unknown enable or address
+also makes A_DOUT unknown, and an unknown write address poisons the whole
+array, so that a later read shows it. BIST mode is not modelled.
 
 ## Checks
 
