@@ -69,8 +69,8 @@ if [ -n "$netlist" ]; then
       yosys -c dv/gates/flatten.tcl > "$work/flatten.log" 2>&1; then
       python3 dv/gates/top_gates.py --build "$work/top" --netlist "$flat" > "$work/top.log" 2>&1
       rc=$?
-      while read -r line; do
-        case $line in PASS* | FAIL*) note "${line%% *}" "top ${line#* }" ;; esac
+      while read -r state rest; do
+        note "$state" "top $rest"
       done < <(grep -E '^(PASS|FAIL) ' "$work/top.log")
       if [ $rc -ne 0 ] && ! grep -q '^FAIL ' "$work/top.log"; then
         note FAIL "top-level tests on the netlist ended with exit $rc (see $work/top.log)"

@@ -77,7 +77,7 @@ is 630,857 generic gates for Verilator. Synthesis took an hour on the shared
 machine, and the Verilator build of the netlist bench about a quarter of an
 hour.
 
-The results below were measured with the scripts that `make gates` runs.
+The results below were measured with `make gates` on that netlist.
 
 | Check | Result |
 |-------|--------|
