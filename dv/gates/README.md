@@ -34,12 +34,12 @@ here is our own behavioural model of the protocol in the datasheet.
 | 1 | 1 | 0 | write under the bit mask A_BM, A_DOUT holds |
 | 1 | 1 | 1 | write-through, A_DOUT takes the merged word |
 
-The array starts unknown. The model prints a line starting with `SRAM ERROR`
-when A_BIST_EN is not low, A_DLY is not high, an enable is unknown at a clock
-edge, or an access has an unknown address. Every runner here fails a run that
-prints such a line. An unknown enable or address also makes A_DOUT unknown, and
-an unknown write address poisons the whole array, so that a later read shows
-it. BIST mode is not modelled.
+The array starts unknown (random in Verilator). The model prints a line
+starting with `SRAM ERROR` when A_BIST_EN is not low, A_DLY is not high, an
+enable is unknown at a clock edge, or an access has an unknown address. Every
+runner here fails a run that prints such a line. An unknown enable or address
+also makes A_DOUT unknown, and an unknown write address poisons the whole
+array, so that a later read shows it. BIST mode is not modelled.
 
 ## Checks
 
@@ -67,3 +67,31 @@ In the reset check the inputs are idle: no VALID, every READY high, APB idle,
 TMS high with TCK running, `dbgen` high and the other system inputs low. The
 checked outputs are every VALID and READY of both ports and of the sink's
 memory port, `pready`, `pslverr`, `halt_req`, `irq`, `fn_rst_req` and `tdo_en`.
+
+## Results
+
+The netlist was made by `dv/gates/synth.sh` (the stock flow's Yosys step with
+`syn/config.mk` at the sizes above). It has 266,133 cells, of which 32,569 are
+flip-flops and two are the SRAM macros. Flattened with the Liberty functions it
+is 630,857 generic gates for Verilator. Synthesis took an hour on the shared
+machine, and the Verilator build of the netlist bench about a quarter of an
+hour.
+
+The results below were measured with `make gates` on that netlist.
+
+| Check | Result |
+|-------|--------|
+| Sink tests on the macro model | 27 of 27 pass |
+| `stop_latency` on the netlist, seeds 1 and 2 | pass, 8 triggers each, first withheld handshake 6 cycles after the match |
+| `e2e_trace` on the netlist, seeds 1 and 2 | pass, 36 and 37 records, 0 lost, 32 words also read through the TAP |
+| Reset from X | pass, no control output X or Z in 68 cycles |
+
+The same four top-level tests also pass on the RTL at two ports. Two
+deliberate faults were tried to see that the checks can fail. A model that
+reads the word at the address with bit 0 flipped fails 24 of the 27 sink tests,
+and the reset check without any reset pulse fails with 10 of its 19 control
+outputs unknown.
+
+The model check at two ports still counts 16 ports in its stopped-port total,
+because `dv/model/nd_check.py` is sized for 16. Ports 2 to 15 have no events in
+the logs, so nothing is checked for them.
