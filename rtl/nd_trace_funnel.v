@@ -320,14 +320,16 @@ module nd_trace_funnel #(
       wire [XPTR_W-1:0] push_len = {{(XPTR_W - 2) {1'b0}}, push_len_m1} + 1'b1;
       wire push_compact = push_data[ND_REC_TYPE_LSB+:ND_REC_TYPE_W] == ND_REC_COMPACT;
       wire [XPTR_W-1:0] used = wptr_q - rptr_q;
-      wire [XPTR_W-1:0] room = FIFO_DEPTH - used;
 
       // Flush on withdrawal when a waiting record carries the tag
       wire flush = fn_sec_fall & ((sec_pend_q != {RCNT_W{1'b0}}) | (push_valid & push_sec));
       wire cancel = nxt_cancel & (nxt_src_q == gs[SRC_W-1:0]);
       wire drop_sec = push_valid & push_sec & ~sec_dbg_en;
       wire drop_gate = push_valid & gate_q & push_compact;
-      wire drop_full = push_valid & (push_len > room);
+
+      // The room comes from free_q, which always equals FIFO_DEPTH minus used. That keeps
+      // the pointer subtraction off the path into the drop and loss counters.
+      wire drop_full = push_valid & ({{ND_FIFO_FREE_W{1'b0}}, push_len} > {{XPTR_W{1'b0}}, free_q});
       wire push_ok = push_valid & ~flush & ~drop_sec & ~drop_gate & ~drop_full;
       wire push_drop = push_valid & ~push_ok;
 
