@@ -319,7 +319,6 @@ module nd_trace_funnel #(
       wire [ND_LOSS_INC_W-1:0] loss_inc = enc_loss_inc[gs*ND_LOSS_INC_W+:ND_LOSS_INC_W];
       wire [XPTR_W-1:0] push_len = {{(XPTR_W - 2) {1'b0}}, push_len_m1} + 1'b1;
       wire push_compact = push_data[ND_REC_TYPE_LSB+:ND_REC_TYPE_W] == ND_REC_COMPACT;
-      wire [XPTR_W-1:0] used = wptr_q - rptr_q;
 
       // Flush on withdrawal when a waiting record carries the tag
       wire flush = fn_sec_fall & ((sec_pend_q != {RCNT_W{1'b0}}) | (push_valid & push_sec));
@@ -327,8 +326,8 @@ module nd_trace_funnel #(
       wire drop_sec = push_valid & push_sec & ~sec_dbg_en;
       wire drop_gate = push_valid & gate_q & push_compact;
 
-      // The room comes from free_q, which always equals FIFO_DEPTH minus used. That keeps
-      // the pointer subtraction off the path into the drop and loss counters.
+      // Room and empty come from free_q, which always equals FIFO_DEPTH minus the words
+      // held. That keeps a pointer subtraction off the drop, counter and idle paths.
       wire drop_full = push_valid & ({{ND_FIFO_FREE_W{1'b0}}, push_len} > {{XPTR_W{1'b0}}, free_q});
       wire push_ok = push_valid & ~flush & ~drop_sec & ~drop_gate & ~drop_full;
       wire push_drop = push_valid & ~push_ok;
@@ -440,7 +439,7 @@ module nd_trace_funnel #(
 
       assign src_backlog[gs] = ungranted_q != {RCNT_W{1'b0}};
       assign src_flush[gs] = flush;
-      assign src_empty[gs] = used == {XPTR_W{1'b0}};
+      assign src_empty[gs] = {{XPTR_W{1'b0}}, free_q} == {{ND_FIFO_FREE_W{1'b0}}, FIFO_DEPTH};
       assign src_rep_zero[gs] = rep_q == {DROP_W{1'b0}};
       assign src_head_word[gs] = src_mem[rptr_q[PTR_W-1:0]];
       assign src_head_len[gs] = src_len_mem[rptr_q[PTR_W-1:0]];
