@@ -14,7 +14,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                   "-O2", "--x-assign", "unique", "--x-initial", "unique"]
+                   "-O2", "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0"]
+# Without --output-groups 0 the system bench's C++ is concatenated into as many files as there
+# are build jobs, and the few giant test functions then compile one after another.
 # Counters stay out of the testbench code. Instrumenting it changed the order in which the
 # bench's processes draw from $urandom, so the stimulus differed from a build without coverage.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", os.path.join("dv", "coverage.vlt")]
