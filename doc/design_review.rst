@@ -4,10 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. They worked concrete cases
 through it and recomputed its budgets. A second reading of the plan later
-added the cases R16 to R20. Every finding below held for the plan, and the
-design carries the fix. The last column names the test or run that covers
-it, as ``unit/test`` from ``dv/tests/cases`` (run by ``make test``), or the
-model and proof runs (``make model``, ``make formal``).
+added the cases R16 to R20, and a code review of the RTL added R21 and R22.
+Every finding below held for the plan or the RTL, and the design carries the
+fix. The last column names the test or run that covers it, as ``unit/test``
+from ``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
+model and proof runs (``make lint``, ``make elab``, ``make model``,
+``make formal``).
 
 .. list-table::
    :header-rows: 1
@@ -177,6 +179,23 @@ model and proof runs (``make model``, ``make formal``).
      - serious
      - As R14. A TAP reset changes nothing the clock side sees.
      - ``tap/trst_phantom``, ``openocd/trst_phantom``
+   * - R21
+     - All eight initiators keep 32 transactions open at one target port.
+       The shell's open counts were 8 bits wide, so 256 open reads read as
+       zero. ``RC_QUIESCENT`` and transaction-granularity settle then showed
+       an idle port, and a transaction step could admit a new unit there.
+     - serious
+     - The shell's outstanding and pairing counts hold eight times
+       ``NUM_OUTSTANDING`` (9 bits by default). The monitor, event unit and
+       encoder counts were checked against the same limit.
+     - ``shell/target_open``, ``top/target_256_reads``,
+       ``top/target_256_writes``
+   * - R22
+     - ``nd_sync`` had a single-stage branch. One flop is no synchronizer,
+       and the branch was never elaborated.
+     - minor
+     - The branch is removed, so every ``nd_sync`` has at least two stages.
+     - ``make lint``, ``make elab``
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the
