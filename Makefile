@@ -7,7 +7,7 @@ SMALL := -GNUM_PORTS=2 -GNUM_OUTSTANDING=4
 JOBS ?= 2
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test coverage elab mutants model formal synth pnr gates clean
+.PHONY: all lint test coverage elab mutants model formal synth pnr gates cells clean
 
 all: lint elab test
 
@@ -56,6 +56,14 @@ pnr:
 # netlist of that size, and without it the stock flow synthesizes one first.
 gates:
 	bash dv/gates/run.sh $(BUILD)/gates
+
+# generic cell count of one module, as the port slice's size is measured (outside CI)
+CELLS_TOP ?= nd_port_slice
+cells:
+	mkdir -p $(BUILD)/cells
+	yosys -q -l $(BUILD)/cells/$(CELLS_TOP).log -p "read_slang -f $(FLIST) --top $(CELLS_TOP) --unroll-limit=100000; \
+	  synth -flatten -noabc -top $(CELLS_TOP); tee -q -o $(BUILD)/cells/$(CELLS_TOP).txt stat"
+	@grep -m1 -E '^ +[0-9]+ cells$$' $(BUILD)/cells/$(CELLS_TOP).txt | sed 's/^ */$(CELLS_TOP): /'
 
 clean:
 	rm -rf $(BUILD)
