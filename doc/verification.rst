@@ -797,15 +797,22 @@ M26 by ``monitor/fnrst_untraced``).
    * - Status
      - Rows
    * - killed
-     - 27
+     - 28
    * - equivalent (eqy)
      - 1 (M27)
    * - line-gone
-     - 1 (M08)
+     - 2 (M08, M29)
    * - waived
      - 1 (M24)
    * - survived
      - 0
+
+After M08 and M29 lost their lines, a second draw (``draw.py --add 1 1``)
+added one control row (M31, the reset polarity of the stop network's command
+flops) and one data row (M32, the default of the encoder's record bus). Every
+test of their units was run on each: ``stop_network/random`` fails on M31,
+and the encoder checker's ``a_tail_words_zero`` stops every encoder test on
+M32.
 
 The draw placed no row in funnel, tap, event_unit or the top level.
 
@@ -819,6 +826,10 @@ The draw placed no row in funnel, tap, event_unit or the top level.
      - reset polarity in the single-stage branch of ``nd_sync``
      - Line gone. The single-stage branch was removed, because one flop is
        no synchronizer, and the row is kept as a record.
+   * - M29 (monitor)
+     - the per-ID head read for a new AR in ``nd_port_monitor``
+     - Line gone. That read was dropped when the monitor was made smaller,
+       and the row is kept as a record.
    * - M27 (regs)
      - reset value of ``cfg_own_rdata_s1_q`` in ``nd_config_regs``
      - Equivalent. The value reaches the response mux only in a cycle in
@@ -902,25 +913,25 @@ as ``make test``.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures were printed by ``make coverage`` after ``make test`` in a
-fresh clone run by ``.ci/run`` on eight cores. The build still had counters
-in the testbench code (before ``dv/coverage.vlt``). It counted 235 passing
-runs of the unit testbenches and the OpenOCD bench. The system bench did not
-finish building within the one-hour build limit that ``dv/run_tests.py`` had
-then, on a machine shared with other builds, so its 20 runs are missing and
-the target failed for that reason alone. The limit is now three hours.
+These figures were printed by ``make coverage`` over the data of one
+``make test`` run by ``.ci/run`` on eight cores, 286 passing runs of the unit
+testbenches, the OpenOCD bench and the system bench. In that ``.ci/run`` the
+target failed, because two exclusions still named lines that the register
+block had moved. With the exclusions corrected, ``make coverage`` on the
+same data passed.
 
 ==================================  ===========  =====  =======
 Measure                             Covered      Total  Percent
 ==================================  ===========  =====  =======
-lines of ``rtl/*.v``                1,831        1,838  99.6 %
-branches of ``rtl/*.v``             839          856    98.0 %
+lines of ``rtl/*.v``                1,866        1,870  99.8 %
+branches of ``rtl/*.v``             863          878    98.3 %
 cover points in bound checkers      38           38
 ==================================  ===========  =====  =======
 
 Every file is at 90 % or more of its lines and branches, and the lowest is
-``nd_tap.v`` with 90.5 % of its branches. All of the points that were not
-reached can be reached by design, so none is excluded.
+``nd_tap.v`` with 90.5 % of its branches. The system bench alone reaches
+96.1 % of the lines and 90.8 % of the branches. The points below were not
+reached. They can be reached by design, so none is excluded.
 
 .. list-table::
    :header-rows: 1
@@ -932,17 +943,14 @@ reached can be reached by design, so none is excluded.
      - The IR path through Pause-IR and Exit2-IR, and Capture-IR straight to
        Exit1-IR. An OpenOCD test with ``irscan -endstate IRPAUSE`` and
        ``pathmove`` reaches it.
-   * - ``nd_port_monitor_early.v`` 184-188, 231-232
-     - A beat of an open descriptor dropped because the buffer is full (the
-       early-write corner in the known issues).
-   * - ``nd_trace_encoder_queue.v`` 95-96
+   * - ``nd_trace_encoder_queue.v`` 110-111
      - Drops added to the mark of a tail slot in a cycle without a take.
    * - ``nd_trace_sink.v`` 496
      - A write of ``SNK_RING_SIZE`` with byte 0 not strobed.
    * - ``nd_trace_sink_axi.v`` 167-168
      - The B response of a burst issued before a debug reset.
-   * - ``nd_port_monitor.v`` 965, ``nd_trace_encoder.v`` 269,
-       ``nd_trace_funnel.v`` 461, ``nd_trace_sink.v`` 437
+   * - ``nd_port_monitor.v`` 1037, ``nd_trace_encoder.v`` 267,
+       ``nd_trace_funnel.v`` 462, ``nd_trace_sink.v`` 437
      - Saturation of the untracked, loss, funnel and sink word counters,
        which needs a very long run or a counter forced close to its limit.
 
@@ -959,23 +967,22 @@ excluded.
 
    * - Lines
      - Reason
-   * - ``nd_event_unit_crc.v`` 36-57
+   * - ``nd_event_unit_crc.v`` 37-58
      - ``crc_matrix`` is a constant function. It is called only for the
-       ``CrcOne`` and ``CrcTwo`` localparams, so it runs at elaboration and
+       ``CRC_ONE`` and ``CRC_TWO`` localparams, so it runs at elaboration and
        never in simulation.
-   * - ``nd_port_regs.v`` 196
+   * - ``nd_port_regs.v`` 183
      - ``default`` of the filter write decode. ``rb_addr[1:0]`` is always
        zero because ``nd_config_regs`` aligns every access, and every
        aligned offset up to ``ND_REG_FLT_ACTION`` has its own item.
-   * - ``nd_port_regs.v`` 328
-     - ``default`` of the filter read decode, for the same reason.
 
 Known issues
 ------------
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. These are the open points, each with its reason.
+fail on them. The list is empty at present. These are the open points, each
+with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -983,32 +990,67 @@ fail on them. These are the open points, each with its reason.
 
    * - Issue
      - Reason
-   * - ``top/target_256_reads`` and ``top/target_256_writes`` fail
-     - The shell's outstanding and pairing counters are 8 bits wide
-       (``COUNT_W``), so with 256 transactions open at a target port (eight
-       initiators with 32 each) the count wraps to zero, and
-       ``RC_QUIESCENT`` shows the port as quiescent with 256 reads or 256
-       writes open. The limit of 255 in
-       the specification is below what the requirements allow at a target
-       port. ``target_255_reads`` and ``target_255_writes`` run the same
-       sequence at 255 and pass.
-   * - ``make coverage`` has not yet counted the system bench
-     - In the only full run the system bench did not build within the time
-       limit on a shared machine. The unit testbenches and the OpenOCD
-       bench reach 99.6 % of lines and 98.0 % of branches, with all 38 cover
-       points hit. The coverage options without counters in the testbench
-       code (``dv/coverage.vlt``) were checked on the funnel, stop network
-       and monitor benches only.
-   * - ``.ci/run`` has not been timed end to end
-     - Its only full run shared the eight cores with other builds (load
-       average 30 to 48). There ``make test`` took 62 minutes without the
-       system bench, whose build passed the one-hour limit of that time, and
-       the mutant builds passed their 900 s limit, so that run proves the
-       flow but not the half-hour aim. ``make lint`` took 45 s and
-       ``make elab`` 157 s of CPU time. With counters still in the bench
-       code, single class files of the system bench took from 7 to over 22
-       minutes of CPU time to compile. That build was stopped after two
-       hours, and the system bench build without them has not been timed.
+   * - Only the register block has been laid out
+     - ``make pnr UNIT=regs`` passes (every net routed, no DRC violation, no
+       negative slack at either corner). The sink and funnel layouts were
+       still in detailed and global routing when their first run was
+       stopped, on a machine shared with other builds, and the stop network
+       and the port slice were not started. The top level at two ports,
+       four outstanding and a 16-beat early-write buffer is 186,906 cells
+       under ``synth -flatten -noabc``, so it is laid out unit by unit.
+   * - The funnel fails setup at full size before placement
+     - ``make synth UNIT=funnel`` gives -5.819 ns of setup slack at the slow
+       corner (+3.421 ns at the fast one). Every failing path starts at a
+       source's read pointer, which selects the head word of its FIFO and so
+       drives a large unbuffered fan-out before placement, and ends in the
+       free count or the secure pending count. Two RTL changes took the
+       drop decision and the idle output off the pointer subtraction and
+       moved the worst slack from -10.640 ns to -5.819 ns. The funnel has not
+       been laid out, so the slack after buffering is not known.
+   * - The sink fails hold before placement
+     - -0.454 ns at the slow corner and -0.163 ns at the fast corner, from
+       the write data staging flops to the data inputs of both SRAM macros,
+       whose hold time is 0.87 ns at the slow corner. No RTL change is made,
+       because the layout's hold repair is expected to fix it. That is not
+       confirmed until the sink is laid out.
+   * - The whole block fails setup at full size before placement
+     - ``make synth`` maps the block in 27 minutes and 6.3 GB (3,327,300
+       cells, 353,322 flops). Its timing step gives -91.382 ns of setup
+       slack at the slow corner and -26.968 ns at the fast one, on the same
+       path in every monitor: from ``b_idx_s2`` (the table index of a B
+       response) through the read of the entry's match flags to
+       ``lost_open_q``. ``b_idx_s2`` selects every field of the 38-entry
+       table for the completion, so before placement it is one net with
+       thousands of unbuffered loads. No RTL change was tried on this path.
+       The first run reported -2,528 ns from the reset synchronizers to the
+       run-control flops that take the debug reset at a clock edge, and those
+       paths are now left to the timing after placement (see
+       ``syn/synth_timing.tcl``).
+   * - Instances share one module by an experimental slang option
+     - ``make synth`` passes ``--disable-instance-caching=false`` to the
+       slang frontend so that the sixteen port slices are one module. The
+       option is marked experimental, and no equivalence check of the
+       netlist against the RTL has been run.
+   * - Gate-level checks use a synthesized netlist, not a routed one
+     - ``make gates`` runs on the two-port netlist from the flow's synthesis
+       step, with WAHEAD_BEATS = 256 because the run was made before the
+       small early-write buffer landed. Only initiator ports are in the
+       two-port block, so no target-side port is tested on the netlist.
+   * - The time of ``.ci/run`` on two cores is not measured
+     - ``.ci/run`` took 1,506 s on eight cores (``make test`` 1,061 s with the
+       system bench built in 763 s, ``make mutants`` 437 s, ``make formal``
+       414 s alongside the others). From the job counts of that run we
+       expect 85 to 95 minutes on two cores, within the 120-minute limit but
+       not by much. That figure is an estimate and was not measured.
+   * - The system bench binds no unit checkers
+     - The bound checkers in ``dv/checkers`` run in the unit testbenches.
+       The funnel checker also passed the first 20 top-level tests in a
+       trial build, but ``tb_top`` does not bind any checker yet.
+   * - Two mutant rows added after two lines were removed
+     - M08 and M29 lost their lines to the review fixes and the smaller
+       monitor. The second draw added M31 and M32, and both are killed by the
+       tests named for them. They were run with every test of their units,
+       not yet by ``make mutants`` in ``.ci/run``.
    * - Buffer-mode fairness windows rest on a probe inside the block
      - The buffer holds half a window, so ``fairness_equal`` and
        ``fairness_weights`` place each record by the cycle the sink took its
@@ -1019,16 +1061,15 @@ fail on them. These are the open points, each with its reason.
      - An encoder that sees no completion for 16 cycles sends its loss count
        in a loss record, which uses one of its turns. The fairness tests
        therefore keep every port busy (each initiator to one target, no
-       READY delays). An earlier version of the tests sent every initiator
-       to every target, and the ID ordering stalls in the NoC left gaps that
-       put the share of transaction records far outside 5 %, while the
-       share of all records still met it.
-   * - ``make synth`` has no timing figures yet
-     - The full-size hierarchical synthesis with the stock flow did not
-       reach timing: after almost three hours it was still mapping modules.
-       Every port's modules are unique because of the ``PORT_INDEX``
-       parameter, so each is mapped sixteen times. Passing the port index as
-       an input instead would let each module be mapped once.
+       READY delays). With every initiator sending to every target, the ID
+       ordering stalls in the NoC left gaps that put the share of
+       transaction records far outside 5 %, while the share of all records
+       still met it. ``fairness_weights`` seed 1 passes at 4.31 %.
+   * - Memory-mode fairness runs at a share of 512
+     - At the default share of 25 % a source expects about 33 records per
+       window, below the floor of 20 times (weight + 2) that the
+       specification states for the target, so ``fairness_mem`` programs a
+       share of 512 per 1,024 cycles.
    * - The TAP's 5 Run-Test/Idle cycles rest on a calculation
      - Simulation does not model metastability. It confirms a margin of two
        cycles (3 never reported busy, 2 did).
@@ -1047,16 +1088,23 @@ fail on them. These are the open points, each with its reason.
        does not change in the cycle of a stop or step, and no step is sent
        in the cycle after one with a step pending. Units are counted only
        for steps that start on a settled port, and the pick order is not
-       proven.
+       proven. The proofs run with 3-bit open counts.
    * - Funnel proof size and assumptions
      - The funnel is proven with two sources and four-word FIFOs. At the
        product size of 16 words the induction step of ``count`` did not
        finish in 10 minutes, so at that size the invariants are only checked
        in simulation. The service bound starts again at every register
        write, and the debug reset is applied only at the start.
+   * - The shell protocol model was not rerun
+     - ``make model`` last ran before the shell's open counts were widened,
+       and it was not run again.
    * - Early-write buffer corner
      - An AW claiming its early data in the same cycle as a new early beat
        arrives with the buffer full is never reached by the random traffic.
+       A 16-beat buffer (``monitor_small``) reaches the full buffer often.
+   * - Monitor lost count is 7 bits
+     - It fits while the table has 127 entries or fewer, which holds for
+       NUM_OUTSTANDING up to 121.
    * - Event unit saturation test
      - It forces internal counters close to saturation, so a rename of those
        signals breaks the test.
@@ -1065,5 +1113,12 @@ fail on them. These are the open points, each with its reason.
      - ``make gates`` runs the sink tests on it with the behavioural model
        in ``dv/gates``, which follows the datasheet's operation table. The
        macro's BIST mode and its clock-to-output time are not simulated.
+   * - Port index decode tested on two ports
+     - ``tb_regs`` exercises the register regions of ports 0 and 1. The
+       other fourteen are reached only through the top-level tests.
+   * - Shared loop variables in RTL
+     - Some modules use one module-level ``integer`` as the loop index of
+       several ``always`` blocks. Simulation and the hierarchical flow are
+       unaffected, but a flattened Yosys run warns of conflicting drivers.
    * - ``nd_trace_sink.v`` is a little over the 600-line guideline
      - 642 lines with ports and declarations.

@@ -60,43 +60,76 @@ issues in `doc/verification.rst`. Software sees the register map through
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the two-port build |
-| `make test` | every unit and top-level test listed in `dv/tests/cases`, with assertions on |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | every unit and top-level test listed in `dv/tests/cases`, with assertions and coverage counters on |
+| `make coverage` | line and branch coverage of the RTL and the cover points of the bound checkers, from the data of the last `make test` |
 | `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy of `rtl/`, against the test named for it |
-| `make coverage` | line and branch coverage of the RTL over the whole suite, and the cover points of the bound checkers |
-| `make model` | the Murphi model of the shell's stop and step protocol (rumur) |
-| `make formal` | the SymbiYosys proofs |
-| `make synth` | full-size synthesis and timing with the stock OpenROAD flow (outside CI) |
+| `make formal` | the SymbiYosys proofs of the shell and the funnel |
+| `make model` | the Murphi model of the shell's stop and step protocol (rumur), outside CI |
+| `make synth` | full-size synthesis and timing before placement with the stock OpenROAD flow, or one unit with `UNIT=`, outside CI |
+| `make pnr` | layout of the units one by one at reduced size, outside CI |
+| `make gates` | the two-port synthesized netlist in two top-level tests and from unknown values in Icarus, outside CI |
+| `make cells` | Yosys `synth -flatten -noabc` cell count of one module (`CELLS_TOP`, the port slice by default), outside CI |
 
 The test command is `.ci/run`, which installs what the flow needs (Debian
 packages `make`, `g++`, `zlib1g-dev`, `python3` and `openocd`; Verilator,
 slang, Yosys, SymbiYosys, eqy and the solvers come with the machine image)
 and runs `make lint`, `make elab`, `make test`, `make coverage`,
-`make mutants` and `make formal` with `JOBS=$(nproc)`. Make runs two jobs
-unless `JOBS` is given. `make model` needs the Debian package
-`rumur`, and `make synth` the OpenROAD flow scripts and the IHP SG13G2 PDK
+`make mutants` and `make formal` with `JOBS=$(nproc)`, then prints one line
+`N passed, N failed` over all of them. Make runs two jobs unless `JOBS` is
+given. `make model` needs the Debian package `rumur`, and `make synth`,
+`make pnr` and `make gates` the OpenROAD flow scripts and the IHP SG13G2 PDK
 (`FLOW_HOME`, `PDK_ROOT`).
 
 ## Measured results
 
+The four targets of the block, measured at the top level under random
+traffic on fixed seeds:
+
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (2 seeds, 12 stops each) | `make test` (`top/stop_latency`) |
+| Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (2 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled | `make test` (`top/stop_latency`, `top/stop_funnel_full`) |
 | Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports, 100,098 cycles, 1,925,805 handshakes | `make test` (`top/passthrough`) |
-| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst 0.19 % with equal weights, 0.50 % with weights 1 to 4 (funnel testbench, not yet at the top level) | `make test` (`funnel/fair_equal`, `funnel/fair_weights`) |
-| Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any window at the default share, with a stall across a refill; 40 at share 40, 497 at share 512 (sink testbench, not yet at the top level) | `make test` (`sink/mem_refill_stall`, `sink/mem_share`) |
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.6 % of lines, 98.0 % of branches, 38 of 38 cover points, over the unit testbenches and the OpenOCD test (system-bench runs not yet included) | `make coverage` |
-| Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
-| Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) | `make formal` |
-| Funnel proofs | proven | bounded only: service bound to depth 40, record accounting to depth 12; the full proofs stay undecided | `make formal` |
-| Mutants | every mutant killed, at most two waived | 27 killed, 2 proven equivalent (eqy), 1 waived, of 30 | `make mutants` |
+| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records 2.24 % with equal weights, 4.31 % with weights 1 to 4, 2.53 % in memory mode at equal weights (at least 55 records per source and window) | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
+| Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share, with three long memory stalls; 499 at share 500, 100 at share 100 | `make test` (`top/sink_share_default`, `top/sink_share_other`) |
+
+Closure checks:
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines, 98.3 % of branches, 38 of 38 cover points, over 286 passing runs of the unit testbenches, the OpenOCD bench and the system bench | `make coverage` |
+| Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
+| Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
+| Mutants | every mutant killed, at most two waived | 28 killed, 1 proven equivalent (eqy), 1 waived, of 30 (two more rows are kept as line-gone) | `make mutants` |
+| Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states (not rerun since the shell's counters were widened) | `make model` |
+
+Implementation on IHP SG13G2 (slack in ns before placement for `make synth`,
+after routing with extracted parasitics for `make pnr`):
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Port slice size | at most 110,000 cells | 105,703 cells | `make cells` |
+| Funnel at full size | no negative slack | 159,581 cells, 19,586 flops; setup -5.819 slow, +3.421 fast; hold +0.308 slow, +0.131 fast | `make synth UNIT=funnel` |
+| Sink at full size, with both macros | no negative slack | 5,757 cells, 979 flops; setup +0.844 slow, +5.234 fast; hold -0.454 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
+| Register block with TAP, full size | no negative slack | 1,562 cells; setup +5.757 slow, +6.425 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
+| Stop network with timestamp, full size | no negative slack | 3,055 cells; setup +1.533 slow, +6.171 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
+| Whole block at full size | within three hours and 20 GB, no negative slack | 3,327,300 cells, 353,322 flops, 50.0 mm2 with both macros, 27 minutes and 6.3 GB; setup -91.382 slow, -26.968 fast; hold -0.445 slow, -0.157 fast | `make synth` |
+| Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,898 cells, 2,113 nets all routed, 0 DRC; setup +4.942 slow, +6.146 fast; hold +0.231 slow, +0.149 fast | `make pnr UNIT=regs` |
+| Two-port netlist (synthesized, not laid out) | passes a top-level test, control outputs known after reset from X | `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests pass on the SRAM macro model | `make gates` |
+
+The sink, register block and stop network figures were measured on the RTL
+before this version's naming and port-index changes, and the register
+block's layout used an earlier SDC without input delays on its
+asynchronous pins. The sink, funnel, stop network and port slice have not
+yet been laid out,
+and the top level at two ports is 186,906 cells, past what the flow lays out
+here. This is not release 1.0.
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
-The main ones: the funnel's full proofs stay undecided (only bounded proofs
-pass), fairness and sink share are measured in the unit testbenches but not
-yet at the top level, two corner cases (a beat step on interleaved read IDs
-and a stop while the funnel is full and the sink's memory is stalled) are
-tested only in unit testbenches, and `make synth` has not produced timing
-figures yet.
+The main ones: only the register block has been laid out, the monitor and
+the funnel fail setup at full size before placement (paths from registers
+with large unbuffered fan-out), the sink fails hold at the macro inputs
+before placement, and the time of `.ci/run` on a two-core machine has not
+been measured.
