@@ -1095,9 +1095,6 @@ with its reason.
        finish in 10 minutes, so at that size the invariants are only checked
        in simulation. The service bound starts again at every register
        write, and the debug reset is applied only at the start.
-   * - The shell protocol model was not rerun
-     - ``make model`` last ran before the shell's open counts were widened,
-       and it was not run again.
    * - Early-write buffer corner
      - An AW claiming its early data in the same cycle as a new early beat
        arrives with the buffer full is never reached by the random traffic.

@@ -27,18 +27,19 @@ rm -f time.txt sta_*.log
 "${flow[@]}" clean_synth > /dev/null
 /usr/bin/time -v -o time.txt "${flow[@]}" synth
 
-# pre-placement timing
-cells=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell
-sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_1P_2048x64_c2_bm_bist
+# pre-placement timing, after the flow's fan-out repair
+platform=$FLOW_HOME/platforms/ihp-sg13g2
+cells=$platform/lib/sg13g2_stdcell
+sram_dir=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram
+sram=RM_IHPSG13_1P_2048x64_c2_bm_bist
+export ND_LEFS="$platform/lef/sg13g2_tech.lef $platform/lef/sg13g2_stdcell.lef $sram_dir/lef/$sram.lef"
+export ND_SLOW_LIBS="${cells}_slow_1p08V_125C.lib $sram_dir/lib/${sram}_slow_1p08V_125C.lib"
+export ND_FAST_LIBS="${cells}_fast_1p32V_m40C.lib $sram_dir/lib/${sram}_fast_1p32V_m55C.lib"
 export ND_NETLIST=$work/results/ihp-sg13g2/$unit/base/1_2_yosys.v
 export ND_SDC=$root/syn/constraint.sdc
-for corner in slow fast; do
-  case $corner in
-    slow) ND_LIBS="${cells}_slow_1p08V_125C.lib ${sram}_slow_1p08V_125C.lib" ;;
-    fast) ND_LIBS="${cells}_fast_1p32V_m40C.lib ${sram}_fast_1p32V_m55C.lib" ;;
-  esac
-  ND_CORNER=$corner ND_LIBS=$ND_LIBS sta -no_init -no_splash -exit \
-    "$root/syn/synth_timing.tcl" > "sta_$corner.log" 2>&1
-done
+export ND_OUT=$work
+rm -f sta_repair.log
+/usr/bin/time -v -o time_sta.txt openroad -no_init -no_splash -exit "$root/syn/synth_timing.tcl" \
+  > sta_repair.log 2>&1
 
 python3 "$root/syn/synth_report.py" "$work" "$unit"
