@@ -255,15 +255,21 @@ module nd_trace_encoder (
 
   // losses of this cycle
   wire [1:0] enc_flush_in = {1'b0, enc_flush & enc_w_traced} + {1'b0, enc_flush & enc_r_traced};
-  wire [7:0] enc_local_lost = {7'd0, enc_drop} + {6'd0, enc_build ? enc_head_lost : 2'd0} +
+  wire [7:0] enc_seen_lost = {6'd0, enc_build ? enc_head_lost : 2'd0} +
       (enc_flush ? {3'd0, enc_flush_lost} : 8'd0) + {6'd0, enc_flush_in} +
       {6'd0, mon_untracked_lost} + (mon_fnrst_lost_valid ? {1'd0, mon_fnrst_lost_count} : 8'd0);
-  wire [8:0] enc_tail_lost = {1'b0, enc_local_lost} + {5'd0, fn_drop};
-  wire enc_loss_event = (enc_tail_lost != 9'd0);
+  wire [7:0] enc_local_lost = enc_seen_lost + {7'd0, enc_drop};
+  wire [8:0] enc_tail_seen = {1'b0, enc_seen_lost} + {5'd0, fn_drop};
+  wire enc_loss_event = enc_drop | (enc_tail_seen != 9'd0);
 
   // loss count carried in TAIL, saturating
-  wire [TAIL_W-1:0] enc_loss_kept = (enc_push_full | enc_push_loss) ? {TAIL_W{1'b0}} : enc_loss_q;
-  wire [TAIL_W:0] enc_loss_sum = {1'b0, enc_loss_kept} + {{(TAIL_W - 8) {1'b0}}, enc_tail_lost};
+  // The push decision settles late in the cycle, so the count is summed for both outcomes and
+  // picked by it afterwards.
+  wire [TAIL_W:0] enc_sum_pushed = {1'b0, enc_full ? {TAIL_W{1'b0}} : enc_loss_q} +
+      {{(TAIL_W - 8) {1'b0}}, enc_tail_seen};
+  wire [TAIL_W:0] enc_sum_held = {1'b0, enc_push_loss ? {TAIL_W{1'b0}} : enc_loss_q} +
+      {{(TAIL_W - 8) {1'b0}}, enc_tail_seen} + {{TAIL_W{1'b0}}, enc_build};
+  wire [TAIL_W:0] enc_loss_sum = enc_push_txn ? enc_sum_pushed : enc_sum_held;
   wire [TAIL_W-1:0] enc_loss_next = enc_loss_sum[TAIL_W] ? TAIL_MAX : enc_loss_sum[TAIL_W-1:0];
 
   // record words
