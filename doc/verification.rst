@@ -801,7 +801,7 @@ M26 by ``monitor/fnrst_untraced``).
    * - equivalent (eqy)
      - 1 (M27)
    * - line-gone
-     - 2 (M08, M29)
+     - 3 (M08, M23, M29)
    * - waived
      - 1 (M24)
    * - survived
@@ -813,6 +813,12 @@ flops) and one data row (M32, the default of the encoder's record bus). Every
 test of their units was run on each: ``stop_network/random`` fails on M31,
 and the encoder checker's ``a_tail_words_zero`` stops every encoder test on
 M32.
+
+M23 lost its line when the encoder's loss count was restructured for timing,
+and a third draw (``draw.py --add 0 1``) added M33 (a redacted record's
+address delta of all ones), which ``encoder/secure`` kills. The other
+encoder rows (M15, M30, M32) were run again on the new encoder and are still
+killed.
 
 The draw placed no row in funnel, tap, event_unit or the top level.
 
@@ -830,6 +836,10 @@ The draw placed no row in funnel, tap, event_unit or the top level.
      - the per-ID head read for a new AR in ``nd_port_monitor``
      - Line gone. That read was dropped when the monitor was made smaller,
        and the row is kept as a record.
+   * - M23 (encoder)
+     - carry into the loss-count sum of ``nd_trace_encoder``
+     - Line gone. The sum is now formed for both outcomes of the push
+       decision, and the row is kept as a record.
    * - M27 (regs)
      - reset value of ``cfg_own_rdata_s1_q`` in ``nd_config_regs``
      - Equivalent. The value reaches the response mux only in a cycle in
@@ -1046,11 +1056,11 @@ with its reason.
      - The bound checkers in ``dv/checkers`` run in the unit testbenches.
        The funnel checker also passed the first 20 top-level tests in a
        trial build, but ``tb_top`` does not bind any checker yet.
-   * - Two mutant rows added after two lines were removed
-     - M08 and M29 lost their lines to the review fixes and the smaller
-       monitor. The second draw added M31 and M32, and both are killed by the
-       tests named for them. They were run with every test of their units,
-       not yet by ``make mutants`` in ``.ci/run``.
+   * - Mutant rows added after lines were removed
+     - M08, M23 and M29 lost their lines to the review fixes, the smaller
+       monitor and the encoder's timing change. Later draws added M31, M32
+       and M33, each killed by the test named for it when run with
+       ``dv/mutants/run.py``.
    * - Buffer-mode fairness windows rest on a probe inside the block
      - The buffer holds half a window, so ``fairness_equal`` and
        ``fairness_weights`` place each record by the cycle the sink took its

@@ -22,7 +22,7 @@ read_verilog $::env(ND_NETLIST)
 link_design $::env(ND_TOP)
 read_sdc $::env(ND_SDC)
 
-repair_design
+repair_design -pre_placement
 
 proc nd_ns {seconds} {
   return [format %.3f [expr {$seconds * 1e9}]]
