@@ -1032,10 +1032,13 @@ with its reason.
        option is marked experimental, and no equivalence check of the
        netlist against the RTL has been run.
    * - Gate-level checks use a synthesized netlist, not a routed one
-     - ``make gates`` runs on the two-port netlist from the flow's synthesis
-       step, with WAHEAD_BEATS = 256 because the run was made before the
-       small early-write buffer landed. Only initiator ports are in the
-       two-port block, so no target-side port is tested on the netlist.
+     - ``make gates`` runs on the netlist from the flow's synthesis step at
+       the reduced top size of ``syn/units.sh`` (NUM_PORTS = 2,
+       NUM_OUTSTANDING = 4, WAHEAD_BEATS = 16), because the top level is not
+       laid out. Only initiator ports are in the two-port block, so no
+       target-side port is tested on the netlist. The reference model keeps
+       its 256-beat early-write buffer, and the four runs never filled the
+       16-beat one (at most 6 beats ahead of their AW).
    * - The time of ``.ci/run`` on two cores is not measured
      - ``.ci/run`` took 1,506 s on eight cores (``make test`` 1,061 s with the
        system bench built in 763 s, ``make mutants`` 437 s, ``make formal``

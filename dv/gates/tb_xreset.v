@@ -1,9 +1,11 @@
-// Reset from unknown state of the two-port netlist, with every control output checked after it
+// Reset from unknown state of the netlist, with every control output checked after it
 `timescale 1ns / 1ps
 
-module tb_xreset;
+// P must be the netlist's port count, which the runner takes from syn/units.sh.
+module tb_xreset #(
+    parameter integer P = 16
+);
 
-  localparam integer P = 2;
   localparam integer CLUSTERS = 4;
   localparam integer RESET_CYCLES = 8;
   localparam integer CHECK_CYCLES = 64;

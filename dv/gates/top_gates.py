@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs top-level tests of tb_top at two ports, on the RTL or on a netlist, checked by the reference model."""
+"""Runs top-level tests of tb_top at the laid-out size, on the RTL or on a netlist, checked by the reference model."""
 
 import argparse
 import concurrent.futures
@@ -13,7 +13,31 @@ import run_tests  # noqa: E402
 
 MODEL = os.path.join("dv", "gates", "RM_IHPSG13_1P_2048x64_c2_bm_bist.v")
 TESTS = [("stop_latency", "1"), ("stop_latency", "2"), ("e2e_trace", "1"), ("e2e_trace", "2")]
-SIZE = ["-GP=2", "-GOUTSTANDING=4"]
+# tb_top parameter of each top-level parameter
+BENCH_PARAMS = {"NUM_PORTS": "P", "NUM_OUTSTANDING": "OUTSTANDING", "WAHEAD_BEATS": "WAHEAD"}
+
+
+def laid_out_size():
+    """The top level's reduced size from syn/units.sh, as a dict of parameter values."""
+    script = 'source syn/units.sh && nd_unit_setup top reduced && echo "$ND_PARAMS"'
+    words = subprocess.check_output(["bash", "-c", script], cwd=ROOT, text=True).split()
+    size = dict(zip(words[0::2], words[1::2]))
+    if len(words) % 2 or set(size) != set(BENCH_PARAMS):
+        raise SystemExit("FAIL  top size %r from syn/units.sh not understood" % " ".join(words))
+    return size
+
+
+def netlist_ports(netlist):
+    """Width of s_awvalid in the netlist, which is its port count."""
+    with open(netlist) as text:
+        for line in text:
+            words = line.replace(";", " ").split()
+            if words[:1] == ["input"] and words[-1:] == ["s_awvalid"]:
+                if len(words) == 2:
+                    return 1
+                high, low = words[1].strip("[]").split(":")
+                return int(high) - int(low) + 1
+    return None
 
 
 def bench_files():
@@ -26,7 +50,7 @@ def bench_files():
     return files
 
 
-def build(build_dir, jobs, netlist):
+def build(build_dir, jobs, netlist, size):
     obj = os.path.join(build_dir, "obj_tb_top")
     if netlist:
         # The netlist's C++ is compiled without optimization. It builds several
@@ -39,7 +63,8 @@ def build(build_dir, jobs, netlist):
 
     # The model goes last, because its timescale would otherwise apply to the
     # bench files that have none and slow TCK down a thousandfold.
-    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS + SIZE +
+    bench_size = ["-G%s=%s" % (BENCH_PARAMS[name], value) for name, value in sorted(size.items())]
+    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS + bench_size +
            ["-j", str(jobs), "-DND_SG13G2_MACRO", "-Wno-WIDTH", "-Wno-UNOPTFLAT",
             "--top-module", "tb_top"] + design + bench_files() + [MODEL] +
            ["-Mdir", obj, "-o", "Vtb_top"])
@@ -54,7 +79,7 @@ def build(build_dir, jobs, netlist):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "gates", "top"))
-    parser.add_argument("--netlist", help="flat netlist from flatten.ys; the RTL when left out")
+    parser.add_argument("--netlist", help="flat netlist from flatten.tcl, the RTL when left out")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--reuse", action="store_true", help="run an existing build again")
     parser.add_argument("tests", nargs="*", help="name:seed, default all four")
@@ -66,12 +91,21 @@ def main():
         print("FAIL  top netlist %s missing" % netlist)
         return 1
     tests = [tuple(t.split(":")) for t in args.tests] or TESTS
-    label = "gates" if netlist else "rtl2"
+    size = laid_out_size()
+    label = "gates" if netlist else "rtl"
+    print("%s: %s" % (label, ", ".join("%s=%s" % item for item in sorted(size.items()))), flush=True)
+
+    # Verilator runs with -Wno-WIDTH, so a netlist of another size would not stop the build.
+    if netlist:
+        ports = netlist_ports(netlist)
+        if ports != int(size["NUM_PORTS"]):
+            print("FAIL  %s netlist has %s ports, not NUM_PORTS=%s" % (label, ports, size["NUM_PORTS"]))
+            return 1
 
     if args.reuse and os.path.exists(os.path.join(build_dir, "obj_tb_top", "Vtb_top")):
         binary, log = os.path.join(build_dir, "obj_tb_top", "Vtb_top"), None
     else:
-        binary, log = build(build_dir, args.jobs, netlist)
+        binary, log = build(build_dir, args.jobs, netlist, size)
     if binary is None:
         print("FAIL  %s build (see %s)" % (label, log))
         return 1

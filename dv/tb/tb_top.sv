@@ -5,7 +5,8 @@ module tb_top
   import nd_tb_pkg::*;
 #(
     parameter int P = 16,
-    parameter int OUTSTANDING = 32
+    parameter int OUTSTANDING = 32,
+    parameter int WAHEAD = 256
 );
 
   localparam int CLUSTERS = 4;
@@ -483,7 +484,7 @@ module tb_top
   nd_fabric_debug #(
       .NUM_PORTS(P),
       .NUM_OUTSTANDING(OUTSTANDING),
-      .WAHEAD_BEATS(256),
+      .WAHEAD_BEATS(WAHEAD),
       .NUM_CLUSTERS(CLUSTERS)
   ) u_dut (
 `endif

@@ -68,7 +68,7 @@ issues in `doc/verification.rst`. Software sees the register map through
 | `make model` | the Murphi model of the shell's stop and step protocol (rumur), outside CI |
 | `make synth` | full-size synthesis and timing before placement with the stock OpenROAD flow, or one unit with `UNIT=`, outside CI |
 | `make pnr` | layout of the units one by one at reduced size, outside CI |
-| `make gates` | the two-port synthesized netlist in two top-level tests and from unknown values in Icarus, outside CI |
+| `make gates` | the synthesized top level at the laid-out size in two top-level tests and from unknown values in Icarus, outside CI |
 | `make cells` | Yosys `synth -flatten -noabc` cell count of one module (`CELLS_TOP`, the port slice by default), outside CI |
 
 The test command is `.ci/run`, which installs what the flow needs (Debian
@@ -115,7 +115,7 @@ after routing with extracted parasitics for `make pnr`):
 | Stop network with timestamp, full size | no negative slack | 3,055 cells; setup +1.533 slow, +6.171 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Whole block at full size | within three hours and 20 GB, no negative slack | 3,327,300 cells, 353,322 flops, 50.0 mm2 with both macros, 27 minutes and 6.3 GB; setup -91.382 slow, -26.968 fast; hold -0.445 slow, -0.157 fast | `make synth` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,898 cells, 2,113 nets all routed, 0 DRC; setup +4.942 slow, +6.146 fast; hold +0.231 slow, +0.149 fast | `make pnr UNIT=regs` |
-| Two-port netlist (synthesized, not laid out) | passes a top-level test, control outputs known after reset from X | `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests pass on the SRAM macro model | `make gates` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 217,524 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 27 of 27 pass on the SRAM macro model; 17 minutes after a 7-minute synthesis | `make gates` |
 
 The sink, register block and stop network figures were measured on the RTL
 before this version's naming and port-index changes, and the register

@@ -1,24 +1,29 @@
 # Gate-level checks
 
-`make gates` checks a synthesized netlist of nd_fabric_debug at reduced size
-(NUM_PORTS=2, NUM_OUTSTANDING=4, WAHEAD_BEATS=256). It runs outside CI, because
-synthesis and a netlist build take too long there. The same target also runs
-the sink unit tests on the RTL with the SRAM macro branch of `nd_ram_sp`
-selected.
+`make gates` checks a synthesized netlist of nd_fabric_debug at the size that
+`make pnr` lays out, which is the reduced top size in `syn/units.sh`
+(NUM_PORTS=2, NUM_OUTSTANDING=4, WAHEAD_BEATS=16). `synth.sh`, `run.sh` and
+`top_gates.py` all read the size from there, so a change in `syn/units.sh`
+moves the netlist and both benches together. The target runs outside CI,
+because synthesis and a netlist build take too long there. It also runs the
+sink unit tests on the RTL with the SRAM macro branch of `nd_ram_sp` selected.
 
 ## Netlist
 
 By default `dv/gates/synth.sh` runs the synthesis step of the stock flow with
-`syn/config.mk` and the reduced sizes passed as `VERILOG_TOP_PARAMS`, and the
-checks use `results/ihp-sg13g2/nd_fabric_debug/base/1_2_yosys.v`. A netlist from
-layout can be given instead:
+`syn/config.mk` for the unit `top` at reduced size, and the checks use
+`synth/results/ihp-sg13g2/top/base/1_2_yosys.v` in the build folder. The flow
+does not synthesize again while that netlist is newer than the RTL. A netlist
+from elsewhere can be given instead:
 
 ```
 make gates GATES_NETLIST=/path/to/nd_fabric_debug.v
 ```
 
-It must have the same sizes, because both benches below are built for two
-ports. WAHEAD_BEATS stays at 256 until smaller early-write buffers elaborate.
+It must have the same sizes, because both benches are built for them. A
+netlist with another port count fails the top-level tests and the reset check
+on its port widths, but a different WAHEAD_BEATS or NUM_OUTSTANDING cannot be
+seen at the ports and is not caught.
 
 ## SRAM model
 
@@ -49,49 +54,58 @@ array, so that a later read shows it. BIST mode is not modelled.
 | Top-level tests on the netlist (`top_gates.py`) | Verilator, netlist flattened with the cells' Liberty functions | `stop_latency` and `e2e_trace`, seeds 1 and 2, pass in the bench and in `dv/model/nd_check.py` |
 | Reset from X (`tb_xreset.v`) | Icarus Verilog with the PDK's cell models and `-gno-specify` | no control output is X or Z from the fourth cycle in reset to 64 cycles after release |
 
-For the top-level tests, `tb_top` takes the parameters `P` and `OUTSTANDING`.
-At `P=2` the debug block sits on system ports 0 and 1 (initiators 0 and 1), and
-`nd_tb_system` joins the other 14 ports by wires. Each initiator keeps at most
-`OUTSTANDING` transactions open, so the monitor tables never overflow and the
-reference model, which is sized for 32, predicts the same results. The define
-`ND_GATES` instantiates the netlist without parameters.
+For the top-level tests, `tb_top` takes the parameters `P`, `OUTSTANDING` and
+`WAHEAD`, which `top_gates.py` sets from NUM_PORTS, NUM_OUTSTANDING and
+WAHEAD_BEATS. At `P=2` the debug block sits on system ports 0 and 1
+(initiators 0 and 1), and `nd_tb_system` joins the other 14 ports by wires.
+Each initiator keeps at most `OUTSTANDING` transactions open, so the monitor
+tables never overflow and the reference model, which is sized for 32,
+predicts the same results. The define `ND_GATES` instantiates the netlist
+without parameters.
 
-The same tests can be run on the RTL at two ports, which is a quick way to tell
-a bench problem from a netlist problem:
+The same tests can be run on the RTL at the same size, which is a quick way to
+tell a bench problem from a netlist problem:
 
 ```
-python3 dv/gates/top_gates.py --build build/gates/rtl2
+python3 dv/gates/top_gates.py --build build/gates/rtl
 ```
 
 In the reset check the inputs are idle: no VALID, every READY high, APB idle,
 TMS high with TCK running, `dbgen` high and the other system inputs low. The
 checked outputs are every VALID and READY of both ports and of the sink's
 memory port, `pready`, `pslverr`, `halt_req`, `irq`, `fn_rst_req` and `tdo_en`.
+The bench's port count `P` is passed by `run.sh`.
 
 ## Results
 
-The netlist was made by `dv/gates/synth.sh` (the stock flow's Yosys step with
-`syn/config.mk` at the sizes above). It has 266,133 cells, of which 32,569 are
-flip-flops and two are the SRAM macros. Flattened with the Liberty functions it
-is 630,857 generic gates for Verilator. Synthesis took an hour on the shared
-machine, and the Verilator build of the netlist bench about a quarter of an
-hour.
+The netlist was made by `dv/gates/synth.sh` at NUM_PORTS=2, NUM_OUTSTANDING=4
+and WAHEAD_BEATS=16. It has 217,524 cells, of which 30,680 are flip-flops and
+two are the SRAM macros. Flattened with the Liberty functions it is 536,212
+generic gates for Verilator. On the shared machine with two cores, synthesis
+took 7 minutes (0.3 GB), and `make gates` on that netlist took 17 minutes
+(4.0 GB), most of it the Verilator build of the netlist bench.
 
-The results below were measured with `make gates` on that netlist.
+| Check | Result | Time |
+|-------|--------|------|
+| Sink tests on the macro model | 27 of 27 pass | 44 s with the build |
+| `stop_latency` on the netlist, seeds 1 and 2 | pass, 8 triggers each, first withheld handshake 6 cycles after the match on both ports | 47 s and 45 s |
+| `e2e_trace` on the netlist, seeds 1 and 2 | pass, 36 and 37 records, 0 lost, 32 words also read through the TAP | 75 s and 85 s |
+| Reset from X | pass, no control output X or Z in 68 cycles | 47 s with the build |
 
-| Check | Result |
-|-------|--------|
-| Sink tests on the macro model | 27 of 27 pass |
-| `stop_latency` on the netlist, seeds 1 and 2 | pass, 8 triggers each, first withheld handshake 6 cycles after the match |
-| `e2e_trace` on the netlist, seeds 1 and 2 | pass, 36 and 37 records, 0 lost, 32 words also read through the TAP |
-| Reset from X | pass, no control output X or Z in 68 cycles |
+Of the 15 minutes that the top-level tests needed, flattening took 2 and the
+bench build 10. The same four top-level tests also pass on the RTL at this size.
 
-The same four top-level tests also pass on the RTL at two ports. Two
-deliberate faults were tried to see that the checks can fail. A model that
-reads the word at the address with bit 0 flipped fails 24 of the 27 sink tests,
-and the reset check without any reset pulse fails with 10 of its 19 control
-outputs unknown.
+Three deliberate faults show that the checks can fail. The reset check on this
+netlist without any reset pulse fails with 10 of its 19 control outputs
+unknown. A reset bench built for 16 ports against this netlist, and a netlist
+of 16 ports given to `top_gates.py`, both fail on the port widths. A model that
+reads the word at the address with bit 0 flipped failed 24 of the 27 sink
+tests, which was tried when the model was written and not repeated, because
+the sink and its tests do not depend on the top size.
 
-The model check at two ports still counts 16 ports in its stopped-port total,
-because `dv/model/nd_check.py` is sized for 16. Ports 2 to 15 have no events in
-the logs, so nothing is checked for them.
+The reference model still has a 256-beat early-write buffer. In these four
+runs at most 6 W beats led their AW on a port at once, counted from the
+port logs, so the 16-beat buffer never filled and both sizes predict the
+same. The model check at two ports also counts 16 ports in its stopped-port
+total, because `dv/model/nd_check.py` is sized for 16. Ports 2 to 15 have no
+events in the logs, so nothing is checked for them.
