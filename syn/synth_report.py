@@ -83,19 +83,32 @@ def parse_stat(work, unit):
     return modules, totals, float(top_area.group(1))
 
 
-def parse_time(work):
-    text = read(work / "time.txt")
+def parse_time(work, name="time.txt"):
+    text = read(work / name)
     wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
     memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
     status = re.search(r"Exit status: (\d+)", text)
     if not wall or not memory:
-        raise ReportError("no wall time or peak memory in time.txt")
+        raise ReportError("no wall time or peak memory in " + name)
     if status and status.group(1) != "0":
-        raise ReportError("synthesis exited with status " + status.group(1))
+        raise ReportError("%s: exit status %s" % (name, status.group(1)))
     seconds = 0.0
     for part in wall.group(1).split(":"):
         seconds = seconds * 60 + float(part)
     return seconds, int(memory.group(1)) / 1024.0 / 1024.0
+
+
+def parse_repair(work):
+    """Buffers and resized cells from the fan-out repair before timing."""
+    text = read(work / "sta_repair.log")
+    if re.search(r"^\[ERROR|^Error", text, re.M):
+        raise ReportError("error in sta_repair.log")
+    final = re.search(r"^\s+final \|\s+\S+ \|\s+(\d+) \|\s+(\d+) \|\s+(\d+) \|\s+(\d+)$", text, re.M)
+    if not final:
+        raise ReportError("no repair_design summary in sta_repair.log")
+    if final.group(4) != "0":
+        raise ReportError("repair_design left %s nets unrepaired" % final.group(4))
+    return int(final.group(2))
 
 
 def parse_timing(work):
@@ -134,6 +147,8 @@ def worst_of(worst, corner, check):
 def summary(work, unit):
     modules, totals, area = parse_stat(work, unit)
     seconds, memory = parse_time(work)
+    sta_seconds, sta_memory = parse_time(work, "time_sta.txt")
+    buffers = parse_repair(work)
     worst, paths = parse_timing(work)
     macros = sum(n for name, n in totals.items() if name.startswith("RM_IHPSG13_"))
     flops = sum(n for name, n in totals.items() if FLOP.match(name))
@@ -145,6 +160,9 @@ def summary(work, unit):
         "area": area,
         "seconds": seconds,
         "memory": memory,
+        "sta_seconds": sta_seconds,
+        "sta_memory": sta_memory,
+        "buffers": buffers,
         "worst": worst,
         "paths": paths,
     }
@@ -156,9 +174,11 @@ def fmt(slack):
 
 def detail(work, unit):
     run = summary(work, unit)
-    print("unit %s: %d cells (%d macros), %d flops, %.0f um^2, %.0f s, %.2f GB peak"
+    print("unit %s: %d cells (%d macros), %d flops, %.0f um^2, synthesis %.0f s and %.2f GB peak"
           % (unit, run["cells"], run["macros"], run["flops"], run["area"],
              run["seconds"], run["memory"]))
+    print("timing step: %d buffers from the fan-out repair, %.0f s and %.2f GB peak"
+          % (run["buffers"], run["sta_seconds"], run["sta_memory"]))
     print()
     print("%-72s %8s %7s %12s" % ("module (local, without submodules)", "cells", "flops", "area um^2"))
     for name, (cells, mod_area) in sorted(run["modules"].items()):
@@ -190,14 +210,15 @@ def table(build):
         rows.append((unit, run))
     if not rows:
         raise ReportError("no synthesis runs in " + str(build))
-    print("| Unit | Cells | Flops | Area (um^2) | Slow setup | Slow hold | Fast setup | Fast hold | Wall time | Peak memory |")
-    print("|---|---|---|---|---|---|---|---|---|---|")
+    print("| Unit | Cells | Flops | Area (um^2) | Buffers | Slow setup | Slow hold | Fast setup | Fast hold "
+          "| Synthesis | Peak memory | Timing step | Peak memory |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|")
     for unit, run in rows:
-        print("| %s | %d | %d | %.0f | %s | %s | %s | %s | %.0f s | %.2f GB |" % (
-            unit, run["cells"], run["flops"], run["area"],
+        print("| %s | %d | %d | %.0f | %d | %s | %s | %s | %s | %.0f s | %.2f GB | %.0f s | %.2f GB |" % (
+            unit, run["cells"], run["flops"], run["area"], run["buffers"],
             fmt(worst_of(run["worst"], "slow", "setup")), fmt(worst_of(run["worst"], "slow", "hold")),
             fmt(worst_of(run["worst"], "fast", "setup")), fmt(worst_of(run["worst"], "fast", "hold")),
-            run["seconds"], run["memory"]))
+            run["seconds"], run["memory"], run["sta_seconds"], run["sta_memory"]))
 
 
 def main():
