@@ -175,6 +175,71 @@ Unit testbenches
        zlib, histogram bins) and checker runs on hand-written logs with
        planted faults.
 
+Bound checkers
+~~~~~~~~~~~~~~
+
+The checkers in ``dv/checkers`` are modules of concurrent assertions and
+cover points, one or two for each unit in the table below. The file of a
+checker also holds its ``bind`` statement, so a testbench binds the checker into every instance of the unit
+by listing the file, and ``make coverage`` finds the cover points by the
+same ``bind``. The system bench lists all ten files in
+``dv/tb/nd_tb_checkers.f``, so in ``tb_top`` every checker runs in every
+instance of its unit, sixteen times for the units of the port slice. A
+failing assertion stops the simulation before the test prints its result,
+so the run fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 24 20
+
+   * - Checker
+     - Bound into
+     - Unit testbenches
+     - Instances in ``tb_top``
+   * - ``nd_shell_checker``, ``nd_shell_formal_props``
+     - ``nd_shell``
+     - shell
+     - 16 each
+   * - ``nd_port_monitor_checker``
+     - ``nd_port_monitor``
+     - monitor, monitor_small
+     - 16
+   * - ``nd_event_unit_checker``
+     - ``nd_event_unit``
+     - event_unit
+     - 16
+   * - ``nd_trace_encoder_checker``
+     - ``nd_trace_encoder``
+     - encoder
+     - 16
+   * - ``nd_trace_funnel_checker``
+     - ``nd_trace_funnel``
+     - funnel
+     - 1
+   * - ``nd_trace_sink_checker``
+     - ``nd_trace_sink``
+     - sink
+     - 1
+   * - ``nd_stop_network_checker``
+     - ``nd_stop_network``
+     - stop_network
+     - 1
+   * - ``nd_regs_checker``
+     - ``nd_config_regs``
+     - regs, tap
+     - 1
+   * - ``nd_tap_checker``
+     - ``nd_tap``
+     - tap
+     - 1
+
+The few environment rules in the checkers hold at the top level as well.
+The shell checker's ``assume`` properties (a neighbour keeps a raised VALID
+until its handshake) are checked like assertions in simulation, so in
+``tb_top`` they check the initiator, NoC and target models. The register
+checker's APB master rules check the bench's APB master in the same way.
+The OpenOCD bench binds no checker.
+
 System bench and logs
 ---------------------
 
@@ -626,8 +691,8 @@ The goals and invariants also run as concurrent assertions in
 of 16 sources and 16-word FIFOs. There the unreported drops are bounded by
 19, and by 16 while ``sec_dbg_en`` was high in the previous cycle, because
 a flush can add up to 18 drops but never in two cycles in a row. The
-system bench does not bind the funnel checker, but all 20 top-level tests
-also passed with it added to ``dv/tb/tb_top.f``.
+system bench binds the same checker, so the goals and invariants are also
+checked in every top-level test.
 
 The ``cover`` task reaches a wait of two grants, a wait that meets the bound
 of three, a flush with records queued, a drop for a full FIFO and idle after
@@ -1041,11 +1106,16 @@ with its reason.
        system bench built in 763 s, ``make mutants`` 437 s, ``make formal``
        414 s alongside the others). From the job counts of that run we
        expect 85 to 95 minutes on two cores, within the 120-minute limit but
-       not by much. That figure is an estimate and was not measured.
-   * - The system bench binds no unit checkers
-     - The bound checkers in ``dv/checkers`` run in the unit testbenches.
-       The funnel checker also passed the first 20 top-level tests in a
-       trial build, but ``tb_top`` does not bind any checker yet.
+       not by much. That figure is an estimate and was not measured. With
+       the checkers bound, the system bench was built only on two cores of
+       a loaded machine, where the build took 1,434 s and the 42 runs
+       2,647 s.
+   * - Some checker cover points are reached only in the unit testbenches
+     - Every checker also runs in ``tb_top`` (see "Bound checkers"), and all
+       42 top-level runs pass with them. Those runs alone hit 23 of the 38
+       cover points. The others, such as a TAP scan that sees busy or an
+       error response on the sink's memory port, need stimulus that only
+       the unit benches apply. The OpenOCD bench binds no checker.
    * - Two mutant rows added after two lines were removed
      - M08 and M29 lost their lines to the review fixes and the smaller
        monitor. The second draw added M31 and M32, and both are killed by the

@@ -10,4 +10,5 @@ dv/tb/nd_tb_system.sv
 dv/tb/nd_apb_master.sv
 dv/tb/nd_jtag_driver.sv
 dv/tb/nd_tb_share_probe.sv
+-f dv/tb/nd_tb_checkers.f
 dv/tb/tb_top.sv
