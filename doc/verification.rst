@@ -993,6 +993,11 @@ branches of ``rtl/*.v``             863          878    98.3 %
 cover points in bound checkers      38           38
 ==================================  ===========  =====  =======
 
+After the checkers were bound in the system bench, every test of
+``make test`` was run again on two cores, and ``make coverage`` over those
+286 passing runs passed with the same line and branch figures and all 38
+cover points hit.
+
 Every file is at 90 % or more of its lines and branches, and the lowest is
 ``nd_tap.v`` with 90.5 % of its branches. The system bench alone reaches
 96.1 % of the lines and 90.8 % of the branches. The points below were not
