@@ -261,27 +261,8 @@
     wait_cycles(2000);
 
     for (int r = 0; r < rounds; r++) begin
-      int unsigned waited;
       log_cmd($sformatf("MARK round_%0d", r));
-      stop_port = round_port[r];
-      stop_lo = round_lo[r];
-      stop_hi = round_lo[r] + 32'h3FF;
-      stop_match_cycle = 0;
-      stop_cycle = 0;
-      stop_first_withhold = 0;
-      stop_ports_at_t = 0;
-      stop_armed = 1'b1;
-      hot_lo = stop_lo;
-      hot_hi = stop_hi;
-      hot_mask = round_mask[r];
-      hot_pct = 10;
-      hot_on = 1'b1;
-      waited = 0;
-      while (stop_cycle == 0 && waited < 40000) begin
-        wait_cycles(1);
-        waited++;
-      end
-      hot_on = 1'b0;
+      stop_on_hot_range(round_port[r], round_lo[r], round_mask[r]);
       if (stop_cycle == 0) begin
         fail($sformatf("round %0d: no command reached the hot range of port %0d", r, stop_port));
         break;
@@ -297,11 +278,7 @@
       if (stop_ports_at_t > 0) rounds_seen_at_t++;
       $display("round %0d: match on port %0d at cycle %0d, first withheld handshake at %0d, %0d ports withholding then",
                r, stop_port, stop_match_cycle, stop_first_withhold, stop_ports_at_t);
-      stop_armed = 1'b0;
-      run_state = RUN_ANY;
-      reg_write(ND_REG_RC_CMD, 32'h2);
-      wait_cycles(20);
-      run_state = RUN_FREE;
+      continue_fabric(20);
       wait_cycles(500 + $urandom_range(500));
     end
     $display("stop latency: %0d triggers, first withheld handshake %0d to %0d cycles after the match, %0d triggers with ports withholding in cycle %0d",
@@ -371,6 +348,12 @@
   // ------------------------------------------------------------------
   // e2e_trace: one traced filter on one port, buffer mode, read back through APB and the TAP
 
+  typedef struct {
+    logic [63:0] w[4];
+    int unsigned n;
+    int unsigned index;
+  } rec_t;
+
   int unsigned e2e_port = 0;
   logic [31:0] e2e_lo;
   logic [31:0] e2e_hi;
@@ -395,9 +378,9 @@
     logic [31:0] words;
     logic [31:0] loss;
     logic [63:0] buf_words[$];
+    rec_t recs[$];
     int unsigned records;
     int unsigned losses_in_stream;
-    int unsigned idx;
     int tap_count;
     logic [15:0] tap_addrs[$];
     logic [31:0] tap_values[$];
@@ -437,49 +420,16 @@
     wait_cycles(3000);
     e2e_count_on = 1'b0;
     log_cmd("MARK drained");
-    reg_write(ND_REG_SNK_CTRL, 32'h0);
-    for (int k = 0; k < 100; k++) begin
-      reg_read(ND_REG_SNK_STATUS, status);
-      if (status[7]) break;
-      wait_cycles(10);
-    end
-    if (!status[7]) fail("sink never became idle after disable");
+    sink_disable(status);
     reg_read(ND_REG_SNK_WRPTR, wrptr);
     reg_read(ND_REG_SNK_WORDS, words);
     reg_read(ND_REG_FN_LOSS + 16'(e2e_port * 4), loss);
     if (status[4]) fail($sformatf("buffer wrapped (%0d words), the test needs less traffic", words));
 
-    // APB read-out from index 0
-    reg_write(ND_REG_SNK_BUF_ADDR, 32'h0);
-    for (int k = 0; k < int'(wrptr); k++) begin
-      logic [31:0] lo_half;
-      logic [31:0] hi_half;
-      reg_read(ND_REG_SNK_BUF_DATA_LO, lo_half);
-      reg_read(ND_REG_SNK_BUF_DATA_HI, hi_half);
-      buf_words.push_back({hi_half, lo_half});
-      $fdisplay(fd_trace, "APB %03h %016h", k, {hi_half, lo_half});
-    end
-
-    // decode the framing and count this port's records
-    records = 0;
-    losses_in_stream = 0;
-    idx = 0;
-    while (idx < buf_words.size()) begin
-      logic [63:0] h;
-      h = buf_words[idx];
-      if (h == 64'h0) begin
-        idx++;
-        continue;
-      end
-      if (h[7:4] != 4'(e2e_port)) fail($sformatf("record at %0d from port %0d, only port %0d traces", idx, h[7:4], e2e_port));
-      case (h[3:0])
-        ND_REC_COMPACT, ND_REC_FULL: records++;
-        ND_REC_LOSS: losses_in_stream += h[63:35];
-        default: fail($sformatf("word %0d: record type %0d", idx, h[3:0]));
-      endcase
-      if ((idx % 64) + h[9:8] + 1 > 64) fail($sformatf("record at %0d crosses a block boundary", idx));
-      idx += h[9:8] + 1;
-    end
+    // APB read-out from index 0, then this port's records
+    sink_read_buffer(wrptr, buf_words);
+    parse_records(buf_words, e2e_port, recs, losses_in_stream);
+    records = recs.size();
 
     // the first block once more through the TAP window
     tap_count = (int'(wrptr) < 32) ? int'(wrptr) : 32;
@@ -553,11 +503,7 @@
     end
   endtask
 
-  // sink off, wait idle, read the buffer from index 0 up to the write pointer through APB
-  task automatic sink_dump(output logic [63:0] words[$]);
-    logic [31:0] status;
-    logic [31:0] wrptr;
-    words.delete();
+  task automatic sink_disable(output logic [31:0] status);
     reg_write(ND_REG_SNK_CTRL, 32'h0);
     for (int k = 0; k < 100; k++) begin
       reg_read(ND_REG_SNK_STATUS, status);
@@ -565,8 +511,11 @@
       wait_cycles(10);
     end
     if (!status[7]) fail("sink never became idle after disable");
-    if (status[4]) fail("trace buffer wrapped, the test needs less traffic");
-    reg_read(ND_REG_SNK_WRPTR, wrptr);
+  endtask
+
+  // buffer words from index 0 up to the write pointer through APB
+  task automatic sink_read_buffer(input logic [31:0] wrptr, output logic [63:0] words[$]);
+    words.delete();
     reg_write(ND_REG_SNK_BUF_ADDR, 32'h0);
     for (int k = 0; k < int'(wrptr); k++) begin
       logic [31:0] lo_half;
@@ -578,11 +527,63 @@
     end
   endtask
 
-  typedef struct {
-    logic [63:0] w[4];
-    int unsigned n;
-    int unsigned index;
-  } rec_t;
+  task automatic sink_dump(output logic [63:0] words[$]);
+    logic [31:0] status;
+    logic [31:0] wrptr;
+    sink_disable(status);
+    if (status[4]) fail("trace buffer wrapped, the test needs less traffic");
+    reg_read(ND_REG_SNK_WRPTR, wrptr);
+    sink_read_buffer(wrptr, words);
+  endtask
+
+  // Arm the stop check on a range of one port and steer commands into it until the stop, for at
+  // most 40,000 cycles. The caller finds stop_cycle still zero when nothing matched.
+  task automatic stop_on_hot_range(input int port, input logic [31:0] lo, input bit [7:0] initiators);
+    stop_port = port;
+    stop_lo = lo;
+    stop_hi = lo + 32'h3FF;
+    stop_match_cycle = 0;
+    stop_cycle = 0;
+    stop_first_withhold = 0;
+    stop_ports_at_t = 0;
+    stop_armed = 1'b1;
+    hot_lo = stop_lo;
+    hot_hi = stop_hi;
+    hot_mask = initiators;
+    hot_pct = 10;
+    hot_on = 1'b1;
+    for (int w = 0; w < 40000 && stop_cycle == 0; w++) wait_cycles(1);
+    hot_on = 1'b0;
+  endtask
+
+  // continue by RC_CMD; the checks accept any handshake until the shells have let go
+  task automatic continue_fabric(input int release_cycles);
+    stop_armed = 1'b0;
+    run_state = RUN_ANY;
+    reg_write(ND_REG_RC_CMD, 32'h2);
+    wait_cycles(release_cycles);
+    run_state = RUN_FREE;
+  endtask
+
+  task automatic fn_reset_pulse(input int cycles, output int unsigned release_cycle);
+    set_fn_rst(1'b0);
+    wait_cycles(cycles);
+    set_fn_rst(1'b1);
+    release_cycle = now();
+  endtask
+
+  // RC_STOPPED read set up in the cycle after a functional reset, due six cycles after the release
+  task automatic stopped_after_fn_reset(input int unsigned release_cycle, input logic [31:0] want,
+                                        input string state, output int unsigned done);
+    logic [31:0] value;
+    @(posedge clk);
+    timed_read(ND_REG_RC_STOPPED, value, done);
+    if (value != want)
+      fail($sformatf("RC_STOPPED %08h after a functional reset while %s, expected %08h", value, state, want));
+    if (done != release_cycle + 6)
+      fail($sformatf("register read set up in the cycle after the functional reset completed in cycle %0d, expected %0d",
+                     done, release_cycle + 6));
+  endtask
 
   // split the buffer into records of one port; loss records add to losses
   task automatic parse_records(input logic [63:0] words[$], input int port, output rec_t recs[$],
@@ -696,36 +697,14 @@
     // functional reset under traffic with the stop filter armed
     log_cmd("MARK fn_reset_running");
     fn_rst_cycles = 10 + $urandom_range(30);
-    set_fn_rst(1'b0);
-    wait_cycles(fn_rst_cycles);
-    set_fn_rst(1'b1);
-    rel = now();
-    @(posedge clk);
-    timed_read(ND_REG_RC_STOPPED, value, done);
-    if (value != 32'h0) fail($sformatf("RC_STOPPED %08h after a functional reset while running", value));
-    if (done != rel + 6)
-      fail($sformatf("register read set up in the cycle after the functional reset completed in cycle %0d, expected %0d",
-                     done, rel + 6));
+    fn_reset_pulse(fn_rst_cycles, rel);
+    stopped_after_fn_reset(rel, 32'h0, "running", done);
     $display("resets: functional reset of %0d cycles released at %0d, APB read completed at %0d", fn_rst_cycles, rel,
              done);
 
     // the first command in range after the reset stops the fabric
     log_cmd("MARK fn_reset_breakpoint");
-    stop_port = port;
-    stop_lo = hot_lo_r;
-    stop_hi = hot_lo_r + 32'h3FF;
-    stop_match_cycle = 0;
-    stop_cycle = 0;
-    stop_first_withhold = 0;
-    stop_ports_at_t = 0;
-    stop_armed = 1'b1;
-    hot_lo = stop_lo;
-    hot_hi = stop_hi;
-    hot_mask = 8'(1 << port);
-    hot_pct = 10;
-    hot_on = 1'b1;
-    for (int w = 0; w < 40000 && stop_cycle == 0; w++) wait_cycles(1);
-    hot_on = 1'b0;
+    stop_on_hot_range(port, hot_lo_r, 8'(1 << port));
     if (stop_cycle == 0) begin
       fail($sformatf("no command reached the hot range of port %0d", port));
       return;
@@ -741,11 +720,7 @@
     if (value != 32'hFFFF) fail($sformatf("RC_STOPPED %08h after the breakpoint", value));
     $display("resets: first matching command after the functional reset at cycle %0d, stop at %0d (time %0d)",
              stop_match_cycle, stop_cycle, time_of(stop_cycle));
-    stop_armed = 1'b0;
-    run_state = RUN_ANY;
-    reg_write(ND_REG_RC_CMD, 32'h2);
-    wait_cycles(20);
-    run_state = RUN_FREE;
+    continue_fabric(20);
     wait_cycles(1000);
 
     // functional reset while stopped: still stopped afterwards, new commands withheld
@@ -755,25 +730,14 @@
     wait_cycles(2);
     run_state = RUN_STOPPED;
     wait_cycles(200);
-    set_fn_rst(1'b0);
-    wait_cycles(fn_rst_cycles);
-    set_fn_rst(1'b1);
-    rel = now();
+    fn_reset_pulse(fn_rst_cycles, rel);
     blocked_before = stop_blocked_checks;
-    @(posedge clk);
-    timed_read(ND_REG_RC_STOPPED, value, done);
-    if (value != 32'hFFFF) fail($sformatf("RC_STOPPED %08h after a functional reset while stopped, expected 0000ffff", value));
-    if (done != rel + 6)
-      fail($sformatf("register read set up in the cycle after the functional reset completed in cycle %0d, expected %0d",
-                     done, rel + 6));
+    stopped_after_fn_reset(rel, 32'hFFFF, "stopped", done);
     wait_cycles(300);
     if (stop_blocked_checks == blocked_before) fail("no command was raised and withheld after the functional reset");
     $display("resets: stopped through a functional reset, %0d withheld VALID cycles checked afterwards",
              stop_blocked_checks - blocked_before);
-    run_state = RUN_ANY;
-    reg_write(ND_REG_RC_CMD, 32'h2);
-    wait_cycles(20);
-    run_state = RUN_FREE;
+    continue_fabric(20);
     wait_cycles(1000);
 
     // debug reset under traffic, with a read already waiting in its access phase at the release
@@ -1064,10 +1028,7 @@
       reg_read(ND_REG_RC_STOPPED, value);
       if (value != 32'hFFFF) fail($sformatf("round %0d: RC_STOPPED %08h", r, value));
       $display("burst_stop_early_w: round %0d, data ahead on ports %04h when the stop took effect", r, ahead);
-      run_state = RUN_ANY;
-      reg_write(ND_REG_RC_CMD, 32'h2);
-      wait_cycles(10);
-      run_state = RUN_FREE;
+      continue_fabric(10);
       wait_cycles(300 + $urandom_range(500));
     end
     traffic_drain(6000);

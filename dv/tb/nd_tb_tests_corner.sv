@@ -46,6 +46,15 @@
     for (int p = 0; p < P; p++) shell_wait_prev[p] = '0;
   endtask
 
+  // bring-up with the shell log and fresh counts, debug on
+  task automatic corner_start();
+    start_up(1'b0);
+    shell_log_open();
+    corner_counts_clear();
+    run_state = RUN_FREE;
+    reg_write(ND_REG_DBG_CTRL, 32'h1);
+  endtask
+
   function automatic longint unsigned corner_commands(int p);
     return corner_aw[p] + corner_ar[p];
   endfunction
@@ -164,11 +173,7 @@
     tgt_cfg[t].max_reads = 512;
     tgt_max_writes = 512;
     tgt_hold[t] = 1'b1;
-    start_up(1'b0);
-    shell_log_open();
-    corner_counts_clear();
-    run_state = RUN_FREE;
-    reg_write(ND_REG_DBG_CTRL, 32'h1);
+    corner_start();
     reg_write(port_reg(port, ND_REG_PORT_RC), 32'(ND_GRAN_TXN));
 
     // fill
@@ -265,12 +270,8 @@
     tgt_cfg[t].max_reads = 16;
     tgt_cfg[t].latency = 40;
     tgt_cfg[t].rvalid_pct = 90;
-    start_up(1'b0);
-    shell_log_open();
-    corner_counts_clear();
+    corner_start();
     corner_watch_port = port;
-    run_state = RUN_FREE;
-    reg_write(ND_REG_DBG_CTRL, 32'h1);
     reg_write(port_reg(port, ND_REG_PORT_RC), 32'(ND_GRAN_BEAT));
     traffic_enable(1'b1);
     wait_cycles(2000);
@@ -417,21 +418,7 @@
 
     // stop from the hot range, checked per cycle as in stop_latency
     log_cmd("MARK stop");
-    stop_port = stop_at;
-    stop_lo = lo;
-    stop_hi = lo + 32'h3FF;
-    stop_match_cycle = 0;
-    stop_cycle = 0;
-    stop_first_withhold = 0;
-    stop_ports_at_t = 0;
-    stop_armed = 1'b1;
-    hot_lo = stop_lo;
-    hot_hi = stop_hi;
-    hot_mask = 8'(1 << stop_at);
-    hot_pct = 10;
-    hot_on = 1'b1;
-    for (int w = 0; w < 40000 && stop_cycle == 0; w++) wait_cycles(1);
-    hot_on = 1'b0;
+    stop_on_hot_range(stop_at, lo, 8'(1 << stop_at));
     if (stop_cycle == 0) begin
       fail($sformatf("no command reached the hot range of port %0d", stop_at));
       return;
@@ -456,11 +443,7 @@
     log_cmd("MARK release");
     ddr_stall = 1'b0;
     wait_cycles(200);
-    stop_armed = 1'b0;
-    run_state = RUN_ANY;
-    reg_write(ND_REG_RC_CMD, 32'h2);
-    wait_cycles(20);
-    run_state = RUN_FREE;
+    continue_fabric(20);
     wait_cycles(3000);
     traffic_drain(6000);
     wait_cycles(2000);
@@ -538,11 +521,7 @@
     max_cycles = 300000;
     traffic_default();
     for (int i = 0; i < NUM_INIT; i++) init_cfg[i].gen_pct = 30;
-    start_up(1'b0);
-    shell_log_open();
-    corner_counts_clear();
-    run_state = RUN_FREE;
-    reg_write(ND_REG_DBG_CTRL, 32'h1);
+    corner_start();
     for (int p = 0; p < P; p++) reg_write(port_reg(p, ND_REG_PORT_RC), 32'(ND_GRAN_TXN));
     traffic_enable(1'b1);
     wait_cycles(2000);
@@ -584,10 +563,7 @@
                r, corner_stop_cycle, corner_stop_in_flight, corner_ports_at_stop, settled[15:0], quiet[15:0]);
 
       log_cmd($sformatf("MARK continue_%0d", r));
-      run_state = RUN_ANY;
-      reg_write(ND_REG_RC_CMD, 32'h2);
-      wait_cycles(10);
-      run_state = RUN_FREE;
+      continue_fabric(10);
       wait_cycles(1000 + $urandom_range(1000));
     end
     traffic_drain(6000);
