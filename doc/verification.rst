@@ -94,11 +94,16 @@ Unit testbenches
        secure lock of the buffer.
    * - regs
      - ``apb_basic``, ``arb``, ``commit``, ``secure``, ``dbg_reset``,
-       ``random``
-     - APB4 protocol with wait states, PSLVERR, PSTRB, secure and
-       non-secure writes of ``SEC_EN``, shadow registers and commit at the
-       idle boundary, APB and TAP requests in one cycle, a debug reset with
-       an access in the first cycle after it.
+       ``random``, ``port_map``, ``commit_all``
+     - The register block with all 16 port blocks. APB4 protocol with wait
+       states, PSLVERR, PSTRB, secure and non-secure writes of ``SEC_EN``,
+       shadow registers and commit at the idle boundary, APB and TAP
+       requests in one cycle, a debug reset with an access in the first
+       cycle after it. ``port_map`` writes and reads every word of every
+       port block and checks that the event-unit halves (no target in this
+       bench), 0x0500 to 0x0FFF and every block from 0x3000 up give an
+       error. ``commit_all`` commits many ports at once and lets each copy
+       when its own idle inputs rise, in random order.
    * - tap
      - ``idcode``, ``bypass``, ``window``, ``busy``, ``dbg_reset``,
        ``trst_phantom``, ``trst_in_flight``
@@ -1113,9 +1118,6 @@ with its reason.
      - ``make gates`` runs the sink tests on it with the behavioural model
        in ``dv/gates``, which follows the datasheet's operation table. The
        macro's BIST mode and its clock-to-output time are not simulated.
-   * - Port index decode tested on two ports
-     - ``tb_regs`` exercises the register regions of ports 0 and 1. The
-       other fourteen are reached only through the top-level tests.
    * - Shared loop variables in RTL
      - Some modules use one module-level ``integer`` as the loop index of
        several ``always`` blocks. Simulation and the hierarchical flow are

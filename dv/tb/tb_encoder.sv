@@ -571,6 +571,20 @@ module tb_encoder;
     if (started && fn_reset_left > 0 && fn_rst_n) fn_rst_n = 1'b0;
   end
 
+  // a slow, undisturbed stream that the encoder must carry without a loss
+  task automatic lossless_setup();
+    p_cpl = 12;
+    p_flush = 0;
+    p_untracked = 0;
+    p_fnrst_lost = 0;
+    p_sync = 0;
+    p_dbg_off = 0;
+    p_sec_flip = 0;
+    p_jump = 0;
+    pop_words = 4;
+    lossless = 1;
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -595,33 +609,13 @@ module tb_encoder;
     lossless = 0;
     case (test_name)
       "random": ;
-      "basic": begin
-        p_cpl = 12;
-        p_flush = 0;
-        p_untracked = 0;
-        p_fnrst_lost = 0;
-        p_sync = 0;
-        p_dbg_off = 0;
-        p_sec_flip = 0;
-        p_jump = 0;
-        pop_words = 4;
-        lossless = 1;
-      end
+      "basic": lossless_setup();
       "period": begin
-        p_cpl = 12;
+        lossless_setup();
         p_secure = 0;
-        p_flush = 0;
-        p_untracked = 0;
-        p_fnrst_lost = 0;
-        p_sync = 0;
-        p_dbg_off = 0;
-        p_sec_flip = 0;
-        p_jump = 0;
         p_data_flip = 0;
         done_jitter = 0;
         run_cycles = 100000;
-        pop_words = 4;
-        lossless = 1;
       end
       "saturate": begin
         p_cpl = 60;

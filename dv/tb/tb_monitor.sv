@@ -912,6 +912,28 @@ module tb_monitor #(
     end
   endtask
 
+  // Each helper turns its filter on and adds one condition, so a filter given both keeps both.
+  task automatic data_filter(int f, bit [63:0] value, bit [63:0] mask);
+    f_en[f] = 1;
+    f_data_en[f] = 1;
+    f_dval[f] = value;
+    f_dmask[f] = mask;
+  endtask
+
+  task automatic addr_filter(int f, bit [31:0] lo, bit [31:0] hi);
+    f_en[f] = 1;
+    f_addr_en[f] = 1;
+    f_lo[f] = lo;
+    f_hi[f] = hi;
+  endtask
+
+  task automatic handshake_rates(int cmd, int w, int r, int b);
+    p_cmd = cmd;
+    p_w = w;
+    p_r = r;
+    p_b = b;
+  endtask
+
   task automatic expect_true(bit cond, string msg);
     if (!cond) fail(msg);
   endtask
@@ -932,22 +954,12 @@ module tb_monitor #(
     Txn tw, tr;
     clear_filters();
     // data filter on a constant pattern
-    f_en[0] = 1;
-    f_data_en[0] = 1;
-    f_dval[0] = 64'hA5A5_0000_0000_5A5A;
-    f_dmask[0] = 64'hFFFF_0000_0000_FFFF;
+    data_filter(0, 64'hA5A5_0000_0000_5A5A, 64'hFFFF_0000_0000_FFFF);
     // address filter with data, middle beats only
-    f_en[1] = 1;
-    f_data_en[1] = 1;
-    f_addr_en[1] = 1;
-    f_lo[1] = 32'h1000_0108;
-    f_hi[1] = 32'h1000_0110;
-    f_dmask[1] = 0;
+    data_filter(1, 0, 0);
+    addr_filter(1, 32'h1000_0108, 32'h1000_0110);
     pack_filters();
-    p_cmd = 100;
-    p_w = 100;
-    p_r = 100;
-    p_b = 100;
+    handshake_rates(100, 100, 100, 100);
     out_limit = 8;
     for (int k = 0; k < 6; k++) begin
       tw = make(1, 6'(k), 32'h1000_0100, 7, 3, ND_BURST_INCR, 0, 0);
@@ -967,16 +979,10 @@ module tb_monitor #(
   task automatic test_single_read();
     Txn t;
     clear_filters();
-    f_en[0] = 1;
-    f_data_en[0] = 1;
-    f_dval[0] = 64'h0000_0000_CAFE_F00D;
-    f_dmask[0] = 64'h0000_0000_FFFF_FFFF;
+    data_filter(0, 64'h0000_0000_CAFE_F00D, 64'h0000_0000_FFFF_FFFF);
     f_trace[0] = 1;
     pack_filters();
-    p_cmd = 100;
-    p_r   = 100;
-    p_b   = 100;
-    p_w   = 100;
+    handshake_rates(100, 100, 100, 100);
     for (int k = 0; k < 20; k++) begin
       t = make(0, 6'(k % 3), 32'h1000_0200 + 8 * k, 0, 3, ND_BURST_INCR, 0, 0);
       t.data[0] = (k % 2 == 0) ? 64'h1111_2222_CAFE_F00D : 64'h1111_2222_0BAD_F00D;
@@ -990,19 +996,10 @@ module tb_monitor #(
   task automatic test_reuse();
     Txn t;
     clear_filters();
-    f_en[0] = 1;
-    f_data_en[0] = 1;
-    f_dmask[0] = 64'h1;
-    f_dval[0] = 64'h1;
-    f_en[1] = 1;
-    f_addr_en[1] = 1;
-    f_lo[1] = 32'h1000_0000;
-    f_hi[1] = 32'h1000_0FFF;
+    data_filter(0, 64'h1, 64'h1);
+    addr_filter(1, 32'h1000_0000, 32'h1000_0FFF);
     pack_filters();
-    p_cmd = 100;
-    p_r = 100;
-    p_b = 100;
-    p_w = 100;
+    handshake_rates(100, 100, 100, 100);
     out_limit = 1;
     for (int k = 0; k < 40; k++) begin
       t = make(k % 2, 6'(k % 4), 32'h1000_0000 + 16 * k, k % 3, 3, ND_BURST_INCR, 0, 0);
@@ -1014,10 +1011,7 @@ module tb_monitor #(
   endtask
 
   task automatic test_full32();
-    p_cmd = 100;
-    p_r = 80;
-    p_b = 80;
-    p_w = 100;
+    handshake_rates(100, 100, 80, 80);
     out_limit = 32;
     resp_delay_max = 2;
     max_len = 2;
@@ -1052,10 +1046,7 @@ module tb_monitor #(
     f_id_val[0] = 6'd5;
     f_id_mask[0] = 6'h3F;
     pack_filters();
-    p_cmd = 100;
-    p_r = 100;
-    p_b = 100;
-    p_w = 100;
+    handshake_rates(100, 100, 100, 100);
     out_limit = 100;
     // reads: A tracked, 37 fillers fill the table, B untracked, one filler
     // frees an entry, C tracked; A, B and C answer in order
@@ -1107,32 +1098,16 @@ module tb_monitor #(
     Txn t, r;
     clear_filters();
     // data filter hitting beat 200 only, inside the address range
-    f_en[0] = 1;
-    f_data_en[0] = 1;
-    f_addr_en[0] = 1;
-    f_lo[0] = 32'h1000_0000 + 8 * 190;
-    f_hi[0] = 32'h1000_0000 + 8 * 210;
-    f_dval[0] = 64'hDEAD_BEEF_0000_0000;
-    f_dmask[0] = 64'hFFFF_FFFF_0000_0000;
+    data_filter(0, 64'hDEAD_BEEF_0000_0000, 64'hFFFF_FFFF_0000_0000);
+    addr_filter(0, 32'h1000_0000 + 8 * 190, 32'h1000_0000 + 8 * 210);
     f_trace[0] = 1;
     // same data, address range that excludes beat 200
-    f_en[1] = 1;
-    f_data_en[1] = 1;
-    f_addr_en[1] = 1;
-    f_lo[1] = 32'h1000_0000;
-    f_hi[1] = 32'h1000_0000 + 8 * 199;
-    f_dval[1] = f_dval[0];
-    f_dmask[1] = f_dmask[0];
+    data_filter(1, f_dval[0], f_dmask[0]);
+    addr_filter(1, 32'h1000_0000, 32'h1000_0000 + 8 * 199);
     // address only
-    f_en[2] = 1;
-    f_addr_en[2] = 1;
-    f_lo[2] = 32'h1000_07F8;
-    f_hi[2] = 32'h1000_07F8;
+    addr_filter(2, 32'h1000_07F8, 32'h1000_07F8);
     pack_filters();
-    p_cmd = 100;
-    p_w = 100;
-    p_b = 100;
-    p_r = 100;
+    handshake_rates(100, 100, 100, 100);
     lead_beats = 256;
     lead_bursts = 1;
     t = make(1, 6'd1, 32'h1000_0000, 255, 3, ND_BURST_INCR, 300, 0);
@@ -1270,18 +1245,12 @@ module tb_monitor #(
 
     clear_filters();
     // traced, address range that only TRACED_BASE traffic hits
-    f_en[0] = 1;
-    f_addr_en[0] = 1;
-    f_lo[0] = TRACED_BASE;
-    f_hi[0] = TRACED_BASE + 32'hFFFF;
+    addr_filter(0, TRACED_BASE, TRACED_BASE + 32'hFFFF);
     f_trace[0] = 1;
     // untraced, every transaction
     f_en[1] = 1;
     // untraced, the plain traffic
-    f_en[2] = 1;
-    f_addr_en[2] = 1;
-    f_lo[2] = PLAIN_BASE;
-    f_hi[2] = PLAIN_BASE + 32'hFFFF;
+    addr_filter(2, PLAIN_BASE, PLAIN_BASE + 32'hFFFF);
     // traced, one ID only
     f_en[3] = 1;
     f_id_en[3] = 1;
@@ -1289,10 +1258,7 @@ module tb_monitor #(
     f_id_mask[3] = 6'h3F;
     f_trace[3] = 1;
     pack_filters();
-    p_cmd = 100;
-    p_w = 100;
-    p_b = 100;
-    p_r = 100;
+    handshake_rates(100, 100, 100, 100);
     out_limit = 200;
 
     // reads and writes open that match untraced filters only

@@ -1,11 +1,11 @@
-// Bench for nd_config_regs with two nd_port_regs, an APB master and TAP-window requests
+// Bench for nd_config_regs with sixteen nd_port_regs, an APB master and TAP-window requests
 `timescale 1ns / 1ps
 
 module tb_regs;
 
   `include "nd_defs.vh"
 
-  localparam int NP = 2;
+  localparam int NP = 16;
   localparam int NT = NP + 3;
   localparam int NF = ND_NUM_FILTERS;
   localparam int FW = ND_FLT_W;
@@ -138,50 +138,25 @@ module tb_regs;
   end
 
   // Other targets: run control, funnel, sink regions
-  nd_tb_rb_stub #(
-      .REGION_FIRST(8'h01),
-      .REGION_LAST (8'h01)
-  ) u_stub_rc (
-      .clk      (clk),
-      .dbg_rst_n(dbg_rst_n),
-      .rb_valid (rb_valid),
-      .rb_write (rb_write),
-      .rb_addr  (rb_addr),
-      .rb_wdata (rb_wdata),
-      .rb_wstrb (rb_wstrb),
-      .rb_hit   (rb_hit_all[NP]),
-      .rb_rdata (rb_rdata_all[NP*32+:32])
-  );
+  localparam logic [2:0][7:0] STUB_FIRST = {8'h04, 8'h02, 8'h01};
+  localparam logic [2:0][7:0] STUB_LAST = {8'h04, 8'h03, 8'h01};
 
-  nd_tb_rb_stub #(
-      .REGION_FIRST(8'h02),
-      .REGION_LAST (8'h03)
-  ) u_stub_funnel (
-      .clk      (clk),
-      .dbg_rst_n(dbg_rst_n),
-      .rb_valid (rb_valid),
-      .rb_write (rb_write),
-      .rb_addr  (rb_addr),
-      .rb_wdata (rb_wdata),
-      .rb_wstrb (rb_wstrb),
-      .rb_hit   (rb_hit_all[NP+1]),
-      .rb_rdata (rb_rdata_all[(NP+1)*32+:32])
-  );
-
-  nd_tb_rb_stub #(
-      .REGION_FIRST(8'h04),
-      .REGION_LAST (8'h04)
-  ) u_stub_sink (
-      .clk      (clk),
-      .dbg_rst_n(dbg_rst_n),
-      .rb_valid (rb_valid),
-      .rb_write (rb_write),
-      .rb_addr  (rb_addr),
-      .rb_wdata (rb_wdata),
-      .rb_wstrb (rb_wstrb),
-      .rb_hit   (rb_hit_all[NP+2]),
-      .rb_rdata (rb_rdata_all[(NP+2)*32+:32])
-  );
+  for (genvar s = 0; s < 3; s++) begin : g_stub
+    nd_tb_rb_stub #(
+        .REGION_FIRST(STUB_FIRST[s]),
+        .REGION_LAST (STUB_LAST[s])
+    ) u_stub (
+        .clk      (clk),
+        .dbg_rst_n(dbg_rst_n),
+        .rb_valid (rb_valid),
+        .rb_write (rb_write),
+        .rb_addr  (rb_addr),
+        .rb_wdata (rb_wdata),
+        .rb_wstrb (rb_wstrb),
+        .rb_hit   (rb_hit_all[NP+s]),
+        .rb_rdata (rb_rdata_all[(NP+s)*32+:32])
+    );
+  end
 
   // ---------------------------------------------------------------------
   // Run bookkeeping
@@ -197,7 +172,7 @@ module tb_regs;
   // ---------------------------------------------------------------------
   // Reference model
   localparam logic [31:0] FLT_CTRL_MASK = 32'h3F3F_777F;
-  localparam logic [31:0] PARAMS_EXPECT = 32'h0030_4402;
+  localparam logic [31:0] PARAMS_EXPECT = {8'd0, 8'd48, 4'd4, 4'd4, 8'(NP)};
 
   typedef struct {
     bit        tap;
@@ -566,28 +541,48 @@ module tb_regs;
   endtask
 
   // ---------------------------------------------------------------------
-  // Address pool for random traffic
+  // Address pools for random traffic
   bit [15:0] pool[$];
+  bit [15:0] pool_other[$];
+
+  function automatic bit [15:0] port_base(int p);
+    return 16'h1000 + 16'(p) * 16'h200;
+  endfunction
+
+  function automatic bit [7:0] rand_filter_offset();
+    return 8'h40 + 8'($urandom_range(0, NF - 1)) * 8'h30 + 8'($urandom_range(0, 8)) * 4;
+  endfunction
 
   function automatic void build_pool();
-    for (int a = 0; a < 8'h20; a += 4) pool.push_back(a);
-    pool.push_back(16'h00FC);
-    pool.push_back(16'h0100);
-    pool.push_back(16'h0104);
-    pool.push_back(16'h0200);
-    pool.push_back(16'h03FC);
-    pool.push_back(16'h0400);
-    pool.push_back(16'h0500);
-    pool.push_back(16'h0800);
-    pool.push_back(16'h0FFC);
-    pool.push_back(16'h1100);
-    pool.push_back(16'h1300);
-    pool.push_back(16'h1400);
-    pool.push_back(16'hFFFC);
+    for (int a = 0; a < 8'h20; a += 4) pool_other.push_back(a);
+    pool_other.push_back(16'h00FC);
+    pool_other.push_back(16'h0100);
+    pool_other.push_back(16'h0104);
+    pool_other.push_back(16'h0200);
+    pool_other.push_back(16'h03FC);
+    pool_other.push_back(16'h0400);
+    pool_other.push_back(16'h0500);
+    pool_other.push_back(16'h0800);
+    pool_other.push_back(16'h0FFC);
+    pool_other.push_back(16'h1100);
+    pool_other.push_back(16'h1300);
+    pool_other.push_back(port_base(NP - 1) + 16'h100);
+    pool_other.push_back(port_base(NP));
+    pool_other.push_back(port_base(NP) + 16'h1FC);
+    pool_other.push_back(16'h8000);
+    pool_other.push_back(16'hFFFC);
+    pool = pool_other;
     for (int p = 0; p < NP; p++) begin
-      for (int off = 0; off < 'h14; off += 4) pool.push_back(16'h1000 + p * 16'h200 + off);
-      for (int off = 'h40; off < 'h100; off += 4) pool.push_back(16'h1000 + p * 16'h200 + off);
+      for (int off = 0; off < 'h14; off += 4) pool.push_back(port_base(p) + off);
+      for (int off = 'h40; off < 'h100; off += 4) pool.push_back(port_base(p) + off);
     end
+  endfunction
+
+  // Half of the picks go to the global, stub and unmapped addresses, which the port blocks
+  // would otherwise crowd out at sixteen ports.
+  function automatic bit [15:0] pick_addr();
+    if ($urandom_range(0, 1)) return pool_other[$urandom_range(0, pool_other.size() - 1)];
+    return pool[$urandom_range(0, pool.size() - 1)];
   endfunction
 
   function automatic bit [31:0] rand_data();
@@ -620,8 +615,7 @@ module tb_regs;
       fail($sformatf("transfer took %0d cycles", apb_done_cycle - start));
     // Back-to-back transfers
     for (int i = 0; i < 20; i++) begin
-      apb_access($urandom_range(0, 1), pool[$urandom_range(0, pool.size()-1)], rand_data(),
-                 4'($urandom), 3'($urandom), d, err);
+      apb_access($urandom_range(0, 1), pick_addr(), rand_data(), 4'($urandom), 3'($urandom), d, err);
       if ($urandom_range(0, 1)) wait_cycles($urandom_range(1, 3));
     end
     // Unmapped addresses
@@ -640,9 +634,8 @@ module tb_regs;
         for (int i = 0; i < count; i++) begin
           bit [31:0] d;
           bit err;
-          apb_access($urandom_range(0, 1), pool[$urandom_range(0, pool.size()-1
-                     )] | 16'($urandom_range(0, 3)), rand_data(), 4'($urandom), 3'($urandom), d,
-                     err);
+          apb_access($urandom_range(0, 1), pick_addr() | 16'($urandom_range(0, 3)), rand_data(),
+                     4'($urandom), 3'($urandom), d, err);
           if ($urandom_range(0, 2) == 0) wait_cycles($urandom_range(1, 6));
         end
       end
@@ -650,8 +643,7 @@ module tb_regs;
         for (int i = 0; i < count / 2; i++) begin
           bit [31:0] d;
           bit err;
-          tap_access($urandom_range(0, 1), pool[$urandom_range(0, pool.size()-1)], rand_data(), d,
-                     err);
+          tap_access($urandom_range(0, 1), pick_addr(), rand_data(), d, err);
           wait_cycles($urandom_range(0, 10));
         end
       end
@@ -714,20 +706,16 @@ module tb_regs;
     for (int round = 0; round < 12; round++) begin
       int p = $urandom_range(0, NP - 1);
       for (int i = 0; i < 12; i++) begin
-        bit [7:0] off = 8'h40 + 8'($urandom_range(
-            0, NF - 1
-        )) * 8'h30 + 8'($urandom_range(
-            0, 8
-        )) * 4;
+        bit [7:0] off = rand_filter_offset();
         if (i == 0) off = 8'h08;
         if (i == 1) off = 8'h0C;
-        apb_write(16'h1000 + p * 16'h200 + off, rand_data(), 4'($urandom));
+        apb_write(port_base(p) + off, rand_data(), 4'($urandom));
       end
       apb_write(ND_REG_COMMIT, 32'h1 << p);
       apb_read(ND_REG_COMMIT_PENDING, d);
       if (d[p] !== 1'b1) fail("commit not pending while busy");
       // A shadow write while pending is part of the later copy
-      apb_write(16'h1000 + p * 16'h200 + 8'h40, rand_data());
+      apb_write(port_base(p) + 8'h40, rand_data());
       // Raise the idle inputs one by one at random times
       wait_cycles($urandom_range(0, 5));
       mon_idle[p] <= 1'b1;
@@ -737,7 +725,7 @@ module tb_regs;
       if (round % 3 == 2) begin
         // Copy in the very cycle a shadow write lands, which stays in the shadow
         fork
-          apb_write(16'h1000 + p * 16'h200 + 8'h44, rand_data());
+          apb_write(port_base(p) + 8'h44, rand_data());
           begin
             while (!(rb_valid === 1'b1)) @(negedge clk);
             ev_idle[p] = 1'b1;
@@ -748,7 +736,7 @@ module tb_regs;
       end
       wait_cycles(3);
       apb_read(ND_REG_COMMIT_PENDING, d);
-      apb_read(16'h1000 + p * 16'h200 + 8'h04, d);
+      apb_read(port_base(p) + 8'h04, d);
       if (d[12] !== 1'b0) fail("PORT_STATUS shows pending after the copy");
       // A commit with everything idle copies at once
       if (round % 4 == 1) begin
@@ -796,6 +784,122 @@ module tb_regs;
       end
       @(posedge clk);
     end
+  endtask
+
+  // Every word of every port block, the event unit halves, which have no target here, and the
+  // space below and past the port blocks
+  task automatic test_port_map();
+    bit [31:0] d;
+    bit err;
+
+    // distinct contents in every port, then a second pass under random strobes, read-only and
+    // unused offsets included
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int p = 0; p < NP; p++) begin
+        for (int off = 0; off < 'h100; off += 4) begin
+          bit [3:0] strb = pass ? 4'($urandom) : 4'hF;
+          apb_write(port_base(p) + off, $urandom, strb);
+        end
+      end
+    end
+
+    // lower halves, one port in four through the TAP
+    for (int p = 0; p < NP; p++) begin
+      for (int off = 0; off < 'h100; off += 4) begin
+        if (p % 4 == 3) tap_access(0, port_base(p) + off, 0, d, err);
+        else apb_access(0, port_base(p) + off, 0, 0, 3'b000, d, err);
+        if (err) fail($sformatf("port %0d offset %02h gave an error", p, off));
+      end
+      apb_access($urandom_range(0, 1), port_base(p) + 16'h100 + 16'($urandom_range(0, 63)) * 4,
+                 $urandom, 4'hF, 3'b000, d, err);
+      if (!err) fail($sformatf("event unit half of port %0d answered without a target", p));
+    end
+
+    // no target below the port blocks or past the last one
+    for (int a = 'h0500; a < 'h1000; a += 'h100) begin
+      apb_access(0, 16'(a), 0, 0, 3'b000, d, err);
+      if (!err) fail($sformatf("%04h answered", a));
+      apb_access(1, 16'(a + 'hFC), $urandom, 4'hF, 3'b000, d, err);
+      if (!err) fail($sformatf("write to %04h answered", a + 'hFC));
+    end
+    for (int a = port_base(NP); a < 'h10000; a += 'h200) begin
+      bit [15:0] other = 16'(a) + 16'($urandom_range(0, 127)) * 4;
+      apb_access(0, 16'(a), 0, 0, 3'b000, d, err);
+      if (!err) fail($sformatf("%04h past the last port answered", a));
+      apb_access(1, other, $urandom, 4'hF, 3'b000, d, err);
+      if (!err) fail($sformatf("write to %04h past the last port answered", other));
+      tap_access(0, 16'(a + 'h1FC), 0, d, err);
+      if (!err) fail($sformatf("TAP read of %04h past the last port answered", a + 'h1FC));
+    end
+
+    // writes past the last port must not have landed in a port block
+    for (int p = 0; p < NP; p++) begin
+      apb_read(port_base(p), d);
+      apb_read(port_base(p) + 8'h08, d);
+      apb_read(port_base(p) + 8'h0C, d);
+      apb_read(port_base(p) + rand_filter_offset(), d);
+    end
+  endtask
+
+  task automatic write_shadow(int p);
+    apb_write(port_base(p) + 8'h08, rand_data(), 4'($urandom));
+    apb_write(port_base(p) + 8'h0C, rand_data(), 4'($urandom));
+    repeat (4) apb_write(port_base(p) + rand_filter_offset(), $urandom);
+  endtask
+
+  // Commits of many ports at once, each port copying when its own idle inputs rise
+  task automatic test_commit_all();
+    bit [31:0] d;
+    int order[$];
+    for (int p = 0; p < NP; p++) order.push_back(p);
+    mon_idle <= '0;
+    ev_idle  <= '0;
+    enc_idle <= '0;
+    for (int round = 0; round < 6; round++) begin
+      bit [NP-1:0] mask = (round == 0) ? '1 : NP'($urandom);
+      for (int p = 0; p < NP; p++) write_shadow(p);
+
+      // bits above the last port have no commit to pulse
+      apb_write(ND_REG_COMMIT, {~16'($urandom), 16'(mask)});
+      apb_read(ND_REG_COMMIT_PENDING, d);
+      if (d !== 32'(mask)) fail($sformatf("COMMIT_PENDING %08h after a commit of %04h", d, mask));
+
+      // shadow writes while pending go into the copy
+      for (int i = 0; i < 4; i++) write_shadow($urandom_range(0, NP - 1));
+
+      // Idle inputs rise port by port in random order, at least a cycle apart. When one
+      // statement makes two nonblocking writes to bits of a vector in one time step, Verilator
+      // 5.052 keeps only the last of them.
+      order.shuffle();
+      foreach (order[i]) begin
+        int p = order[i];
+        wait_cycles($urandom_range(1, 3));
+        mon_idle[p] <= 1'b1;
+        wait_cycles($urandom_range(0, 3));
+        enc_idle[p] <= 1'b1;
+        wait_cycles($urandom_range(0, 3));
+        ev_idle[p] <= 1'b1;
+      end
+      wait_cycles(3);
+      apb_read(ND_REG_COMMIT_PENDING, d);
+      if (d !== 0) fail($sformatf("COMMIT_PENDING %08h with every port idle", d));
+      mon_idle <= '0;
+      ev_idle  <= '0;
+      enc_idle <= '0;
+      wait_cycles(1);
+    end
+
+    // with every port idle the copy follows the pulse, and lane 1 alone reaches ports 8 to 15
+    mon_idle <= '1;
+    ev_idle  <= '1;
+    enc_idle <= '1;
+    for (int p = 0; p < NP; p++) write_shadow(p);
+    apb_write(ND_REG_COMMIT, 32'hFFFF_FFFF, 4'b0010);
+    for (int p = 0; p < NP; p++) write_shadow(p);
+    apb_write(ND_REG_COMMIT, 32'hFFFF_FFFF, 4'b1101);
+    wait_cycles(3);
+    apb_read(ND_REG_COMMIT_PENDING, d);
+    if (d !== 0) fail($sformatf("COMMIT_PENDING %08h with every port idle", d));
   endtask
 
   // Debug reset alone, with accesses in flight and in the first cycle after it
@@ -891,6 +995,8 @@ module tb_regs;
       "commit": test_commit();
       "arb": test_arb();
       "dbg_reset": test_dbg_reset();
+      "port_map": test_port_map();
+      "commit_all": test_commit_all();
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);

@@ -1307,6 +1307,14 @@ module tb_shell;
     tick(1 + next_rand(rng_ctrl) % 4);
   endtask
 
+  // one branch of the protocol model's counterexample, drawn from the control stream
+  function automatic bit mc_choice(string what);
+    bit choice;
+    choice = next_rand(rng_ctrl) % 2;
+    if ($test$plusargs("trace")) $display("CHOICE %s %0d", what, choice);
+    return choice;
+  endfunction
+
   task automatic log_clear();
     hs_log = "";
   endtask
@@ -1360,8 +1368,7 @@ module tb_shell;
 
     // B1 raised, the step may only take AW_A, and waits for it
     log_clear();
-    aw_first = next_rand(rng_ctrl) % 2;
-    if ($test$plusargs("trace")) $display("CHOICE AW_A raised before the step %0d", aw_first);
+    aw_first = mc_choice("AW_A raised before the step");
     allow(aw_first ? 1 : 0, 2, 0);
     tick(4);
     expect_held(aw_first, 1, 0, "F1 before the step");
@@ -1398,8 +1405,7 @@ module tb_shell;
     pulse(1, 0, 0);
     wait_settled(20);
     log_clear();
-    aw_first = next_rand(rng_ctrl) % 2;
-    if ($test$plusargs("trace")) $display("CHOICE AW_C raised before the step %0d", aw_first);
+    aw_first = mc_choice("AW_C raised before the step");
     allow(aw_first ? 3 : 2, 4, 0);
     tick(4);
     pulse(0, 0, 1);
@@ -1461,8 +1467,7 @@ module tb_shell;
 
     // then AW_B with B1
     log_clear();
-    b1_first = next_rand(rng_ctrl) % 2;
-    if ($test$plusargs("trace")) $display("CHOICE B1 raised before the step %0d", b1_first);
+    b1_first = mc_choice("B1 raised before the step");
     allow(2, b1_first ? 3 : 2, 0);
     tick(3);
     pulse(0, 0, 1);
@@ -1504,8 +1509,7 @@ module tb_shell;
     expect_state(1, 0, 0, "F3 stopped with AW_B waiting");
 
     // A2, then B1 with AW_B, and nothing more
-    together = next_rand(rng_ctrl) % 2;
-    if ($test$plusargs("trace")) $display("CHOICE A2 and B1 raised together %0d", together);
+    together = mc_choice("A2 and B1 raised together");
     allow(2, together ? 3 : 2, 1);
     tick(6);
     if (!together) begin
