@@ -100,10 +100,11 @@ Unit testbenches
        shadow registers and commit at the idle boundary, APB and TAP
        requests in one cycle, a debug reset with an access in the first
        cycle after it. ``port_map`` writes and reads every word of every
-       port block and checks that the event-unit halves (no target in this
-       bench), 0x0500 to 0x0FFF and every block from 0x3000 up give an
-       error. ``commit_all`` commits many ports at once and lets each copy
-       when its own idle inputs rise, in random order.
+       port block and checks that sampled words in the event-unit halves
+       (no target in this bench), in 0x0500 to 0x0FFF and in every 0x200
+       block from 0x3000 up give an error. ``commit_all`` commits many
+       ports at once and lets each port copy when its own idle inputs
+       rise, in random order.
    * - tap
      - ``idcode``, ``bypass``, ``window``, ``busy``, ``dbg_reset``,
        ``trst_phantom``, ``trst_in_flight``
