@@ -1006,11 +1006,18 @@ module nd_port_monitor #(
   // Outputs, debug domain
 
   wire [1:0] untracked_now = {1'b0, aw_valid_s2 & ~aw_tracked_s2} + {1'b0, ar_valid_s2 & ~ar_tracked_s2};
+
+  // Traced opens and closes are counted a cycle late, because the close flags come out of the
+  // table read. The count taken at a functional reset adds the cycle still pending.
   reg [LOST_W-1:0] lost_open_q;
-  wire [LOST_W-1:0] lost_inc = {{(LOST_W - 1) {1'b0}}, aw_traced} + {{(LOST_W - 1) {1'b0}}, w_traced}
-      + {{(LOST_W - 1) {1'b0}}, ar_traced} + {{(LOST_W - 1) {1'b0}}, r_traced};
-  wire [LOST_W-1:0] lost_dec = {{(LOST_W - 1) {1'b0}}, b_closed} + {{(LOST_W - 1) {1'b0}}, r_closed};
-  wire [LOST_W-1:0] lost_sum = lost_open_q + lost_inc;
+  reg [3:0] lost_opened_q;
+  reg [1:0] lost_closed_q;
+  wire [2:0] lost_inc = {2'd0, lost_opened_q[0]} + {2'd0, lost_opened_q[1]} + {2'd0, lost_opened_q[2]}
+      + {2'd0, lost_opened_q[3]};
+  wire [1:0] lost_dec = {1'b0, lost_closed_q[0]} + {1'b0, lost_closed_q[1]};
+  wire [LOST_W-1:0] lost_sum = lost_open_q + {{(LOST_W - 3) {1'b0}}, lost_inc};
+  wire [LOST_W-1:0] lost_less = {{(LOST_W - 2) {1'b0}}, lost_dec};
+  wire [LOST_W-1:0] lost_now = (lost_sum > lost_less) ? lost_sum - lost_less : {LOST_W{1'b0}};
   wire [32:0] untracked_sum = {1'b0, mon_untracked_count} + {31'd0, untracked_now};
 
   always @(posedge clk or negedge dbg_rst_n) begin
@@ -1026,6 +1033,8 @@ module nd_port_monitor #(
       mon_fnrst_lost_count <= {LOST_W{1'b0}};
       mon_untracked_count <= 32'd0;
       lost_open_q <= {LOST_W{1'b0}};
+      lost_opened_q <= 4'd0;
+      lost_closed_q <= 2'd0;
     end else begin
       mon_match_count <= match_count;
       mon_beat <= dbg_en_s2 & (w_any_s2 | r_any_s2);
@@ -1039,14 +1048,16 @@ module nd_port_monitor #(
       // A functional reset ends every open transaction without a completion,
       // so the traced ones are reported once as lost and the count restarts.
       mon_fnrst_lost_valid <= 1'b0;
+      lost_opened_q <= {aw_traced, w_traced, ar_traced, r_traced};
+      lost_closed_q <= {b_closed, r_closed};
       if (!fn_rst_n) begin
-        if (lost_open_q != {LOST_W{1'b0}}) begin
+        if (lost_now != {LOST_W{1'b0}}) begin
           mon_fnrst_lost_valid <= 1'b1;
-          mon_fnrst_lost_count <= lost_open_q;
+          mon_fnrst_lost_count <= lost_now;
         end
         lost_open_q <= {LOST_W{1'b0}};
       end else begin
-        lost_open_q <= (lost_sum > lost_dec) ? lost_sum - lost_dec : {LOST_W{1'b0}};
+        lost_open_q <= lost_now;
       end
     end
   end
