@@ -21,11 +21,14 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOM
   NUM_CORES="${NUM_CORES:-2}")
 
 # Every run starts clean, so the measured wall time and peak memory are those
-# of a whole synthesis.
+# of a whole synthesis. ND_TIMING_ONLY=1 times the existing netlist again.
 cd "$work"
-rm -f time.txt sta_*.log
-"${flow[@]}" clean_synth > /dev/null
-/usr/bin/time -v -o time.txt "${flow[@]}" synth
+rm -f sta_*.log
+if [ "${ND_TIMING_ONLY:-0}" != 1 ]; then
+  rm -f time.txt
+  "${flow[@]}" clean_synth > /dev/null
+  /usr/bin/time -v -o time.txt "${flow[@]}" synth
+fi
 
 # pre-placement timing, after the flow's fan-out repair
 platform=$FLOW_HOME/platforms/ihp-sg13g2

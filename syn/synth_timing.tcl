@@ -2,11 +2,13 @@
 # Run by openroad. Environment: ND_LEFS, ND_SLOW_LIBS, ND_FAST_LIBS, ND_NETLIST,
 # ND_TOP, ND_SDC, ND_OUT (folder for sta_slow.log and sta_fast.log)
 #
-# The netlist first gets the flow's own fan-out, slew and capacitance repair
-# (repair_design, the command the flow runs after placement). A flop that
-# selects a wide table read drives thousands of pins, and without buffers one
-# such net alone shows tens of nanoseconds that no layout would keep. No wire
-# parasitics exist before placement, so wires add no delay here.
+# The netlist is buffered as the flow does it: the synthesis buffers are
+# removed (floorplan step) and the fan-out, slew and capacitance repair runs
+# (repair_design, after placement in the flow). A flop that selects a wide
+# table read drives thousands of pins, and without buffers one such net alone
+# shows tens of nanoseconds that no layout would keep. The synthesis buffers
+# are chains of the smallest buffer, which add nanoseconds of their own. No
+# wire parasitics exist before placement, so wires add no delay here.
 
 foreach lef $::env(ND_LEFS) {
   read_lef $lef
@@ -22,6 +24,7 @@ read_verilog $::env(ND_NETLIST)
 link_design $::env(ND_TOP)
 read_sdc $::env(ND_SDC)
 
+remove_buffers
 repair_design -pre_placement
 
 proc nd_ns {seconds} {

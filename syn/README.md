@@ -21,7 +21,7 @@ Synthesis always runs at full size. Layout runs at reduced size.
 
 `make synth` synthesizes the whole block, and `make synth UNIT=funnel` synthesizes one unit alone. Run the whole block in the background, because it takes a long time. The netlist stays hierarchical. We pass `--disable-instance-caching=false` to the slang frontend so that all instances with the same parameters share one module, and each module is mapped once.
 
-Every run starts from a clean folder and then times the netlist at the slow and the fast corner in one OpenROAD session (`synth_timing.tcl`). Before timing, `repair_design -pre_placement` buffers every net past the library's fan-out, slew and capacitance limits, which is what the flow does after placement anyway. Without it a flop that selects a wide table read drives over a thousand pins through one net, and that net alone showed tens of nanoseconds. There are no wire parasitics before placement, so wires add no delay. Every pin is timed, resets included.
+Every run starts from a clean folder and then times the netlist at the slow and the fast corner in one OpenROAD session (`synth_timing.tcl`). Before timing, the netlist is buffered the way the flow does it. The synthesis buffers are removed, as at the floorplan step, and `repair_design -pre_placement` buffers every net past the library's fan-out, slew and capacitance limits, as after placement. Unbuffered, a flop that selects a wide table read drives over a thousand pins through one net, which alone showed tens of nanoseconds. The buffers from synthesis are long chains of the smallest buffer, and with them the funnel showed over five nanoseconds of extra delay. There are no wire parasitics before placement, so wires add no delay. Every pin is timed, resets included.
 
 | File in `build/synth/<unit>` | Contents |
 |---|---|
@@ -30,6 +30,8 @@ Every run starts from a clean folder and then times the netlist at the slow and 
 | `sta_slow.log`, `sta_fast.log` | worst slack per clock, ten worst paths, worst path in full |
 | `sta_repair.log` | buffers inserted by the fan-out repair |
 | `time.txt`, `time_sta.txt` | wall time and peak memory of the synthesis and of the timing step |
+
+`ND_TIMING_ONLY=1 make synth UNIT=<unit>` times the existing netlist again without synthesizing it.
 
 `synth_report.py build/synth/<unit> <unit>` prints one run in detail, and `synth_report.py --table build/synth` prints one row per unit. The script exits with an error when a report, a section or a line it needs is missing or cannot be parsed.
 
