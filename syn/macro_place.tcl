@@ -22,7 +22,9 @@ if {[llength $srams] != 2} {
 # (Metal2 track and site width) and y on the 3.78 um row grid.
 set width 784.48
 set height 626.7
-set gap 40.0
+# The gap between the macros keeps one TopMetal1 stripe of the core grid, so
+# the cell rows left in it are powered (a 40 um gap left them unconnected).
+set gap 80.0
 set y [expr {floor(($core_top - 20.0 - $height) / 3.78) * 3.78}]
 set x [expr {ceil(($core_left + 20.0) / 3.36) * 3.36}]
 foreach name $srams {
