@@ -322,6 +322,62 @@ framed it into exactly SNK_WORDS words, found SNK_WRPTR and every FN_RECORDS in 
 the last 4,096 words back through APB unchanged. In memory mode no probe is used: a record is placed
 by the W handshake of its header beat on the sink port.
 
+Building the bench
+~~~~~~~~~~~~~~~~~~
+
+Verilator inlines every task a test calls into the initial process that
+dispatches the tests, so all top-level tests become one C++ coroutine of
+about 141,000 lines. It also unrolled the NoC model's routing loops together
+with the 64-entry ID map search inside them, which made the clocked block of
+each system copy about 155,000 lines. At -Os gcc spent most of the build on
+these three functions. We now keep the search and the initiator scan as
+loops (``unroll_disable`` in ``nd_noc_model.sv``), and ``dv/run_tests.py``
+builds the system bench in two steps. After Verilator has written the C++,
+the files that hold nothing but initial processes are moved to Verilator's
+slow list, so they are compiled without optimization (``OPT_SLOW``) like the
+rest of the code that runs once.
+
+Each build below used two jobs with coverage on, on the eight-core machine
+while other builds and layout runs kept it loaded (load average 8 to 12).
+The longest compile of a single generated file was taken from the process
+list every 5 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build of ``tb_top``
+     - Verilator
+     - Longest compile
+     - Whole build
+   * - Before
+     - 167 s
+     - 468 s
+     - 1,412 s
+   * - NoC loops kept, test code at -Os
+     - 47 s
+     - 386 s
+     - 466 s
+   * - NoC loops unrolled, test code as slow code
+     - 164 s
+     - 362 s
+     - 1,163 s
+   * - Both (current)
+     - 70 s
+     - 44 s
+     - 323 s
+
+Before, the two NoC files took 376 s and 370 s each, and with the loops kept
+they compile in under 15 s. With the unrolled NoC model Verilator also wrote
+twice as much C++ for the port slices (61 MB against 29 MB), so keeping the
+loops saves more than those two files. Neither change is meant to alter
+the stimulus, and we checked this by running six tests on the old and the
+new build side by side (``passthrough``, ``fairness_equal``, ``e2e_trace``
+and ``secure`` on seed 1, ``stop_latency`` on seed 2 and ``resets`` on seed
+1). Their ``ports.log``, ``cmds.log`` and ``trace.log`` and their output
+were identical, and they took 424 s on the new build against 436 s on the
+old one.
+
 Protocol model
 --------------
 The stop and step protocol of ``nd_shell`` was checked with a Murphi model,
@@ -889,10 +945,10 @@ report, with the largest uncovered blocks of every file, is
 Sharing the build
 ~~~~~~~~~~~~~~~~~
 
-We build once for both targets because the system bench dominates the
-build time, and ``make test``, ``make mutants`` and ``make formal`` each
-write to a build folder of their own (``build/test``, ``build/mutants``,
-``build/formal``), while ``make coverage`` writes only to
+We build once for both targets because building the benches takes about
+half of ``make test`` on two jobs, and ``make test``, ``make mutants`` and
+``make formal`` each write to a build folder of their own (``build/test``,
+``build/mutants``, ``build/formal``), while ``make coverage`` writes only to
 ``build/coverage``. The counters cost little. The monitor bench took 131 s
 of CPU time to build with them and 119 s without, and eight of its random
 and corner tests took 2.3 s and 1.8 s of CPU time. These were measured with
@@ -1036,12 +1092,19 @@ with its reason.
        step, with WAHEAD_BEATS = 256 because the run was made before the
        small early-write buffer landed. Only initiator ports are in the
        two-port block, so no target-side port is tested on the netlist.
-   * - The time of ``.ci/run`` on two cores is not measured
-     - ``.ci/run`` took 1,506 s on eight cores (``make test`` 1,061 s with the
-       system bench built in 763 s, ``make mutants`` 437 s, ``make formal``
-       414 s alongside the others). From the job counts of that run we
-       expect 85 to 95 minutes on two cores, within the 120-minute limit but
-       not by much. That figure is an estimate and was not measured.
+   * - The time of ``.ci/run`` on two cores is estimated, not measured
+     - ``make test`` with ``JOBS=2`` took 1,936 s on the loaded eight-core
+       machine (287 passed, 0 failed). Building the system bench took 323 s,
+       the other benches 728 s one after the other, and the runs the
+       remaining 885 s, in which the 42 top-level runs took 1,639 s between
+       the two jobs. We take 32 minutes as the estimate of ``make test`` on
+       a two-core runner. ``make mutants`` runs one mutant at a time there,
+       so from its 437 s at four at a time on eight cores we expect about 30
+       minutes, and lint, elab and formal (86 s, 168 s and 414 s on eight
+       cores) share the two cores with the rest. That puts ``.ci/run`` at
+       about 65 to 75 minutes on two cores, within the 120-minute limit.
+       Only ``make test`` was run with two jobs, and ``.ci/run`` itself has
+       not been run on two cores.
    * - The system bench binds no unit checkers
      - The bound checkers in ``dv/checkers`` run in the unit testbenches.
        The funnel checker also passed the first 20 top-level tests in a

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import glob
 import os
 import re
 import signal
@@ -25,6 +26,12 @@ RUN_TIMEOUT = 900
 BUILD_TIMEOUT = 3 * 3600
 # full-size benches, built first and with more cores because their runs finish last
 BIG_BENCHES = ("top", "openocd")
+# Verilator inlines every test task of the system bench into one coroutine, which gcc took almost
+# eight minutes to compile at -Os. That code runs once per test, so files holding nothing but
+# initial processes are moved to the slow list and compiled without optimization (OPT_SLOW).
+# The unit benches build in under two minutes and are left alone.
+SLOW_INITIAL_BENCHES = ("top",)
+FUNCTION_HEAD = re.compile(r"^[A-Za-z_][^\n(;]*?\b(\w+)\([^\n]*\)\s*\{\s*$", re.M)
 
 
 def read_known():
@@ -61,25 +68,73 @@ def build_cost(unit, jobs):
     return max(1, min(jobs, 2))
 
 
+def initial_only_classes(obj):
+    """Generated files whose functions are all initial processes."""
+    names = []
+    for path in sorted(glob.glob(os.path.join(obj, "*.cpp"))):
+        with open(path) as f:
+            functions = FUNCTION_HEAD.findall(f.read())
+        if functions and all("___eval_initial__" in name for name in functions):
+            names.append(os.path.basename(path)[:-len(".cpp")])
+    return names
+
+
+def move_to_slow(obj, prefix, names):
+    """Moves generated classes from Verilator's fast list to its slow list; returns those moved."""
+    path = os.path.join(obj, prefix + "_classes.mk")
+    with open(path) as f:
+        text = f.read()
+    slow_head = "VM_CLASSES_SLOW += \\\n"
+    if slow_head not in text:
+        return []
+    moved = []
+    for name in names:
+        line = "  %s \\\n" % name
+        if line in text:
+            text = text.replace(line, "", 1)
+            moved.append(name)
+    text = text.replace(slow_head, slow_head + "".join("  %s \\\n" % name for name in moved), 1)
+    with open(path, "w") as f:
+        f.write(text)
+    return moved
+
+
+def build_step(cmd, out, deadline):
+    """Runs one build command into the open log; returns its exit status, -1 on a time-out."""
+    # own process group, so a time-out also stops the compilers that make started
+    proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        return proc.wait(timeout=max(1, deadline - time.time()))
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
+        out.write("build wall-clock time-out after %d s\n" % BUILD_TIMEOUT)
+        return -1
+
+
 def build(unit, build_dir, jobs, coverage=True):
     obj = os.path.join(build_dir, "obj_tb_" + unit)
+    prefix = "Vtb_" + unit
     flist = os.path.join("dv", "tb", "tb_%s.f" % unit)
-    flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
-    cmd = ["verilator"] + flags + ["-j", str(jobs), "--top-module", "tb_" + unit,
-                                   "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit]
+
+    # verilated and compiled in two steps, so the class lists can be changed in between
+    flags = ["--cc", "--exe", "--main"] + [flag for flag in VERILATOR_FLAGS if flag != "--binary"]
+    flags += COVERAGE_FLAGS if coverage else []
+    verilate = ["verilator"] + flags + ["-j", str(jobs), "--top-module", "tb_" + unit,
+                                        "-f", flist, "-Mdir", obj, "-o", prefix]
+    compile_cmd = ["make", "-C", obj, "-f", prefix + ".mk", "-j", str(jobs)]
+
     log = os.path.join(build_dir, "build_%s.log" % unit)
     start = time.time()
     with open(log, "w") as out:
-        # own process group, so a time-out also stops the compilers that make started
-        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            rc = proc.wait(timeout=BUILD_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            out.write("build wall-clock time-out after %d s\n" % BUILD_TIMEOUT)
-            rc = -1
-    return rc == 0, os.path.join(obj, "Vtb_" + unit), log, time.time() - start
+        rc = build_step(verilate, out, start + BUILD_TIMEOUT)
+        if rc == 0 and unit in SLOW_INITIAL_BENCHES:
+            moved = move_to_slow(obj, prefix, initial_only_classes(obj))
+            out.write("compiled as slow code: %s\n" % (" ".join(moved) or "none"))
+            out.flush()
+        if rc == 0:
+            rc = build_step(compile_cmd, out, start + BUILD_TIMEOUT)
+    return rc == 0, os.path.join(obj, prefix), log, time.time() - start
 
 
 def run_one(unit, name, seed, extra, binary, build_dir, coverage=True):

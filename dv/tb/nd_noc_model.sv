@@ -140,11 +140,15 @@ module nd_noc_model
     return int'(addr[30:28]);
   endfunction
 
-  // target-side ID for (initiator, ID), or -1 when the table is full
+  // Target-side ID for (initiator, ID), or -1 when the table is full. The searches stay loops,
+  // because unrolled inside the routing loops below they made the clocked block of each copy
+  // about 155,000 lines of C++, which gcc took about six minutes each to compile.
   function automatic int map_id(int unsigned t, int dir, int unsigned i, logic [5:0] oid);
+    /*verilator unroll_disable*/
     for (int e = 0; e < 64; e++)
       if (id_map[t][dir][e].count > 0 && id_map[t][dir][e].init == i && id_map[t][dir][e].oid == oid) return e;
     if (id_map[t][dir][oid].count == 0) return int'(oid);
+    /*verilator unroll_disable*/
     for (int e = 0; e < 64; e++) if (id_map[t][dir][e].count == 0) return e;
     return -1;
   endfunction
@@ -259,6 +263,7 @@ module nd_noc_model
 
       // route whole writes and reads, one of each per target per cycle
       for (int t = 0; t < N; t++) begin
+        /*verilator unroll_disable*/
         for (int k = 0; k < N; k++) begin
           int unsigned i;
           i = (rr_write[t] + k) % N;
@@ -293,6 +298,7 @@ module nd_noc_model
             end
           end
         end
+        /*verilator unroll_disable*/
         for (int k = 0; k < N; k++) begin
           int unsigned i;
           i = (rr_read[t] + k) % N;
