@@ -330,7 +330,9 @@ dispatches the tests, so all top-level tests become one C++ coroutine of
 about 141,000 lines. It also unrolled the NoC model's routing loops together
 with the 64-entry ID map search inside them, which made the clocked block of
 each system copy about 155,000 lines. At -Os gcc spent most of the build on
-these three functions. We now keep the search and the initiator scan as
+these three functions. ``--output-split-cfuncs 5000`` leaves all three
+whole (we looked at the generated C++ and did not compile it), because each
+is a single process. We now keep the search and the initiator scan as
 loops (``unroll_disable`` in ``nd_noc_model.sv``), and ``dv/run_tests.py``
 builds the system bench in two steps. After Verilator has written the C++,
 the files that hold nothing but initial processes are moved to Verilator's
