@@ -181,6 +181,81 @@ Unit testbenches
        zlib, histogram bins) and checker runs on hand-written logs with
        planted faults.
 
+Top-level targets over seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four targets in the README are measured by seven top-level tests.
+Beyond the seeds in ``top.tests``, we ran every test once on seeds 1 to 12
+(``passthrough`` on 1 to 3) on one build of the system bench, each run
+with the model check. The table gives the worst figure over
+those seeds, as printed by the bench (stop latency, passthrough) or by
+``nd_check.py`` (fairness and share).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 14 40 12
+
+   * - Test
+     - Seeds run
+     - In ``make test``
+     - Worst figure
+     - Limit
+   * - ``stop_latency``
+     - 1 to 12
+     - 1 to 3
+     - 6 cycles in all 144 stops, with ports withholding in the predicted
+       cycle every time and none before it
+     - 6 cycles
+   * - ``passthrough``
+     - 1 to 3
+     - 1, 2
+     - identical in every cycle, at least 98,186 handshakes on one port
+     - identical
+   * - ``fairness_equal``
+     - 1 to 12
+     - 1 to 3
+     - 2.52 % (seed 12)
+     - 5 %
+   * - ``fairness_weights``
+     - 1 to 12
+     - 1 to 3, 12
+     - 5.97 % on seed 12, which fails. The worst of the 11 passing seeds
+       is 4.31 % (seed 1).
+     - 5 %
+   * - ``fairness_mem``
+     - 1 to 12
+     - 1 to 3, 5
+     - 5.00 % (seed 5, 63 records against 66.3)
+     - 5 %
+   * - ``sink_share_default``
+     - 1 to 12
+     - 1 to 3
+     - 256 W beats in a 1,024-cycle window
+     - 256
+   * - ``sink_share_other``
+     - 1 to 12
+     - 1 to 3
+     - 499 at share 500 (odd seeds), 100 at share 100 (even seeds)
+     - the share
+
+Seed 3 of every test was added to ``make test`` as the next seed in
+order, together with ``passthrough`` seed 2, the failing
+``fairness_weights`` seed 12 and ``fairness_mem`` seed 5, the pass closest
+to the limit. The nine runs add about 900 s of run time with the model
+check, a little under 8 minutes on two jobs.
+
+The fairness figures are deviations of transaction records. Counting all
+records, no seed is worse than 1.77 %. The worst windows of
+``fairness_weights`` seed 12 and ``fairness_mem`` seed 5 look the same. A
+source with weight 1 sent three standalone loss records in the window,
+after gaps of 16 to 18 cycles between completions at its port, and each of
+them took one of its turns. It therefore delivered three transaction
+records fewer than its neighbours while its share of all records stayed
+within 0.8 %. Three records are 5.4 % of the 55 that a weight-1 source
+expects with weights 1 to 4 and 4.5 % of the 66 it expects in memory
+mode, so the transaction-record target has almost no margin against this
+stimulus (see the known issue on standalone loss records).
+
 Bound checkers
 ~~~~~~~~~~~~~~
 
@@ -1067,8 +1142,8 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. The list is empty at present. These are the open points, each
-with its reason.
+fail on them. The list holds one case at present, ``fairness_weights``
+seed 12. These are the open points, each with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -1158,7 +1233,12 @@ with its reason.
        READY delays). With every initiator sending to every target, the ID
        ordering stalls in the NoC left gaps that put the share of
        transaction records far outside 5 %, while the share of all records
-       still met it. ``fairness_weights`` seed 1 passes at 4.31 %.
+       still met it. Even with this traffic a port sees gaps of 16 to 18
+       cycles between completions, so ``fairness_weights`` seed 12 fails at
+       5.97 % and ``fairness_mem`` seed 5 passes at 5.00 %, while all
+       records stay within 1.77 % on every seed. We read this as a limit of
+       the bench's saturation and of a target stated for transaction
+       records, not as a funnel fault.
    * - Memory-mode fairness runs at a share of 512
      - At the default share of 25 % a source expects about 33 records per
        window, below the floor of 20 times (weight + 2) that the

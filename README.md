@@ -83,15 +83,25 @@ given. `make model` needs the Debian package `rumur`, and `make synth`,
 
 ## Measured results
 
-The four targets of the block, measured at the top level under random
-traffic on fixed seeds:
+The four targets of the block are measured at the top level under random
+traffic. Every figure is the worst over all seeds run, which are seeds 1
+to 12 for each test and 1 to 3 for `passthrough`. The seeds listed in
+`dv/tests/cases/top.tests` run in `make test`, and the others were run
+once on the same bench.
 
-| Figure | Target | Measured | Make target (test) |
+| Figure | Target | Measured, worst over all seeds | Make target (test) |
 |---|---|---|---|
-| Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (2 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled | `make test` (`top/stop_latency`, `top/stop_funnel_full`) |
-| Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports, 100,098 cycles, 1,925,805 handshakes | `make test` (`top/passthrough`) |
-| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records 2.24 % with equal weights, 4.31 % with weights 1 to 4, 2.53 % in memory mode at equal weights (at least 55 records per source and window) | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
-| Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share, with three long memory stalls; 499 at share 500, 100 at share 100 | `make test` (`top/sink_share_default`, `top/sink_share_other`) |
+| Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (12 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled (2 seeds) | `make test` (`top/stop_latency`, `top/stop_funnel_full`) |
+| Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,098 cycles and at least 1,915,335 handshakes each) | `make test` (`top/passthrough`) |
+| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records over 12 seeds: 2.52 % with equal weights, 5.00 % in memory mode at equal weights and 5.97 % with weights 1 to 4, where seed 12 fails and the other 11 seeds are within 4.31 % (at least 52 records per source and window) | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
+| Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 499 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default`, `top/sink_share_other`) |
+
+The failing seed and the 5.00 % pass have one cause. In the worst window
+a source with weight 1 sent three standalone loss records, each of which
+took one of its turns, so it delivered three transaction records fewer
+while its share of all records stayed within 0.8 %. The case is listed in
+`dv/tests/known_failures.txt` and explained under known issues in
+`doc/verification.rst`.
 
 Closure checks:
 
