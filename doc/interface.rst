@@ -978,9 +978,11 @@ With every source busy, a source receives its weight share of the records
 delivered in any window up to its weight plus two records. The 8,192-cycle
 window target (within 5% relative of the weight share) therefore holds when a
 source expects at least 20 × (weight + 2) records in the window. With 16 busy
-sources, weights from 1 to 4, records of 1 to 4 words and the sink taking one
-word per cycle, the sources expect between 82 and 328 records per window, so
-the target holds with room to spare.
+sources, weights from 1 to 4 and the sink taking one word per cycle, records
+of 3 and 4 words (the usual mix of full and compact records with data) leave
+a weight-1 source about 55 records per window, below its floor of 60. There
+the bound alone does not guarantee 5%, and the margin rests on the measured
+share (see the fairness tests in the verification plan).
 
 No arbiter can meet the 5% target for a source that expects fewer than about
 10 records per window, because a count is a whole number and the rounding
