@@ -93,7 +93,7 @@ once on the same bench.
 |---|---|---|---|
 | Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (12 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled (2 seeds) | `make test` (`top/stop_latency`, `top/stop_funnel_full`) |
 | Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,098 cycles and at least 1,915,335 handshakes each) | `make test` (`top/passthrough`) |
-| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records over 12 seeds: 2.52 % with equal weights, 5.00 % in memory mode at equal weights and 5.97 % with weights 1 to 4, where seed 12 fails and the other 11 seeds are within 4.31 % (at least 52 records per source and window) | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
+| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records over 12 seeds: 2.52 % with equal weights, 5.00 % in memory mode at equal weights and 5.97 % with weights 1 to 4, where seed 12 fails and the other 11 seeds are within 4.31 % (at least 52 records per source and window); counting every delivered record, as the target is stated, no seed is worse than 1.77 % | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
 | Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 499 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default`, `top/sink_share_other`) |
 
 The failing seed and the 5.00 % pass have one cause. In the worst window
