@@ -1209,47 +1209,47 @@ seed 12. These are the open points, each with its reason.
 
    * - Issue
      - Reason
-   * - Only the register block has been laid out
-     - ``make pnr UNIT=regs`` passes (every net routed, no DRC violation, no
-       negative slack at either corner). The sink and funnel layouts were
-       still in detailed and global routing when their first run was
-       stopped, on a machine shared with other builds, and the stop network
-       and the port slice were not started. The top level at two ports,
-       four outstanding and a 16-beat early-write buffer is 186,906 cells
-       under ``synth -flatten -noabc``, so it is laid out unit by unit.
-   * - The funnel fails setup at full size before placement
-     - ``make synth UNIT=funnel`` gives -5.819 ns of setup slack at the slow
-       corner (+3.421 ns at the fast one). Every failing path starts at a
-       source's read pointer, which selects the head word of its FIFO and so
-       drives a large unbuffered fan-out before placement, and ends in the
-       free count or the secure pending count. Two RTL changes took the
-       drop decision and the idle output off the pointer subtraction and
-       moved the worst slack from -10.640 ns to -5.819 ns. The funnel has not
-       been laid out, so the slack after buffering is not known.
-   * - The sink fails hold before placement
-     - -0.454 ns at the slow corner and -0.163 ns at the fast corner, from
-       the write data staging flops to the data inputs of both SRAM macros,
-       whose hold time is 0.87 ns at the slow corner. No RTL change is made,
-       because the layout's hold repair is expected to fix it. That is not
-       confirmed until the sink is laid out.
-   * - The whole block fails setup at full size before placement
-     - ``make synth`` maps the block in 27 minutes and 6.3 GB (3,327,300
-       cells, 353,322 flops). Its timing step gives -91.382 ns of setup
-       slack at the slow corner and -26.968 ns at the fast one, on the same
-       path in every monitor: from ``b_idx_s2`` (the table index of a B
-       response) through the read of the entry's match flags to
-       ``lost_open_q``. ``b_idx_s2`` selects every field of the 38-entry
-       table for the completion, so before placement it is one net with
-       thousands of unbuffered loads. No RTL change was tried on this path.
-       The first run reported -2,528 ns from the reset synchronizers to the
-       run-control flops that take the debug reset at a clock edge, and those
-       paths are now left to the timing after placement (see
-       ``syn/synth_timing.tcl``).
+   * - The port slice has not finished its layout
+     - ``make pnr`` passes for the register block, the stop network, the
+       funnel and the sink (every net routed, no DRC violation, no negative
+       slack at either corner). The port slice at four outstanding and a
+       16-beat early-write buffer (97,797 cells) was laid out twice. The
+       first run reached -0.051 ns of setup slack after the clock tree on
+       the monitor's open count and was stopped for the monitor change described below.
+       The second met setup and hold after global routing (+0.01 ns and
+       +0.15 ns with estimated parasitics) but was still in detailed routing
+       at the end of the run, so it has no routed figure. The first sink
+       layout failed the flow's power check, because the cell rows in the
+       40 um gap between the macros had no power stripe, and the gap is now
+       80 um. The top level at the same size is 217,524 cells after
+       synthesis, so it is laid out unit by unit.
+   * - Hold before placement at the trace buffer macros
+     - ``make synth`` gives -0.446 ns of hold slack at the slow corner and
+       -0.158 ns at the fast one, from the write data staging flops of the
+       sink to the data inputs of both SRAM macros, whose hold time is
+       0.87 ns at the slow corner. The clock is ideal before placement, so
+       no RTL change is made, and the layout's hold repair inserts the delay
+       (see the sink layout). Every other path of the block meets setup and
+       hold at both corners before placement.
+   * - Pre-placement timing rests on the flow's buffering
+     - The synthesized netlist is timed after ``remove_buffers`` and
+       ``repair_design -pre_placement``, which add 367,966 buffers to the
+       full block. Unbuffered, the monitor's table index (``b_idx_s2``)
+       drives thousands of pins through one net and showed -91.382 ns, and
+       the chains of smallest buffers from synthesis cost the funnel over
+       five nanoseconds. Two RTL changes were made for paths that still
+       failed. The encoder sums its loss count for both outcomes of the push
+       decision (the port slice's worst path after buffering, -0.041 ns from
+       the funnel's drop count), and the monitor counts traced opens and
+       closes a cycle late (the worst path of a first port-slice layout,
+       -0.051 ns after the clock tree). Wires add no delay before placement.
    * - Instances share one module by an experimental slang option
      - ``make synth`` passes ``--disable-instance-caching=false`` to the
        slang frontend so that the sixteen port slices are one module. The
        option is marked experimental, and no equivalence check of the
-       netlist against the RTL has been run.
+       netlist against the RTL has been run. The two-port netlist of
+       ``make gates`` is synthesized with the same option, so its two port
+       slices share one module, and it passes the top-level tests there.
    * - Gate-level checks use a synthesized netlist, not a routed one
      - ``make gates`` runs on the netlist from the flow's synthesis step at
        the reduced top size of ``syn/units.sh`` (NUM_PORTS = 2,

@@ -113,33 +113,39 @@ Closure checks:
 | Mutants | every mutant killed, at most two waived | 28 killed, 1 proven equivalent (eqy), 1 waived, of 30 (three more rows are kept as line-gone) | `make mutants` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
-Implementation on IHP SG13G2 (slack in ns before placement for `make synth`,
-after routing with extracted parasitics for `make pnr`):
+Implementation on IHP SG13G2. `make synth` maps the block at full size, and
+its slack is timed before placement after the flow's fan-out buffering
+(`syn/README.md`). `make pnr` lays out each unit at reduced size and times
+the routed design with extracted parasitics. Slack is in ns.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Port slice size | at most 110,000 cells | 105,703 cells | `make cells` |
-| Funnel at full size | no negative slack | 159,581 cells, 19,586 flops; setup -5.819 slow, +3.421 fast; hold +0.308 slow, +0.131 fast | `make synth UNIT=funnel` |
-| Sink at full size, with both macros | no negative slack | 5,757 cells, 979 flops; setup +0.844 slow, +5.234 fast; hold -0.454 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
-| Register block with TAP, full size | no negative slack | 1,562 cells; setup +5.757 slow, +6.425 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
-| Stop network with timestamp, full size | no negative slack | 3,055 cells; setup +1.533 slow, +6.171 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
-| Whole block at full size | within three hours and 20 GB, no negative slack | 3,327,300 cells, 353,322 flops, 50.0 mm2 with both macros, 27 minutes and 6.3 GB; setup -91.382 slow, -26.968 fast; hold -0.445 slow, -0.157 fast | `make synth` |
+| Port slice size | at most 110,000 cells | 105,901 cells | `make cells` |
+| Whole block at full size | within three hours and 20 GB, no negative slack | 3,309,936 cells, 353,418 flops, 50.3 mm2 with both macros; synthesis 31 minutes and 6.3 GB, timing step 59 minutes and 12.5 GB; setup +0.827 slow, +3.283 fast; hold -0.446 slow, -0.158 fast, only at the trace buffer macros' data inputs | `make synth` |
+| Port slice, full size | no negative slack | 195,212 cells, 20,754 flops; setup +1.579 slow, +2.840 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
+| Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
+| Sink with both macros | no negative slack | 5,757 cells, 979 flops; setup +0.848 slow, +5.318 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
+| Register block with TAP, full size | no negative slack | 1,562 cells; setup +5.750 slow, +6.427 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
+| Stop network with timestamp, full size | no negative slack | 3,055 cells; setup +5.100 slow, +6.155 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,898 cells, 2,113 nets all routed, 0 DRC; setup +4.942 slow, +6.146 fast; hold +0.231 slow, +0.149 fast | `make pnr UNIT=regs` |
+| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,477 cells, 1,516 nets all routed, 0 DRC; setup +4.131 slow, +5.826 fast; hold +0.211 slow, +0.190 fast | `make pnr UNIT=stop` |
+| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast | `make pnr UNIT=funnel` |
+| Sink with both macros, routed | every net routed, no DRC, no negative slack | 7,428 cells and 2 macros, 7,650 nets all routed, 0 DRC; setup +0.162 slow, +4.681 fast; hold +0.294 slow, +0.148 fast | `make pnr UNIT=sink` |
+| Port slice, four outstanding, 16-beat early write buffer | every net routed, no DRC, no negative slack | not finished: 97,797 cells after synthesis; after global routing (estimated parasitics) setup +0.01 and hold +0.15; detailed routing was still running at the end of this run | `make pnr UNIT=port_slice` |
 | Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 217,524 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 27 of 27 pass on the SRAM macro model; 17 minutes after a 7-minute synthesis | `make gates` |
 
-The sink, register block and stop network figures were measured on the RTL
-before this version's naming and port-index changes, and the register
-block's layout used an earlier SDC without input delays on its
-asynchronous pins. The sink, funnel, stop network and port slice have not
-yet been laid out,
-and the top level at two ports is 186,906 cells, past what the flow lays out
-here. This is not release 1.0.
+The hold slack before placement is negative only at the data inputs of the
+trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
+the clock is still ideal there. The layout's hold repair fixes it (see the
+sink layout). The four smaller units pass their layout. The port slice did not finish
+detailed routing in the time of this run, so its routed figures are missing
+and the top level is not laid out (`syn/README.md`). This is not release 1.0.
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
-The main ones: only the register block has been laid out, the monitor and
-the funnel fail setup at full size before placement (paths from registers
-with large unbuffered fan-out), the sink fails hold at the macro inputs
-before placement, and the time of `.ci/run` on a two-core machine has not
-been measured.
+The main ones: the port slice has not finished its layout; one seed of `fairness_weights` misses 5 % on
+transaction records alone (every record delivered stays within 1.77 %); the
+hold slack before placement is negative at the trace buffer macros' inputs
+until the layout's hold repair; and the time of `.ci/run` on a two-core
+machine is estimated, not measured.
