@@ -1127,25 +1127,19 @@ as ``make test``.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures were printed by ``make coverage`` over the data of one
-``make test`` run by ``.ci/run`` on eight cores, 286 passing runs of the unit
-testbenches, the OpenOCD bench and the system bench. In that ``.ci/run`` the
-target failed, because two exclusions still named lines that the register
-block had moved. With the exclusions corrected, ``make coverage`` on the
-same data passed.
+These figures were printed by ``make coverage`` over the data of the
+``make test`` run in the last ``.ci/run`` on eight cores: 299 passing runs
+of the unit testbenches, the OpenOCD bench and the system bench with every
+unit checker bound. The one failing run, the listed ``fairness_weights``
+seed 12, is not counted.
 
 ==================================  ===========  =====  =======
 Measure                             Covered      Total  Percent
 ==================================  ===========  =====  =======
-lines of ``rtl/*.v``                1,866        1,870  99.8 %
+lines of ``rtl/*.v``                1,871        1,875  99.8 %
 branches of ``rtl/*.v``             863          878    98.3 %
 cover points in bound checkers      38           38
 ==================================  ===========  =====  =======
-
-After the checkers were bound in the system bench, every test of
-``make test`` was run again on two cores, and ``make coverage`` over those
-286 passing runs passed with the same line and branch figures and all 38
-cover points hit.
 
 Every file is at 90 % or more of its lines and branches, and the lowest is
 ``nd_tap.v`` with 90.5 % of its branches. The system bench alone reaches
