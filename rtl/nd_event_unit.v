@@ -112,7 +112,6 @@ module nd_event_unit (
   output rb_hit;
   output [ND_RB_DATA_W-1:0] rb_rdata;
 
-  integer f;
 
   // The region compare runs against a strapped input and ends in a flop.
   wire [7:0] ev_region = EV_REGION_FIRST +
@@ -163,7 +162,8 @@ module nd_event_unit (
 
   // A filter fires when its count is below THRESH and the gap to THRESH is at most this cycle's
   // increment. The subtraction replaces an add followed by a compare on the cycle 3 path.
-  always @(*) begin
+  always @(*) begin : ev_fire_calc
+    integer f;
     for (f = 0; f < NUM_FILTERS; f = f + 1) begin
       ev_add = dbg_en ? mon_match_count[f*3+:3] : 3'd0;
       ev_sum = {1'b0, ev_match_q[f]} + {30'd0, ev_add};
@@ -179,7 +179,8 @@ module nd_event_unit (
     end
   end
 
-  always @(posedge clk or negedge dbg_rst_n) begin
+  always @(posedge clk or negedge dbg_rst_n) begin : ev_match_regs
+    integer f;
     if (!dbg_rst_n) begin
       for (f = 0; f < NUM_FILTERS; f = f + 1) begin
         ev_match_q[f] <= {COUNT_W{1'b0}};

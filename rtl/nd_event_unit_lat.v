@@ -48,7 +48,6 @@ module nd_event_unit_lat (
   output [LAT_W-1:0] snap_count;
   output [LAT_W-1:0] rd_hist;
 
-  integer bin;
 
   // latency, saturated to 32 bits
   wire [ND_TIME_W-1:0] ev_lat_wide = lat_done - lat_issue;
@@ -158,7 +157,8 @@ module nd_event_unit_lat (
   // its enable.
   wire [LAT_W-1:0] ev_hist_d = ev_clear_e2 ? {LAT_W{1'b0}} : ev_hist_bin_next;
 
-  always @(posedge clk or negedge dbg_rst_n) begin
+  always @(posedge clk or negedge dbg_rst_n) begin : ev_hist_regs
+    integer bin;
     if (!dbg_rst_n) begin
       for (bin = 0; bin < ND_HIST_BINS; bin = bin + 1) begin
         ev_hist_q[bin] <= {LAT_W{1'b0}};
@@ -172,7 +172,8 @@ module nd_event_unit_lat (
     end
   end
 
-  always @(posedge clk or negedge dbg_rst_n) begin
+  always @(posedge clk or negedge dbg_rst_n) begin : ev_hist_snap_regs
+    integer bin;
     if (!dbg_rst_n) begin
       for (bin = 0; bin < ND_HIST_BINS; bin = bin + 1) begin
         ev_hist_snap_q[bin] <= {LAT_W{1'b0}};

@@ -37,7 +37,6 @@ module nd_trace_encoder_queue #(
   output [4:0] flush_lost;
   output queue_empty;
 
-  integer i;
 
   reg [MARK_W-1:0] enc_mark_q[0:DEPTH-1];
   reg [INDEX_W-1:0] enc_rd_q;
@@ -58,7 +57,8 @@ module nd_trace_encoder_queue #(
 
   // lost completions of a flush: every entry plus the losses counted on it
   reg [4:0] enc_flush_lost;
-  always @(*) begin
+  always @(*) begin : enc_flush_sum
+    integer i;
     enc_flush_lost = {2'd0, enc_count_q};
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (i[COUNT_W-1:0] < enc_count_q) begin
@@ -88,7 +88,8 @@ module nd_trace_encoder_queue #(
     end
   endgenerate
 
-  always @(posedge clk or negedge dbg_rst_n) begin
+  always @(posedge clk or negedge dbg_rst_n) begin : enc_ptr_regs
+    integer i;
     if (!dbg_rst_n) begin
       for (i = 0; i < DEPTH; i = i + 1) begin
         enc_mark_q[i] <= {MARK_W{1'b0}};

@@ -10,8 +10,13 @@ nd_unit_setup() {
     sink) ND_TOP=nd_trace_sink ;;
     regs) ND_TOP=nd_unit_regs ;;
     stop) ND_TOP=nd_unit_stop ;;
+    shell) ND_TOP=nd_shell ;;
+    monitor) ND_TOP=nd_port_monitor ;;
+    event) ND_TOP=nd_event_unit ;;
+    encoder) ND_TOP=nd_trace_encoder ;;
+    port_regs) ND_TOP=nd_port_regs ;;
     *)
-      echo "unknown unit $unit (top, port_slice, funnel, sink, regs, stop)" >&2
+      echo "unknown unit $unit (top, port_slice, funnel, sink, regs, stop, shell, monitor, event, encoder, port_regs)" >&2
       return 1
       ;;
   esac
@@ -20,7 +25,7 @@ nd_unit_setup() {
   if [ "$size" = reduced ]; then
     case $unit in
       top) ND_PARAMS="NUM_PORTS 2 NUM_OUTSTANDING 4 WAHEAD_BEATS 16" ;;
-      port_slice) ND_PARAMS="NUM_OUTSTANDING 4 WAHEAD_BEATS 16" ;;
+      port_slice | monitor) ND_PARAMS="NUM_OUTSTANDING 4 WAHEAD_BEATS 16" ;;
       funnel | regs | stop) ND_PARAMS="NUM_PORTS 2" ;;
     esac
   fi
