@@ -319,7 +319,10 @@ The shell checker's ``assume`` properties (a neighbour keeps a raised VALID
 until its handshake) are checked like assertions in simulation, so in
 ``tb_top`` they check the initiator, NoC and target models. The register
 checker's APB master rules check the bench's APB master in the same way.
-The OpenOCD bench binds no checker.
+The OpenOCD bench lists the same file, so every checker also runs in its
+two-port block, twice for the units of the port slice and once for the
+others. Its seven runs hit 8 of the 38 cover points, among them a TAP scan
+that sees busy and a TAP reset with a window access in flight.
 
 System bench and logs
 ---------------------
@@ -1269,9 +1272,10 @@ seed 12. These are the open points, each with its reason.
    * - Some checker cover points are reached only in the unit testbenches
      - Every checker also runs in ``tb_top`` (see "Bound checkers"), and all
        42 top-level runs pass with them. Those runs alone hit 23 of the 38
-       cover points. The others, such as a TAP scan that sees busy or an
-       error response on the sink's memory port, need stimulus that only
-       the unit benches apply. The OpenOCD bench binds no checker.
+       cover points. The OpenOCD bench binds the same checkers and hits 8,
+       among them a TAP scan that sees busy. Others, such as an error
+       response on the sink's memory port, need stimulus that only the unit
+       benches apply.
    * - Mutant rows added after lines were removed
      - M08, M23 and M29 lost their lines to the review fixes, the smaller
        monitor and the encoder's timing change. Later draws added M31, M32
