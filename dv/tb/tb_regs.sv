@@ -11,27 +11,11 @@ module tb_regs;
   localparam int FW = ND_FLT_W;
   localparam int WATCHDOG = 200000;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  always #5.208 clk = ~clk;
-
-  logic dbg_rst_raw_n;
-  wire  dbg_rst_n;
-
-  nd_rst_sync u_rst_sync (
-      .clk      (clk),
-      .rst_n_in (dbg_rst_raw_n),
-      .rst_n_out(dbg_rst_n)
-  );
-
-  // APB
-  logic psel, penable, pwrite;
-  logic [15:0] paddr;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [ 2:0] pprot;
-  wire  [31:0] prdata;
-  wire pready, pslverr;
+  // Run control, funnel and sink stubs after the port blocks
+  localparam int STUBS = 3;
+  localparam int STUB_BASE = NP;
+  localparam logic [7:0] STUB_FIRST[STUBS] = '{8'h01, 8'h02, 8'h04};
+  localparam logic [7:0] STUB_LAST[STUBS] = '{8'h01, 8'h03, 8'h04};
 
   // TAP window
   logic tap_req_valid, tap_req_write;
@@ -42,19 +26,13 @@ module tb_regs;
 
   // Pins and port inputs
   logic dbgen, spiden, fn_rst_active;
-  wire dbg_en, sec_dbg_en, fn_rst_req;
-  wire [NP-1:0] commit, commit_pending;
+  wire [NP-1:0] commit_pending;
   logic [NP-1:0] mon_idle, ev_idle, enc_idle;
   logic [NP-1:0] sh_stopped, sh_settled, sh_quiescent, sh_step_pending;
   logic [ND_SH_WAIT_W-1:0] sh_wait[NP];
   logic [31:0] untracked[NP];
 
-  wire rb_valid, rb_write, rb_secure;
-  wire [15:0] rb_addr;
-  wire [31:0] rb_wdata;
-  wire [3:0] rb_wstrb;
-  wire [NT-1:0] rb_hit_all;
-  wire [NT*32-1:0] rb_rdata_all;
+  `include "nd_tb_regs_setup.sv"
 
   wire [1:0] cfg_gran[NP];
   wire [NF*FW-1:0] cfg_filter[NP];
@@ -62,46 +40,6 @@ module tb_regs;
   wire [1:0] cfg_stat_filt_sel[NP];
   wire [15:0] cfg_hist_base[NP];
   wire [3:0] cfg_hist_shift[NP];
-
-  nd_config_regs #(
-      .NUM_PORTS(NP)
-  ) u_dut (
-      .clk           (clk),
-      .dbg_rst_n     (dbg_rst_n),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .tap_req_valid (tap_req_valid),
-      .tap_req_write (tap_req_write),
-      .tap_req_addr  (tap_req_addr),
-      .tap_req_wdata (tap_req_wdata),
-      .tap_rsp_valid (tap_rsp_valid),
-      .tap_rsp_rdata (tap_rsp_rdata),
-      .tap_rsp_err   (tap_rsp_err),
-      .dbgen         (dbgen),
-      .spiden        (spiden),
-      .fn_rst_active (fn_rst_active),
-      .dbg_en        (dbg_en),
-      .sec_dbg_en    (sec_dbg_en),
-      .fn_rst_req    (fn_rst_req),
-      .commit        (commit),
-      .commit_pending(commit_pending),
-      .rb_valid      (rb_valid),
-      .rb_write      (rb_write),
-      .rb_addr       (rb_addr),
-      .rb_wdata      (rb_wdata),
-      .rb_wstrb      (rb_wstrb),
-      .rb_secure     (rb_secure),
-      .rb_hit_all    (rb_hit_all),
-      .rb_rdata_all  (rb_rdata_all)
-  );
 
   for (genvar p = 0; p < NP; p++) begin : g_port
     nd_port_regs u_port_regs (
@@ -136,38 +74,6 @@ module tb_regs;
         .commit_pending     (commit_pending[p])
     );
   end
-
-  // Other targets: run control, funnel, sink regions
-  localparam logic [2:0][7:0] STUB_FIRST = {8'h04, 8'h02, 8'h01};
-  localparam logic [2:0][7:0] STUB_LAST = {8'h04, 8'h03, 8'h01};
-
-  for (genvar s = 0; s < 3; s++) begin : g_stub
-    nd_tb_rb_stub #(
-        .REGION_FIRST(STUB_FIRST[s]),
-        .REGION_LAST (STUB_LAST[s])
-    ) u_stub (
-        .clk      (clk),
-        .dbg_rst_n(dbg_rst_n),
-        .rb_valid (rb_valid),
-        .rb_write (rb_write),
-        .rb_addr  (rb_addr),
-        .rb_wdata (rb_wdata),
-        .rb_wstrb (rb_wstrb),
-        .rb_hit   (rb_hit_all[NP+s]),
-        .rb_rdata (rb_rdata_all[(NP+s)*32+:32])
-    );
-  end
-
-  // ---------------------------------------------------------------------
-  // Run bookkeeping
-  string test_name;
-  int unsigned seed;
-  int cycle;
-
-  task automatic fail(string msg);
-    $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cycle, msg);
-    $fatal(1);
-  endtask
 
   // ---------------------------------------------------------------------
   // Reference model
@@ -358,9 +264,9 @@ module tb_regs;
           penable,
           pready,
           rb_valid,
-          u_dut.cfg_apb_active_q,
-          u_dut.cfg_tap_active_q,
-          u_dut.cfg_bus_free
+          u_regs.cfg_apb_active_q,
+          u_regs.cfg_tap_active_q,
+          u_regs.cfg_bus_free
       );
 
   // Cycle model and per-cycle output checks
@@ -957,13 +863,6 @@ module tb_regs;
     process::self().srandom(seed);
     void'($urandom(seed));
     last_owner_tap = 0;
-    psel = 0;
-    penable = 0;
-    pwrite = 0;
-    paddr = 0;
-    pwdata = 0;
-    pstrb = 0;
-    pprot = 0;
     tap_req_valid = 0;
     tap_req_write = 0;
     tap_req_addr = 0;

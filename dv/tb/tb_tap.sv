@@ -15,44 +15,28 @@ module tb_tap;
   int RTI_CYCLES = 5;
   localparam int WATCHDOG_NS = 3_000_000;
 
-  logic clk = 1'b0;
-  always #5.208 clk = ~clk;
-
-  logic dbg_rst_raw_n;
-  wire  dbg_rst_n;
-
-  nd_rst_sync u_rst_sync (
-      .clk      (clk),
-      .rst_n_in (dbg_rst_raw_n),
-      .rst_n_out(dbg_rst_n)
-  );
+  // Port block 0, run control, funnel and sink are all stubs
+  localparam int STUBS = NT;
+  localparam int STUB_BASE = 0;
+  localparam logic [7:0] STUB_FIRST[STUBS] = '{8'h10, 8'h01, 8'h02, 8'h04};
+  localparam logic [7:0] STUB_LAST[STUBS] = '{8'h10, 8'h01, 8'h03, 8'h04};
 
   // JTAG pins
   logic tck = 1'b0, trst_n, tms = 1'b1, tdi = 1'b0;
   wire tdo, tdo_en;
 
-  // APB
-  logic psel = 0, penable = 0, pwrite = 0;
-  logic [15:0] paddr = 0;
-  logic [31:0] pwdata = 0;
-  logic [ 3:0] pstrb = 0;
-  logic [ 2:0] pprot = 0;
-  wire  [31:0] prdata;
-  wire pready, pslverr;
-
+  // Window requests from the TAP, pins tied
   wire tap_req_valid, tap_req_write;
   wire [15:0] tap_req_addr;
   wire [31:0] tap_req_wdata;
   wire tap_rsp_valid, tap_rsp_err;
   wire [31:0] tap_rsp_rdata;
-  wire rb_valid, rb_write, rb_secure;
-  wire [15:0] rb_addr;
-  wire [31:0] rb_wdata;
-  wire [3:0] rb_wstrb;
-  wire [NT-1:0] rb_hit_all;
-  wire [NT*32-1:0] rb_rdata_all;
-  wire dbg_en, sec_dbg_en, fn_rst_req;
-  wire [NP-1:0] commit;
+  wire dbgen = 1'b1;
+  wire spiden = 1'b1;
+  wire fn_rst_active = 1'b0;
+  wire [NP-1:0] commit_pending = '0;
+
+  `include "nd_tb_regs_setup.sv"
 
   nd_tap u_tap (
       .tck          (tck),
@@ -72,77 +56,7 @@ module tb_tap;
       .tap_rsp_err  (tap_rsp_err)
   );
 
-  nd_config_regs #(
-      .NUM_PORTS(NP)
-  ) u_regs (
-      .clk           (clk),
-      .dbg_rst_n     (dbg_rst_n),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .pstrb         (pstrb),
-      .pprot         (pprot),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .tap_req_valid (tap_req_valid),
-      .tap_req_write (tap_req_write),
-      .tap_req_addr  (tap_req_addr),
-      .tap_req_wdata (tap_req_wdata),
-      .tap_rsp_valid (tap_rsp_valid),
-      .tap_rsp_rdata (tap_rsp_rdata),
-      .tap_rsp_err   (tap_rsp_err),
-      .dbgen         (1'b1),
-      .spiden        (1'b1),
-      .fn_rst_active (1'b0),
-      .dbg_en        (dbg_en),
-      .sec_dbg_en    (sec_dbg_en),
-      .fn_rst_req    (fn_rst_req),
-      .commit        (commit),
-      .commit_pending('0),
-      .rb_valid      (rb_valid),
-      .rb_write      (rb_write),
-      .rb_addr       (rb_addr),
-      .rb_wdata      (rb_wdata),
-      .rb_wstrb      (rb_wstrb),
-      .rb_secure     (rb_secure),
-      .rb_hit_all    (rb_hit_all),
-      .rb_rdata_all  (rb_rdata_all)
-  );
-
-  // Targets: port block 0, run control, funnel, sink
-  localparam logic [7:0] FIRST[NT] = '{8'h10, 8'h01, 8'h02, 8'h04};
-  localparam logic [7:0] LAST[NT] = '{8'h10, 8'h01, 8'h03, 8'h04};
-
-  for (genvar t = 0; t < NT; t++) begin : g_target
-    nd_tb_rb_stub #(
-        .REGION_FIRST(FIRST[t]),
-        .REGION_LAST (LAST[t])
-    ) u_stub (
-        .clk      (clk),
-        .dbg_rst_n(dbg_rst_n),
-        .rb_valid (rb_valid),
-        .rb_write (rb_write),
-        .rb_addr  (rb_addr),
-        .rb_wdata (rb_wdata),
-        .rb_wstrb (rb_wstrb),
-        .rb_hit   (rb_hit_all[t]),
-        .rb_rdata (rb_rdata_all[t*32+:32])
-    );
-  end
-
-  // ---------------------------------------------------------------------
-  string test_name;
-  int unsigned seed;
-
-  task automatic fail(string msg);
-    $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, clk_cycles, msg);
-    $fatal(1);
-  endtask
-
-  int clk_cycles;
+  // Clock-side counts
   int clk_requests;
   int clk_responses;
   int bus_writes[int];
@@ -150,7 +64,7 @@ module tb_tap;
   bit last_req_valid;
 
   always @(posedge clk) begin
-    clk_cycles++;
+    cycle++;
     if ($realtime > WATCHDOG_NS) fail("watchdog");
     if (tap_req_valid && !last_req_valid) clk_requests++;
     last_req_valid = tap_req_valid;
