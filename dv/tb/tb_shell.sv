@@ -1660,6 +1660,468 @@ module tb_shell;
   endtask
 
   // ---------------------------------------------------------------------
+  // Resets asserted and released between clock edges
+
+  // The model takes both resets at the falling edge, so a reset asserted in
+  // the second half of a cycle would reach it one cycle after the shell's
+  // flops. The part that the flops take at the rising edge is applied here too.
+  always @(posedge clk) begin
+    if (!fn_rst_n) begin
+      ref_reset_fn();
+      if (ref_step) begin
+        ref_step = 0;
+        ref_armed = 0;
+        ref_adm_aw = 0;
+        ref_adm_w = 0;
+        ref_adm_ar = 0;
+        if (ref_close) ref_gran = ref_gran_after;
+        ref_close = 0;
+      end
+    end
+    if (!dbg_rst_n) ref_reset_run();
+  end
+
+  // Offsets from the rising edge. The falling edge at 5 is left out because
+  // the model and the counters sample there.
+  function automatic int reset_offset(int index);
+    case (index % 7)
+      0: return 1;
+      1: return 2;
+      2: return 3;
+      3: return 4;
+      4: return 6;
+      5: return 7;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic logic [9:0] port_bits();
+    return {m_awvalid, s_awready, m_wvalid, s_wready, m_arvalid, s_arready, s_bvalid, m_bready,
+            s_rvalid, m_rready};
+  endfunction
+
+  function automatic int beats_of(int writes);
+    int beats;
+    beats = 0;
+    for (int k = 0; k < writes; k++) beats += wr_len[k] + 1;
+    return beats;
+  endfunction
+
+  // every-cycle checks with own transfer counts
+  bit watch_on = 0;
+  bit watch_open = 0;
+  logic [2:0] watch_up_held, watch_down_held, watch_wait;
+  int watch_aw, watch_bursts, watch_beat, watch_b, watch_ar, watch_rlast;
+  int watch_open_cycles = 0;
+  int watch_joint_tag = -1;
+  longint watch_joint_aw, watch_joint_w;
+
+  task automatic watch_start();
+    watch_up_held = 0;
+    watch_down_held = 0;
+    watch_wait = 0;
+    watch_aw = 0;
+    watch_bursts = 0;
+    watch_beat = 0;
+    watch_b = 0;
+    watch_ar = 0;
+    watch_rlast = 0;
+    watch_joint_tag = -1;
+    watch_joint_aw = -1;
+    watch_joint_w = -2;
+    watch_on = 1;
+  endtask
+
+  always @(posedge clk) watch_open <= watch_on && !dbg_rst_n;
+
+  always @(negedge clk) begin
+    logic [2:0] up_valid, up_ready, down_valid, down_ready;
+    logic [5:0] wait_expected;
+    bit open_write;
+    if (watch_on) begin
+      up_valid = {s_arvalid, s_wvalid, s_awvalid};
+      up_ready = {s_arready, s_wready, s_awready};
+      down_valid = {m_arvalid, m_wvalid, m_awvalid};
+      down_ready = {m_arready, m_wready, m_awready};
+
+      // raised VALIDs kept, handshakes seen on both sides
+      if ((watch_up_held & ~up_valid) != 0) begin
+        fail($sformatf("upstream VALID dropped before its handshake (AR W AW %b)", watch_up_held & ~up_valid));
+      end
+      if ((watch_down_held & ~down_valid) != 0) begin
+        fail($sformatf("downstream VALID dropped before its handshake (AR W AW %b)",
+                       watch_down_held & ~down_valid));
+      end
+      if ((up_valid & up_ready) !== (down_valid & down_ready) || (s_bvalid && s_bready) !== (m_bvalid && m_bready)
+          || (s_rvalid && s_rready) !== (m_rvalid && m_rready)) begin
+        fail("handshake seen on one side only");
+      end
+
+      // nothing blocked from the first edge in debug reset
+      if (watch_open) begin
+        if (down_valid !== up_valid || up_ready !== down_ready) begin
+          fail($sformatf("blocked in debug reset, AR W AW VALID expected %b seen %b, READY expected %b seen %b",
+                         up_valid, down_valid, down_ready, up_ready));
+        end
+        if (sh_stopped !== 1'b0 || sh_step_pending !== 1'b0 || sh_settled !== 1'b0) begin
+          fail($sformatf("in debug reset stopped, step pending, settled expected 000 seen %b%b%b", sh_stopped,
+                         sh_step_pending, sh_settled));
+        end
+        watch_open_cycles++;
+      end
+
+      // wait bits and quiescence
+      open_write = watch_aw != watch_bursts || watch_beat > 0;
+      wait_expected = {watch_ar != watch_rlast, watch_aw != watch_b, open_write, watch_wait};
+      if (sh_wait !== wait_expected) fail($sformatf("sh_wait expected %b seen %b", wait_expected, sh_wait));
+      if (sh_quiescent !== (wait_expected[5:3] == 3'b000)) begin
+        fail($sformatf("sh_quiescent expected %0d seen %b", wait_expected[5:3] == 3'b000, sh_quiescent));
+      end
+
+      // counts for the next cycle
+      watch_up_held = up_valid & ~up_ready;
+      watch_down_held = down_valid & ~down_ready;
+      watch_wait = watch_down_held;
+      if (m_awvalid && m_awready) begin
+        watch_aw++;
+        if (aw_tag == watch_joint_tag) watch_joint_aw = cycle;
+      end
+      if (m_wvalid && m_wready) begin
+        if (w_tag == watch_joint_tag && mst_w_beat == 0) watch_joint_w = cycle;
+        if (s_wlast) begin
+          watch_bursts++;
+          watch_beat = 0;
+        end else begin
+          watch_beat++;
+        end
+      end
+      if (m_bvalid && m_bready) watch_b++;
+      if (m_arvalid && m_arready) watch_ar++;
+      if (m_rvalid && m_rready && m_rlast) watch_rlast++;
+    end
+  end
+
+  task automatic wait_done(int writes, int reads, string what);
+    int n;
+    n = 0;
+    while (!(mst_aw_done == writes && mst_wl_done == writes && mst_b_done == writes
+             && mst_ar_done == reads && mst_r_done == reads)) begin
+      sync();
+      n++;
+      if (n > 500) begin
+        fail($sformatf("%s: writes %0d/%0d/%0d reads %0d/%0d, expected %0d writes %0d reads", what,
+                       mst_aw_done, mst_wl_done, mst_b_done, mst_ar_done, mst_r_done, writes, reads));
+      end
+    end
+  endtask
+
+  localparam int WAIT_AW = 0;
+  localparam int WAIT_W = 1;
+  localparam int WAIT_AR = 2;
+  localparam int WAIT_JOINT = 3;
+
+  function automatic string wait_name(int kind);
+    case (kind)
+      WAIT_AW: return "AW";
+      WAIT_W: return "W";
+      WAIT_AR: return "AR";
+      default: return "AW and W";
+    endcase
+  endfunction
+
+  int edge_writes = 0;
+  int edge_reads = 0;
+  int edge_released = 0;
+
+  // One debug reset on a stopped port with a VALID waiting downstream
+  task automatic dbg_edge_round(int gran, int kind, int on_offset, int off_offset);
+    string what;
+    int target, hold, ready_at, writes, reads;
+    logic [2:0] withheld;
+    logic [9:0] port_start;
+    bit waiting;
+    what = $sformatf("granularity %0d, waiting %s, reset at +%0d, release at +%0d", gran, wait_name(kind),
+                     on_offset, off_offset);
+    target = edge_writes;
+    cfg_gran = gran;
+    watch_start();
+
+    // VALID raised downstream and held by the slave
+    case (kind)
+      WAIT_AW: begin
+        dir_aw_ready = 1'b0;
+        allow(target + 1, beats_of(target), edge_reads);
+      end
+      WAIT_W: begin
+        allow(target + 1, beats_of(target), edge_reads);
+        for (int n = 0; mst_aw_done < target + 1; n++) begin
+          if (n > 20) fail({what, ": AW ahead of the waiting W did not pass"});
+          sync();
+        end
+        dir_w_ready = 1'b0;
+        allow(target + 1, beats_of(target) + 1, edge_reads);
+      end
+      WAIT_AR: begin
+        dir_ar_ready = 1'b0;
+        allow(target, beats_of(target), edge_reads + 1);
+      end
+      default: begin
+        slv_aw_pair[target] = 1'b1;
+        slv_w_hold[target] = 0;
+        watch_joint_tag = target;
+        dir_aw_ready = 1'b0;
+        dir_w_ready = 1'b0;
+        allow(target + 1, beats_of(target) + 1, edge_reads);
+      end
+    endcase
+    tick(4);
+
+    // stop, then raise requests that the stop withholds
+    pulse(1, 0, 0);
+    case (kind)
+      WAIT_AW: allow(target + 1, beats_of(target), edge_reads + 1);
+      WAIT_W: allow(target + 2, beats_of(target) + 1, edge_reads + 1);
+      WAIT_AR: allow(target + 1, beats_of(target + 1), edge_reads + 1);
+      default: allow(target + 1, beats_of(target) + 1, edge_reads + 1);
+    endcase
+    tick(4);
+    case (kind)
+      WAIT_AW: waiting = m_awvalid && !m_awready;
+      WAIT_W: waiting = m_wvalid && !m_wready;
+      WAIT_AR: waiting = m_arvalid && !m_arready;
+      default: waiting = m_awvalid && !m_awready && m_wvalid && !m_wready;
+    endcase
+    if (!waiting) fail({what, ": no VALID waiting downstream before the reset"});
+    if (sh_stopped !== 1'b1) fail({what, ": not stopped before the reset"});
+    withheld = {s_arvalid && !m_arvalid, s_wvalid && !m_wvalid, s_awvalid && !m_awvalid};
+    if (withheld == 3'b000) fail({what, ": nothing withheld before the reset"});
+
+    // assert between edges, nothing changes before the next edge
+    @(posedge clk);
+    #(on_offset);
+    port_start = port_bits();
+    dbg_rst_n = 1'b0;
+    #1;
+    if (port_bits() !== port_start || sh_stopped !== 1'b1) begin
+      fail($sformatf("%s: port %b, stopped %b after the reset, expected %b, 1", what, port_bits(), sh_stopped,
+                     port_start));
+    end
+    if (on_offset < 8) begin
+      #(8 - on_offset);
+      if (port_bits() !== port_start || sh_stopped !== 1'b1) begin
+        fail($sformatf("%s: port %b, stopped %b before the first edge in reset, expected %b, 1", what,
+                       port_bits(), sh_stopped, port_start));
+      end
+    end
+
+    // the withheld requests go downstream from the first edge
+    @(posedge clk);
+    #1;
+    if ((withheld & ~{m_arvalid, m_wvalid, m_awvalid}) != 0) begin
+      fail($sformatf("%s: AR W AW withheld %b, downstream in the first cycle in reset %b", what, withheld,
+                     {m_arvalid, m_wvalid, m_awvalid}));
+    end
+    edge_released += $countones(withheld);
+
+    // hold, release between edges and offer one transfer right after
+    hold = 2 + next_rand(rng_ctrl) % 5;
+    // readies move at +1, so they stay clear of a release at +1
+    ready_at = next_rand(rng_ctrl) % (hold + 3);
+    if (ready_at >= hold) ready_at++;
+    writes = (kind == WAIT_W || kind == WAIT_AR) ? target + 2 : target + 1;
+    reads = (kind == WAIT_AR) ? edge_reads + 1 : edge_reads + 2;
+    for (int i = 0; i <= hold + 4; i++) begin
+      if (i == ready_at) begin
+        dir_aw_ready = 1'b1;
+        dir_w_ready = 1'b1;
+        dir_ar_ready = 1'b1;
+      end
+      if (i == hold) begin
+        if (off_offset > 1) #(off_offset - 1);
+        port_start = port_bits();
+        dbg_rst_n = 1'b1;
+        if (kind == WAIT_AR) allow(writes, beats_of(writes), reads);
+        else ar_limit = reads;
+        #1;
+        if (port_bits() !== port_start) begin
+          fail($sformatf("%s: release changed the port before the next edge, %b expected %b", what,
+                         port_bits(), port_start));
+        end
+      end
+      if (i == hold + 1) begin
+        if (kind == WAIT_AR && !(s_awvalid && s_awready && m_awvalid && m_awready)) begin
+          fail($sformatf("%s: AW offered in the first cycle after release, handshake expected, seen %b%b up %b%b down",
+                         what, s_awvalid, s_awready, m_awvalid, m_awready));
+        end
+        if (kind != WAIT_AR && !(s_arvalid && s_arready && m_arvalid && m_arready)) begin
+          fail($sformatf("%s: AR offered in the first cycle after release, handshake expected, seen %b%b up %b%b down",
+                         what, s_arvalid, s_arready, m_arvalid, m_arready));
+        end
+      end
+      sync();
+    end
+
+    // everything completes and the counts agree
+    allow(writes, beats_of(writes), reads);
+    wait_done(writes, reads, what);
+    tick(3);
+    if (sh_quiescent !== 1'b1 || sh_wait !== 6'b0) begin
+      fail($sformatf("%s: after the drain quiescent %b wait %b, expected 1 000000", what, sh_quiescent, sh_wait));
+    end
+    if (kind == WAIT_JOINT && watch_joint_aw != watch_joint_w) begin
+      fail($sformatf("%s: AW in cycle %0d, its first W beat in cycle %0d, expected the same cycle", what,
+                     watch_joint_aw, watch_joint_w));
+    end
+    watch_on = 0;
+    edge_writes = writes;
+    edge_reads = reads;
+  endtask
+
+  task automatic test_dbg_reset_edge();
+    int round;
+    directed = 1;
+    mc_setup(MAX_TXN, MAX_TXN);
+    allow(0, 0, 0);
+    tick(2);
+    round = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int gran = GRAN_BEAT; gran <= GRAN_TXN; gran++) begin
+        for (int kind = WAIT_AW; kind <= WAIT_JOINT; kind++) begin
+          dbg_edge_round(gran, kind, reset_offset(round + seed), reset_offset(3 * round + 2 * seed + 1));
+          round++;
+          tick(2 + next_rand(rng_ctrl) % 4);
+        end
+      end
+    end
+    if (watch_open_cycles < round * 2) fail($sformatf("only %0d cycles checked in debug reset", watch_open_cycles));
+    if (edge_released < round) fail($sformatf("only %0d withheld requests at a debug reset", edge_released));
+    n_writes = edge_writes;
+    n_reads = edge_reads;
+    mc_drain();
+  endtask
+
+  // VALID and READY of all five channels in functional reset, sampled in
+  // every time unit and at every rising edge
+  bit quiet_watch = 0;
+  int quiet_samples = 0;
+  int quiet_edge_samples = 0;
+
+  task automatic check_quiet(string where);
+    if (port_bits() !== 10'b0) begin
+      fail($sformatf("in functional reset (%s) VALID and READY expected 0 seen %b", where, port_bits()));
+    end
+  endtask
+
+  always begin
+    #1;
+    if (quiet_watch) begin
+      check_quiet("between edges");
+      quiet_samples++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (quiet_watch) begin
+      check_quiet("at the edge");
+      quiet_edge_samples++;
+    end
+  end
+
+  // Functional reset between edges on a stopped port under random traffic
+  task automatic test_fn_reset_edge();
+    int steps_cut, changes;
+    steps_cut = 0;
+    changes = 0;
+    n_writes = 2000;
+    n_reads = 2000;
+    for (int round = 0; round < 24; round++) begin
+      int gran, new_gran, on_offset, off_offset, hold;
+      bit step_now, change_now, pending;
+      gran = round % 3;
+      new_gran = gran;
+      step_now = (round / 3) % 2;
+      change_now = (round / 6) % 2;
+      on_offset = reset_offset(round + seed);
+      off_offset = reset_offset(3 * round + 2 * seed + 1);
+      hold = 2 + next_rand(rng_ctrl) % 4;
+      cfg_gran = gran;
+      tick(20 + next_rand(rng_ctrl) % 60);
+      pulse(1, 0, 0);
+      tick(1 + next_rand(rng_ctrl) % 6);
+
+      // a step taken in the cycle before the reset is still pending in its cycle
+      clear_counts();
+      rc_step = step_now;
+      sync();
+      rc_step = 1'b0;
+      if (on_offset > 1) #(on_offset - 1);
+      pending = sh_step_pending;
+      if (step_now && pending !== 1'b1) fail("step not pending in the cycle after it was taken");
+      steps_cut += int'(pending);
+
+      // VALID and READY fall at the assertion, run control waits for the edge
+      fn_rst_n = 1'b0;
+      #1;
+      quiet_watch = 1;
+      check_quiet("at the assertion");
+      if (sh_stopped !== 1'b1 || sh_step_pending !== pending) begin
+        fail($sformatf("between the assertion and the first edge stopped, step pending expected 1%b seen %b%b",
+                       pending, sh_stopped, sh_step_pending));
+      end
+
+      @(posedge clk);
+      #1;
+      for (int i = 0; i < hold; i++) begin
+        if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) begin
+          fail($sformatf("in functional reset stopped, step pending expected 10 seen %b%b", sh_stopped,
+                         sh_step_pending));
+        end
+        if (i == 0 && change_now) begin
+          new_gran = (gran + 1 + next_rand(rng_ctrl) % 2) % 3;
+          cfg_gran = new_gran;
+          changes++;
+        end
+        if (i < hold - 1) sync();
+      end
+
+      // release between edges, the stopped port withholds the new commands
+      if (off_offset > 1) #(off_offset - 1);
+      quiet_watch = 0;
+      fn_rst_n = 1'b1;
+      clear_counts();
+      tick(30);
+      if (cnt_aw + cnt_w + cnt_ar != 0) begin
+        fail($sformatf("stopped port after functional reset passed AW %0d W %0d AR %0d, expected none", cnt_aw,
+                       cnt_w, cnt_ar));
+      end
+      if (!(s_awvalid || s_arvalid)) fail("no command raised after the functional reset");
+      if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) fail("stop lost after functional reset");
+
+      // a granularity changed in reset first takes a closing step
+      wait_settled(500);
+      if (change_now) begin
+        pulse(0, 0, 1);
+        wait_step_done(500);
+        if (cnt_aw + cnt_w + cnt_ar != 0) begin
+          fail($sformatf("closing step passed AW %0d W %0d AR %0d, expected none", cnt_aw, cnt_w, cnt_ar));
+        end
+        wait_settled(500);
+      end
+      pulse(0, 0, 1);
+      wait_step_done(5000);
+      check_unit(new_gran);
+      pulse(0, 1, 0);
+    end
+    if (steps_cut < 12) fail($sformatf("only %0d steps pending at a functional reset", steps_cut));
+    if (changes < 12) fail($sformatf("only %0d granularity changes in functional reset", changes));
+    if (quiet_samples < 24 * 20 || quiet_edge_samples < 24 * 2) begin
+      fail($sformatf("only %0d samples between edges and %0d at edges in functional reset", quiet_samples,
+                     quiet_edge_samples));
+    end
+    drain_and_check();
+  endtask
+
+  // ---------------------------------------------------------------------
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "pass_disabled";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1726,6 +2188,8 @@ module tb_shell;
       "mc_f4": test_mc_f4();
       "mc_f5": test_mc_f5();
       "mc_f6": test_mc_f6();
+      "dbg_reset_edge": test_dbg_reset_edge();
+      "fn_reset_edge": test_fn_reset_edge();
       default: fail({"unknown test ", test_name});
     endcase
     pass_test();
