@@ -33,8 +33,8 @@ Unit testbenches
      - ``pass_disabled``, ``stop_beat``, ``stop_burst``, ``stop_txn``,
        ``step_beat``, ``step_burst``, ``step_txn``, ``read_interleave``,
        ``gran_change``, ``joint_slave``, ``early_write``, ``joint_early``,
-       ``same_cycle``, ``fn_reset``, ``dbg_reset``, ``random_all``,
-       ``mc_f1`` to ``mc_f6``
+       ``same_cycle``, ``fn_reset``, ``dbg_reset``, ``dbg_reset_edge``,
+       ``fn_reset_edge``, ``random_all``, ``mc_f1`` to ``mc_f6``
      - Wire identity with stops disabled. Stops and steps at every
        granularity under random traffic, checked against the bench's model
        of what the shell may and must admit, with a unit count per step.
@@ -43,7 +43,13 @@ Unit testbenches
        interleaved read IDs, granularity changes while stopped, stop,
        continue and step in one cycle, functional and debug resets in
        mid-traffic with a handshake in the first cycle after release. The
-       ``mc_*`` tests replay the protocol model's counterexamples.
+       ``*_reset_edge`` tests assert and release the resets between clock
+       edges on a stopped port. A debug reset must leave the port unchanged
+       until the next edge and block nothing from it, with a VALID waiting
+       downstream on AW, W, AR or AW and W together. A functional reset must
+       drop every VALID and READY at once, end a pending step at the edge
+       and keep the stop and its granularity. The ``mc_*`` tests replay the
+       protocol model's counterexamples.
    * - monitor
      - ``b2b_beats``, ``single_read``, ``reuse``, ``full32``, ``overflow``,
        ``id_reuse``, ``wlead256``, ``fnrst``, ``fnrst_untraced``, ``dbgrst``,

@@ -1977,6 +1977,7 @@ module tb_shell;
     edge_reads = reads;
   endtask
 
+  // The enables stay high through the reset, so only the reset can open the port
   task automatic test_dbg_reset_edge();
     int round;
     directed = 1;
