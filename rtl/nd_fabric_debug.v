@@ -270,17 +270,28 @@ module nd_fabric_debug #(
   // reset synchronizers
   wire dbg_rst_n_sync;
   wire fn_rst_n_sync;
+  wire fn_rst_n_gate;
+  wire dbg_rst_n_clk;
+  wire fn_rst_n_clk;
+  // nothing follows the debug reset combinationally
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dbg_rst_n_gate;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nd_rst_sync u_dbg_rst_sync (
-      .clk      (clk),
-      .rst_n_in (dbg_rst_n),
-      .rst_n_out(dbg_rst_n_sync)
+      .clk           (clk),
+      .rst_n_in      (dbg_rst_n),
+      .rst_n_out     (dbg_rst_n_sync),
+      .rst_n_gate_out(dbg_rst_n_gate),
+      .rst_n_clk_out (dbg_rst_n_clk)
   );
 
   nd_rst_sync u_fn_rst_sync (
-      .clk      (clk),
-      .rst_n_in (fn_rst_n),
-      .rst_n_out(fn_rst_n_sync)
+      .clk           (clk),
+      .rst_n_in      (fn_rst_n),
+      .rst_n_out     (fn_rst_n_sync),
+      .rst_n_gate_out(fn_rst_n_gate),
+      .rst_n_clk_out (fn_rst_n_clk)
   );
 
   // shared state
@@ -369,6 +380,9 @@ module nd_fabric_debug #(
           .clk              (clk),
           .dbg_rst_n        (dbg_rst_n_sync),
           .fn_rst_n         (fn_rst_n_sync),
+          .fn_rst_n_gate    (fn_rst_n_gate),
+          .dbg_rst_n_clk    (dbg_rst_n_clk),
+          .fn_rst_n_clk     (fn_rst_n_clk),
           .port_index       (PORT_INDEX),
           .s_awvalid        (s_awvalid[p]),
           .s_awready        (s_awready[p]),
@@ -487,6 +501,7 @@ module nd_fabric_debug #(
   ) u_stop_network (
       .clk            (clk),
       .dbg_rst_n      (dbg_rst_n_sync),
+      .dbg_rst_n_clk  (dbg_rst_n_clk),
       .ev_trig_stop   (ev_trig_stop),
       .ev_trig_halt   (ev_trig_halt),
       .ev_trig_irq    (ev_trig_irq),
@@ -550,6 +565,7 @@ module nd_fabric_debug #(
       .clk          (clk),
       .dbg_rst_n    (dbg_rst_n_sync),
       .fn_rst_n     (fn_rst_n_sync),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
       .sec_dbg_en   (sec_dbg_en),
       .fn_valid     (fn_valid),
       .fn_data      (fn_data),
@@ -612,7 +628,7 @@ module nd_fabric_debug #(
       .tap_rsp_err   (tap_rsp_err),
       .dbgen         (dbgen),
       .spiden        (spiden),
-      .fn_rst_active (~fn_rst_n_sync),
+      .fn_rst_active (~fn_rst_n_clk),
       .dbg_en        (dbg_en),
       .sec_dbg_en    (sec_dbg_en),
       .fn_rst_req    (fn_rst_req),

@@ -12,6 +12,7 @@ module nd_port_monitor #(
     clk,
     dbg_rst_n,
     fn_rst_n,
+    fn_rst_n_clk,
     aw_valid,
     aw_ready,
     aw_id,
@@ -94,11 +95,8 @@ module nd_port_monitor #(
 
   input wire clk;
   input wire dbg_rst_n;
-  // The functional reset also clears the debug-domain lost count at a clock
-  // edge, so it is used both as an asynchronous reset and as data.
-  /* verilator lint_off SYNCASYNCNET */
   input wire fn_rst_n;
-  /* verilator lint_on SYNCASYNCNET */
+  input wire fn_rst_n_clk;
 
   // port, after the shell
   input wire aw_valid;
@@ -1050,7 +1048,7 @@ module nd_port_monitor #(
       mon_fnrst_lost_valid <= 1'b0;
       lost_opened_q <= {aw_traced, w_traced, ar_traced, r_traced};
       lost_closed_q <= {b_closed, r_closed};
-      if (!fn_rst_n) begin
+      if (!fn_rst_n_clk) begin
         if (lost_now != {LOST_W{1'b0}}) begin
           mon_fnrst_lost_valid <= 1'b1;
           mon_fnrst_lost_count <= lost_now;

@@ -9,6 +9,9 @@ module nd_port_slice #(
     clk,
     dbg_rst_n,
     fn_rst_n,
+    fn_rst_n_gate,
+    dbg_rst_n_clk,
+    fn_rst_n_clk,
     port_index,
     s_awvalid,
     s_awready,
@@ -124,6 +127,9 @@ module nd_port_slice #(
   input clk;
   input dbg_rst_n;
   input fn_rst_n;
+  input fn_rst_n_gate;
+  input dbg_rst_n_clk;
+  input fn_rst_n_clk;
   input [ND_PORT_IDX_W-1:0] port_index;
 
   // upstream side
@@ -313,8 +319,10 @@ module nd_port_slice #(
       .MAX_OPEN(SH_MAX_OPEN)
   ) u_shell (
       .clk            (clk),
-      .dbg_rst_n      (dbg_rst_n),
       .fn_rst_n       (fn_rst_n),
+      .fn_rst_n_gate  (fn_rst_n_gate),
+      .fn_rst_n_clk   (fn_rst_n_clk),
+      .dbg_rst_n_clk  (dbg_rst_n_clk),
       .s_awvalid      (s_awvalid),
       .s_awready      (s_awready),
       .s_wvalid       (s_wvalid),
@@ -358,6 +366,7 @@ module nd_port_slice #(
       .clk                 (clk),
       .dbg_rst_n           (dbg_rst_n),
       .fn_rst_n            (fn_rst_n),
+      .fn_rst_n_clk        (fn_rst_n_clk),
       .aw_valid            (m_awvalid),
       .aw_ready            (m_awready),
       .aw_id               (s_awid),

@@ -1,31 +1,46 @@
-// Reset synchronizer, asynchronous assertion and two-flop release.
+// Reset synchronizer with separate nets for reset pins, gates and clocked logic
 module nd_rst_sync (
     clk,
     rst_n_in,
-    rst_n_out
+    rst_n_out,
+    rst_n_gate_out,
+    rst_n_clk_out
 );
 
   input clk;
   input rst_n_in;
   output rst_n_out;
+  output rst_n_gate_out;
+  output rst_n_clk_out;
 
   reg rst_meta_q;
-  // The shell and the sink's AXI writer sample the debug reset at a clock
-  // edge on purpose, so this net feeds both asynchronous and synchronous uses.
-  /* verilator lint_off SYNCASYNCNET */
   reg rst_out_q;
-  /* verilator lint_on SYNCASYNCNET */
+  reg rst_gate_q;
+  reg rst_clk_meta_q;
+  reg rst_clk_q;
 
+  // asynchronous assertion, release at the second edge
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
       rst_meta_q <= 1'b0;
       rst_out_q  <= 1'b0;
+      rst_gate_q <= 1'b0;
     end else begin
       rst_meta_q <= 1'b1;
       rst_out_q  <= rst_meta_q;
+      rst_gate_q <= rst_meta_q;
     end
   end
 
-  assign rst_n_out = rst_out_q;
+  // The first stage falls at any time during assertion, so it is sampled
+  // through two flops without reset before clocked logic sees it.
+  always @(posedge clk) begin
+    rst_clk_meta_q <= rst_meta_q;
+    rst_clk_q      <= rst_clk_meta_q;
+  end
+
+  assign rst_n_out      = rst_out_q;
+  assign rst_n_gate_out = rst_gate_q;
+  assign rst_n_clk_out  = rst_clk_q;
 
 endmodule

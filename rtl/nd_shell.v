@@ -10,8 +10,10 @@ module nd_shell #(
     parameter integer COUNT_W  = $clog2(MAX_OPEN + 1)
 ) (
     clk,
-    dbg_rst_n,
     fn_rst_n,
+    fn_rst_n_gate,
+    fn_rst_n_clk,
+    dbg_rst_n_clk,
     s_awvalid,
     s_awready,
     s_wvalid,
@@ -53,8 +55,10 @@ module nd_shell #(
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
-  input dbg_rst_n;
   input fn_rst_n;
+  input fn_rst_n_gate;
+  input fn_rst_n_clk;
+  input dbg_rst_n_clk;
 
   // upstream side
   input s_awvalid;
@@ -165,16 +169,16 @@ module nd_shell #(
   wire sh_block_ar = sh_stop_now & ~sh_ar_pass;
 
   // channel gates
-  assign m_awvalid = s_awvalid & ~sh_block_aw & fn_rst_n;
-  assign s_awready = m_awready & ~sh_block_aw & fn_rst_n;
-  assign m_wvalid  = s_wvalid & ~sh_block_w & fn_rst_n;
-  assign s_wready  = m_wready & ~sh_block_w & fn_rst_n;
-  assign m_arvalid = s_arvalid & ~sh_block_ar & fn_rst_n;
-  assign s_arready = m_arready & ~sh_block_ar & fn_rst_n;
-  assign s_bvalid  = m_bvalid & fn_rst_n;
-  assign m_bready  = s_bready & fn_rst_n;
-  assign s_rvalid  = m_rvalid & fn_rst_n;
-  assign m_rready  = s_rready & fn_rst_n;
+  assign m_awvalid = s_awvalid & ~sh_block_aw & fn_rst_n_gate;
+  assign s_awready = m_awready & ~sh_block_aw & fn_rst_n_gate;
+  assign m_wvalid  = s_wvalid & ~sh_block_w & fn_rst_n_gate;
+  assign s_wready  = m_wready & ~sh_block_w & fn_rst_n_gate;
+  assign m_arvalid = s_arvalid & ~sh_block_ar & fn_rst_n_gate;
+  assign s_arready = m_arready & ~sh_block_ar & fn_rst_n_gate;
+  assign s_bvalid  = m_bvalid & fn_rst_n_gate;
+  assign m_bready  = s_bready & fn_rst_n_gate;
+  assign s_rvalid  = m_rvalid & fn_rst_n_gate;
+  assign m_rready  = s_rready & fn_rst_n_gate;
 
   // settled test per granularity
   wire sh_settle_beat = ~sh_pend_any;
@@ -191,7 +195,7 @@ module nd_shell #(
 
   // Step pick. A withheld VALID is still raised next cycle, and the read
   // and write sides take turns so that neither starves the other.
-  wire sh_pick_en = (sh_armed_q | (sh_step_cmd & ~sh_step_close)) & fn_rst_n;
+  wire sh_pick_en = (sh_armed_q | (sh_step_cmd & ~sh_step_close)) & fn_rst_n_clk;
   wire sh_cand_aw = s_awvalid & sh_block_aw;
   wire sh_cand_w = s_wvalid & sh_block_w;
   wire sh_cand_ar = s_arvalid & sh_block_ar;
@@ -262,13 +266,10 @@ module nd_shell #(
     end
   end
 
-  // Run control takes the debug reset at the clock edge, never asynchronously,
-  // because the block bit gates live VALID and READY. fn_rst_n is sampled as
-  // data to end a step, and a late sample only delays that by one cycle.
-  /* verilator lint_off SYNCASYNCNET */
-  // fn_rst_n is also a synchronous input here, see above
+  // Run control takes the debug reset at a clock edge, never asynchronously,
+  // because the block bits gate live VALID and READY.
   always @(posedge clk) begin
-    if (!dbg_rst_n) begin
+    if (!dbg_rst_n_clk) begin
       sh_active_q    <= 1'b0;
       sh_gran_cfg_q  <= ND_GRAN_BEAT;
       sh_stop_q      <= 1'b0;
@@ -297,7 +298,7 @@ module nd_shell #(
         sh_stop_q      <= 1'b1;
         sh_gran_q      <= sh_gran_cfg_q;
         sh_read_turn_q <= 1'b0;
-      end else if (~fn_rst_n | sh_step_done) begin
+      end else if (~fn_rst_n_clk | sh_step_done) begin
         // functional reset ends a step in progress
         sh_step_q    <= 1'b0;
         sh_close_q   <= 1'b0;
@@ -328,8 +329,6 @@ module nd_shell #(
       end
     end
   end
-
-  /* verilator lint_on SYNCASYNCNET */
 
   // status
   assign sh_stopped = sh_stop_now;

@@ -10,6 +10,7 @@ module nd_stop_network #(
 ) (
     clk,
     dbg_rst_n,
+    dbg_rst_n_clk,
     ev_trig_stop,
     ev_trig_halt,
     ev_trig_irq,
@@ -46,6 +47,7 @@ module nd_stop_network #(
 
   input clk;
   input dbg_rst_n;
+  input dbg_rst_n_clk;
 
   // Sources
   input [NUM_PORTS-1:0] ev_trig_stop;
@@ -204,7 +206,7 @@ module nd_stop_network #(
   // The shells use these pulses combinationally in the cycle they arrive, so
   // they take the debug reset at a clock edge to avoid a mid-cycle change.
   always @(posedge clk) begin
-    if (!dbg_rst_n) begin
+    if (!dbg_rst_n_clk) begin
       rc_stop_q     <= {NUM_PORTS{1'b0}};
       rc_continue_q <= {NUM_PORTS{1'b0}};
       rc_step_q     <= {NUM_PORTS{1'b0}};

@@ -133,11 +133,18 @@ module nd_tap #(
 
   // Debug reset released on tck
   wire tck_dbg_rst_n;
+  // the tck side uses the debug reset on reset pins only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tck_dbg_rst_n_gate;
+  wire tck_dbg_rst_n_clk;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nd_rst_sync u_tck_rst_sync (
-      .clk      (tck),
-      .rst_n_in (dbg_rst_n),
-      .rst_n_out(tck_dbg_rst_n)
+      .clk           (tck),
+      .rst_n_in      (dbg_rst_n),
+      .rst_n_out     (tck_dbg_rst_n),
+      .rst_n_gate_out(tck_dbg_rst_n_gate),
+      .rst_n_clk_out (tck_dbg_rst_n_clk)
   );
 
   // Crossing, tck side

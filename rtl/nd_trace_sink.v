@@ -7,6 +7,7 @@ module nd_trace_sink (
     clk,
     dbg_rst_n,
     fn_rst_n,
+    dbg_rst_n_clk,
     sec_dbg_en,
     fn_valid,
     fn_data,
@@ -50,11 +51,9 @@ module nd_trace_sink (
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
-  /* verilator lint_off SYNCASYNCNET */
-  // the AXI writer samples the debug reset as data to finish its bursts
   input dbg_rst_n;
-  /* verilator lint_on SYNCASYNCNET */
   input fn_rst_n;
+  input dbg_rst_n_clk;
   input sec_dbg_en;
   input fn_valid;
   input [ND_REC_WORD_W-1:0] fn_data;
@@ -600,7 +599,7 @@ module nd_trace_sink (
   nd_trace_sink_axi u_axi (
       .clk          (clk),
       .fn_rst_n     (fn_rst_n),
-      .dbg_rst_n    (dbg_rst_n),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
       .cfg_mem_mode (act_mode_q),
       .cfg_stop     (act_stop_q),
       .cfg_ring_base(act_base_q),

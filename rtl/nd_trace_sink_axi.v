@@ -5,7 +5,7 @@
 module nd_trace_sink_axi (
     clk,
     fn_rst_n,
-    dbg_rst_n,
+    dbg_rst_n_clk,
     cfg_mem_mode,
     cfg_stop,
     cfg_ring_base,
@@ -68,7 +68,7 @@ module nd_trace_sink_axi (
 
   input clk;
   input fn_rst_n;
-  input dbg_rst_n;
+  input dbg_rst_n_clk;
   input cfg_mem_mode;
   input cfg_stop;
   input [ND_ADDR_W-1:0] cfg_ring_base;
@@ -137,7 +137,7 @@ module nd_trace_sink_axi (
   wire [OFF_W-1:0] rd_dist = (cfg_rdptr - issue_off) & cfg_ring_mask;
   wire ring_room = ~cfg_stop | (rd_dist == {OFF_W{1'b0}}) | (rd_dist > BURST_BYTES);
   wire burst_staged = stg_bursts > {{(BURSTS_W - OUTST_W) {1'b0}}, ax_ahead_q};
-  wire issue_ready = cfg_mem_mode & dbg_rst_n & ~stg_error & (ax_stale_q == {OUTST_W{1'b0}}) &
+  wire issue_ready = cfg_mem_mode & dbg_rst_n_clk & ~stg_error & (ax_stale_q == {OUTST_W{1'b0}}) &
        (ax_ahead_q < MAX_OUTSTANDING) & burst_staged;
   wire aw_issue = ~ax_awvalid_q & issue_ready & ring_room;
 
@@ -162,7 +162,7 @@ module nd_trace_sink_axi (
         ax_awvalid_q <= 1'b0;
       end
       // Bursts raised before or during a debug reset no longer belong to the buffer
-      if (!dbg_rst_n) begin
+      if (!dbg_rst_n_clk) begin
         ax_stale_q <= ahead_nxt;
       end else if (b_done && (ax_stale_q != {OUTST_W{1'b0}})) begin
         ax_stale_q <= ax_stale_q - 1'b1;
@@ -200,7 +200,7 @@ module nd_trace_sink_axi (
   wire queue_nonempty = ax_queue_count_q != {QCNT_W{1'b0}};
   wire w_load = (~ax_wvalid_q | snk_wready) & queue_nonempty & reg_allow;
   wire w_valid_nxt = w_load | (ax_wvalid_q & ~snk_wready);
-  wire w_real = dbg_rst_n & (ax_stale_q == {OUTST_W{1'b0}});
+  wire w_real = dbg_rst_n_clk & (ax_stale_q == {OUTST_W{1'b0}});
 
   always @(posedge clk) begin
     if (ax_fetch_pend_q) begin

@@ -91,7 +91,13 @@ module nd_unit_regs #(
   input [NUM_TARGETS*ND_RB_DATA_W-1:0] rb_rdata_all;
 
   wire dbg_rst_n_sync;
+  wire fn_rst_n_clk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dbg_rst_n_gate;
+  wire dbg_rst_n_clk;
   wire fn_rst_n_sync;
+  wire fn_rst_n_gate;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire tap_req_valid;
   wire tap_req_write;
   wire [ND_RB_ADDR_W-1:0] tap_req_addr;
@@ -101,15 +107,19 @@ module nd_unit_regs #(
   wire tap_rsp_err;
 
   nd_rst_sync u_dbg_rst_sync (
-      .clk      (clk),
-      .rst_n_in (dbg_rst_n),
-      .rst_n_out(dbg_rst_n_sync)
+      .clk           (clk),
+      .rst_n_in      (dbg_rst_n),
+      .rst_n_out     (dbg_rst_n_sync),
+      .rst_n_gate_out(dbg_rst_n_gate),
+      .rst_n_clk_out (dbg_rst_n_clk)
   );
 
   nd_rst_sync u_fn_rst_sync (
-      .clk      (clk),
-      .rst_n_in (fn_rst_n),
-      .rst_n_out(fn_rst_n_sync)
+      .clk           (clk),
+      .rst_n_in      (fn_rst_n),
+      .rst_n_out     (fn_rst_n_sync),
+      .rst_n_gate_out(fn_rst_n_gate),
+      .rst_n_clk_out (fn_rst_n_clk)
   );
 
   nd_config_regs #(
@@ -137,7 +147,7 @@ module nd_unit_regs #(
       .tap_rsp_err   (tap_rsp_err),
       .dbgen         (dbgen),
       .spiden        (spiden),
-      .fn_rst_active (~fn_rst_n_sync),
+      .fn_rst_active (~fn_rst_n_clk),
       .dbg_en        (dbg_en),
       .sec_dbg_en    (sec_dbg_en),
       .fn_rst_req    (fn_rst_req),

@@ -76,12 +76,18 @@ module nd_unit_stop #(
   output [ND_RB_DATA_W-1:0] rb_rdata;
 
   wire dbg_rst_n_sync;
+  wire dbg_rst_n_clk;
   wire [ND_TIME_W-1:0] ts_global;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dbg_rst_n_gate;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   nd_rst_sync u_dbg_rst_sync (
-      .clk      (clk),
-      .rst_n_in (dbg_rst_n),
-      .rst_n_out(dbg_rst_n_sync)
+      .clk           (clk),
+      .rst_n_in      (dbg_rst_n),
+      .rst_n_out     (dbg_rst_n_sync),
+      .rst_n_gate_out(dbg_rst_n_gate),
+      .rst_n_clk_out (dbg_rst_n_clk)
   );
 
   nd_timestamp #(
@@ -99,6 +105,7 @@ module nd_unit_stop #(
   ) u_stop_network (
       .clk            (clk),
       .dbg_rst_n      (dbg_rst_n_sync),
+      .dbg_rst_n_clk  (dbg_rst_n_clk),
       .ev_trig_stop   (ev_trig_stop),
       .ev_trig_halt   (ev_trig_halt),
       .ev_trig_irq    (ev_trig_irq),

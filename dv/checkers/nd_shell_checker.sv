@@ -4,8 +4,9 @@ module nd_shell_checker #(
     parameter int COUNT_W = 9
 ) (
     input logic clk,
-    input logic dbg_rst_n,
+    input logic dbg_rst_n_clk,
     input logic fn_rst_n,
+    input logic fn_rst_n_gate,
     input logic s_awvalid,
     input logic s_awready,
     input logic s_wvalid,
@@ -99,7 +100,7 @@ module nd_shell_checker #(
   // enables as the shell samples them
   logic enabled;
   always_ff @(posedge clk) begin
-    if (!dbg_rst_n) enabled <= 1'b0;
+    if (!dbg_rst_n_clk) enabled <= 1'b0;
     else enabled <= dbg_en && cfg_stop_en;
   end
 
@@ -163,7 +164,7 @@ module nd_shell_checker #(
 
   // functional reset holds every VALID and READY low
   as_fn_reset_quiet :
-  assert property (@(posedge clk) !fn_rst_n |->
+  assert property (@(posedge clk) !fn_rst_n_gate |->
       (!m_awvalid && !s_awready && !m_wvalid && !s_wready && !s_bvalid && !m_bready
        && !m_arvalid && !s_arready && !s_rvalid && !m_rready));
 
@@ -225,8 +226,9 @@ bind nd_shell nd_shell_checker #(
     .COUNT_W(COUNT_W)
 ) u_nd_shell_checker (
     .clk(clk),
-    .dbg_rst_n(dbg_rst_n),
+    .dbg_rst_n_clk(dbg_rst_n_clk),
     .fn_rst_n(fn_rst_n),
+    .fn_rst_n_gate(fn_rst_n_gate),
     .s_awvalid(s_awvalid),
     .s_awready(s_awready),
     .s_wvalid(s_wvalid),

@@ -2,8 +2,9 @@
 
 module nd_shell_formal_props (
     input logic clk,
-    input logic dbg_rst_n,
+    input logic dbg_rst_n_clk,
     input logic fn_rst_n,
+    input logic fn_rst_n_clk,
     input logic s_awvalid,
     input logic s_awready,
     input logic s_wvalid,
@@ -193,8 +194,9 @@ module nd_shell_formal_props (
 
   // A step sent in the cycle after one ends cannot be told from an ignored
   // one by the pending flag, and a functional reset ends a step early, so
-  // such a window is not judged.
-  assign unsure = (unsure_q && sh_step_pending) || (rc_step && pending_q) || !fn_rst_n;
+  // such a window is not judged. Run control sees that reset two edges late
+  // and is still held in it for one cycle after the port opens.
+  assign unsure = (unsure_q && sh_step_pending) || (rc_step && pending_q) || !fn_rst_n || !fn_rst_n_clk;
   assign win_close = step_rise ? closing : win_close_q;
   assign win_check = step_rise ? (!closing && settled_at(gran_q)) : (win_check_q && !unsure);
   assign win_new = step_rise ? gran_now : win_new_q;
@@ -222,7 +224,7 @@ module nd_shell_formal_props (
 
   // run-control view follows the debug reset, as the shell does
   always_ff @(posedge clk) begin
-    if (!dbg_rst_n) begin
+    if (!dbg_rst_n_clk) begin
       stopped_q <= 1'b0;
       pending_q <= 1'b0;
       unsure_q <= 1'b0;
@@ -261,40 +263,41 @@ module nd_shell_formal_props (
   assign in_step = sh_step_pending && (!win_close || unsure);
 
   ap_stop_only_closes :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
       (sh_stopped && !in_step) |->
       (!aw_hs_m || aw_allowed) && (!w_hs_m || w_allowed) && (!ar_hs_m || dn_ar_wait));
   ap_settled_status :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n || unsure)
+  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk || unsure)
       sh_settled == (sh_stopped && !sh_step_pending && settled_at(
       gran_rule
   )));
   ap_step_one_unit :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
       (sh_step_pending && win_check) |-> units_now <= 2'd1);
   ap_step_done_unit :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
       (step_end && win_check_q) |-> win_units_q == 2'd1);
   ap_step_done_settled :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
       (step_end && !win_close_q) |-> settled_at(
       gran_q
   ));
   ap_close_done_settled :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
       (step_end && win_close_q && !unsure_q) |-> settled_at(
       (win_new_q > gran_q) ? win_new_q : gran_q
   ));
   ap_step_needs_command :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
       step_rise |-> rc_step && sh_stopped);
 
 endmodule
 
 bind nd_shell nd_shell_formal_props u_nd_shell_formal_props (
     .clk(clk),
-    .dbg_rst_n(dbg_rst_n),
+    .dbg_rst_n_clk(dbg_rst_n_clk),
     .fn_rst_n(fn_rst_n),
+    .fn_rst_n_clk(fn_rst_n_clk),
     .s_awvalid(s_awvalid),
     .s_awready(s_awready),
     .s_wvalid(s_wvalid),

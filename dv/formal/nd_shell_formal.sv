@@ -34,12 +34,34 @@ module nd_shell_formal (
   logic sh_stopped, sh_settled, sh_quiescent, sh_step_pending;
   logic [ND_SH_WAIT_W-1:0] sh_wait;
 
+  // resets through the top-level synchronizers
+  logic fn_rst_n_sync, fn_rst_n_gate, fn_rst_n_clk;
+  logic dbg_rst_n_sync, dbg_rst_n_gate, dbg_rst_n_clk;
+
+  nd_rst_sync u_fn_rst_sync (
+      .clk(clk),
+      .rst_n_in(fn_rst_n),
+      .rst_n_out(fn_rst_n_sync),
+      .rst_n_gate_out(fn_rst_n_gate),
+      .rst_n_clk_out(fn_rst_n_clk)
+  );
+
+  nd_rst_sync u_dbg_rst_sync (
+      .clk(clk),
+      .rst_n_in(dbg_rst_n),
+      .rst_n_out(dbg_rst_n_sync),
+      .rst_n_gate_out(dbg_rst_n_gate),
+      .rst_n_clk_out(dbg_rst_n_clk)
+  );
+
   nd_shell #(
       .COUNT_W(COUNT_W)
   ) dut (
       .clk(clk),
-      .dbg_rst_n(dbg_rst_n),
-      .fn_rst_n(fn_rst_n),
+      .fn_rst_n(fn_rst_n_sync),
+      .fn_rst_n_gate(fn_rst_n_gate),
+      .fn_rst_n_clk(fn_rst_n_clk),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
       .s_awvalid(s_awvalid),
       .s_awready(s_awready),
       .s_wvalid(s_wvalid),
@@ -75,9 +97,13 @@ module nd_shell_formal (
       .sh_wait(sh_wait)
   );
 
-  // first cycle is in reset
-  logic init = 1'b1;
-  always_ff @(posedge clk) init <= 1'b0;
+  // Both resets are applied in the first cycle only. The port stays closed
+  // for three cycles and run control is reset at the end of the third, so
+  // checking starts in the fourth.
+  logic [1:0] start_q = 2'd0;
+  logic init;
+  assign init = start_q != 2'd3;
+  always_ff @(posedge clk) if (init) start_q <= start_q + 2'd1;
 
   // handshakes on both sides
   logic aw_hs_s, w_hs_s, wl_hs_s, b_hs_s, ar_hs_s, r_hs_s, rl_hs_s;
@@ -155,7 +181,7 @@ module nd_shell_formal (
 
   // environment
   always_comb begin
-    if (init) begin
+    if (start_q == 2'd0) begin
       am_reset : assume (!fn_rst_n && !dbg_rst_n);
     end else begin
       // functional reset only at the start, a debug reset at any time

@@ -65,6 +65,8 @@ module tb_monitor #(
   logic clk = 1'b0;
   logic dbg_rst_n = 1'b0;
   logic fn_rst_n = 1'b0;
+  logic fn_rst_n_meta = 1'b0;
+  logic fn_rst_n_clk = 1'b0;
   logic aw_valid = 0, aw_ready = 0;
   logic [ 5:0] aw_id = 0;
   logic [31:0] aw_addr = 0;
@@ -110,6 +112,7 @@ module tb_monitor #(
       .clk                 (clk),
       .dbg_rst_n           (dbg_rst_n),
       .fn_rst_n            (fn_rst_n),
+      .fn_rst_n_clk        (fn_rst_n_clk),
       .aw_valid            (aw_valid),
       .aw_ready            (aw_ready),
       .aw_id               (aw_id),
@@ -156,6 +159,12 @@ module tb_monitor #(
       .mon_untracked_count (mon_untracked_count),
       .mon_idle            (mon_idle)
   );
+
+  // clocked copy of the functional reset, asserted two edges late as in nd_rst_sync
+  always @(posedge clk) begin
+    fn_rst_n_meta <= fn_rst_n;
+    fn_rst_n_clk  <= fn_rst_n_meta;
+  end
 
   always #5 clk = ~clk;
 
@@ -575,7 +584,8 @@ module tb_monitor #(
   endfunction
 
   // functional reset asserted in cycle c: handshakes from c-2 on never leave
-  // the pipeline, and traced open transactions are reported lost
+  // the pipeline, and traced open transactions are reported lost two cycles
+  // later, when the clocked copy of the reset reaches the lost count
   function automatic void model_fn_reset(int c);
     int lost = 0;
     int keys[$];
@@ -588,9 +598,9 @@ module tb_monitor #(
     foreach (expect_q[k]) if (k >= c - 2) keys.push_back(k);
     foreach (keys[i]) expect_q.delete(keys[i]);
     if (lost != 0) begin
-      touch(c - 2);
-      expect_q[c-2].fnrst_v = 1;
-      expect_q[c-2].fnrst   = lost;
+      touch(c);
+      expect_q[c].fnrst_v = 1;
+      expect_q[c].fnrst   = lost;
     end
     held = {};
     early_q = {};
@@ -1153,7 +1163,7 @@ module tb_monitor #(
     fn_low_now = 1;
     fn_rst_n = 0;
     model_fn_reset(k);
-    fnrst_expected = expect_q.exists(k - 2) ? expect_q[k-2].fnrst : 0;
+    fnrst_expected = expect_q.exists(k) ? expect_q[k].fnrst : 0;
     wait_cycles(6);
     @(negedge clk);
     #1;
@@ -1208,7 +1218,7 @@ module tb_monitor #(
     fn_low_now = 1;
     fn_rst_n = 0;
     model_fn_reset(k);
-    model_lost = expect_q.exists(k - 2) ? expect_q[k-2].fnrst : 0;
+    model_lost = expect_q.exists(k) ? expect_q[k].fnrst : 0;
     wait_cycles(6);
     @(negedge clk);
     #1;

@@ -19,9 +19,11 @@ module tb_regs;
   wire  dbg_rst_n;
 
   nd_rst_sync u_rst_sync (
-      .clk      (clk),
-      .rst_n_in (dbg_rst_raw_n),
-      .rst_n_out(dbg_rst_n)
+      .clk           (clk),
+      .rst_n_in      (dbg_rst_raw_n),
+      .rst_n_out     (dbg_rst_n),
+      .rst_n_gate_out(),
+      .rst_n_clk_out ()
   );
 
   // APB

@@ -13,8 +13,15 @@ module tb_shell;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic dbg_rst_n;
+  // raw resets, synchronized as at the top level
+  logic dbg_rst_n_in;
+  logic fn_rst_n_in;
   logic fn_rst_n;
+  logic fn_rst_n_gate;
+  logic fn_rst_n_clk;
+  logic dbg_rst_n_clk;
+  logic dbg_rst_n_sync;
+  logic dbg_rst_n_gate;
   logic dbg_en;
   logic cfg_stop_en;
   logic [1:0] cfg_gran;
@@ -35,10 +42,28 @@ module tb_shell;
   logic sh_stopped, sh_settled, sh_quiescent, sh_step_pending;
   logic [5:0] sh_wait;
 
+  nd_rst_sync u_dbg_rst_sync (
+      .clk           (clk),
+      .rst_n_in      (dbg_rst_n_in),
+      .rst_n_out     (dbg_rst_n_sync),
+      .rst_n_gate_out(dbg_rst_n_gate),
+      .rst_n_clk_out (dbg_rst_n_clk)
+  );
+
+  nd_rst_sync u_fn_rst_sync (
+      .clk           (clk),
+      .rst_n_in      (fn_rst_n_in),
+      .rst_n_out     (fn_rst_n),
+      .rst_n_gate_out(fn_rst_n_gate),
+      .rst_n_clk_out (fn_rst_n_clk)
+  );
+
   nd_shell u_dut (
       .clk(clk),
-      .dbg_rst_n(dbg_rst_n),
       .fn_rst_n(fn_rst_n),
+      .fn_rst_n_gate(fn_rst_n_gate),
+      .fn_rst_n_clk(fn_rst_n_clk),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
       .s_awvalid(s_awvalid),
       .s_awready(s_awready),
       .s_wvalid(s_wvalid),
@@ -458,12 +483,13 @@ module tb_shell;
 
   always @(negedge clk) begin
     bit stop_now, new_stop, step_acc, beat, owed, ahead, open_write, quiet;
-    bit pass_aw, pass_w, pass_ar, fn, step_pend, settled_now;
+    bit pass_aw, pass_w, pass_ar, fn, gate, step_pend, settled_now;
     bit aw_hs, w_hs, ar_hs, b_hs, rl_hs, done;
     int g_now;
     logic [5:0] wait_exp;
 
     fn = fn_rst_n;
+    gate = fn_rst_n_gate;
     if (!fn) ref_reset_fn();
     owed = ref_w_write < ref_aw_count;
     ahead = ref_w_write > ref_aw_count || (ref_w_write == ref_aw_count && ref_w_beat > 0);
@@ -484,16 +510,16 @@ module tb_shell;
     ref_blk_ar = stop_now && !pass_ar;
 
     if (ref_check_on) begin
-      expect_bit("m_awvalid", m_awvalid, s_awvalid && !ref_blk_aw && fn);
-      expect_bit("s_awready", s_awready, m_awready && !ref_blk_aw && fn);
-      expect_bit("m_wvalid", m_wvalid, s_wvalid && !ref_blk_w && fn);
-      expect_bit("s_wready", s_wready, m_wready && !ref_blk_w && fn);
-      expect_bit("m_arvalid", m_arvalid, s_arvalid && !ref_blk_ar && fn);
-      expect_bit("s_arready", s_arready, m_arready && !ref_blk_ar && fn);
-      expect_bit("s_bvalid", s_bvalid, m_bvalid && fn);
-      expect_bit("m_bready", m_bready, s_bready && fn);
-      expect_bit("s_rvalid", s_rvalid, m_rvalid && fn);
-      expect_bit("m_rready", m_rready, s_rready && fn);
+      expect_bit("m_awvalid", m_awvalid, s_awvalid && !ref_blk_aw && gate);
+      expect_bit("s_awready", s_awready, m_awready && !ref_blk_aw && gate);
+      expect_bit("m_wvalid", m_wvalid, s_wvalid && !ref_blk_w && gate);
+      expect_bit("s_wready", s_wready, m_wready && !ref_blk_w && gate);
+      expect_bit("m_arvalid", m_arvalid, s_arvalid && !ref_blk_ar && gate);
+      expect_bit("s_arready", s_arready, m_arready && !ref_blk_ar && gate);
+      expect_bit("s_bvalid", s_bvalid, m_bvalid && gate);
+      expect_bit("m_bready", m_bready, s_bready && gate);
+      expect_bit("s_rvalid", s_rvalid, m_rvalid && gate);
+      expect_bit("m_rready", m_rready, s_rready && gate);
 
       step_pend = stop_now && (ref_step || step_acc);
       settled_now = stop_now && !step_pend && ref_settled(g_now);
@@ -519,7 +545,7 @@ module tb_shell;
     rl_hs = m_rvalid && m_rready && m_rlast;
 
     // run-control update
-    if (!dbg_rst_n) begin
+    if (!dbg_rst_n_clk) begin
       ref_reset_run();
     end else begin
       int en_next, gcfg_next;
@@ -540,7 +566,7 @@ module tb_shell;
       end else begin
         done = ref_step && !ref_armed && !ref_adm_aw && !ref_adm_w && !ref_adm_ar
             && ref_settled(ref_gran);
-        if (!fn || done) begin
+        if (!fn_rst_n_clk || done) begin
           ref_step = 0;
           ref_armed = 0;
           ref_adm_aw = 0;
@@ -823,7 +849,7 @@ module tb_shell;
   task automatic do_fn_reset(int cycles);
     // asserted between edges, as the reset synchronizer may
     #2;
-    fn_rst_n = 1'b0;
+    fn_rst_n_in = 1'b0;
     #1;
     repeat (cycles) begin
       if (m_awvalid || s_awready || m_wvalid || s_wready || s_bvalid || m_bready || m_arvalid
@@ -832,7 +858,7 @@ module tb_shell;
       end
       sync();
     end
-    fn_rst_n = 1'b1;
+    fn_rst_n_in = 1'b1;
   endtask
 
   // Random stop, continue and step commands under random traffic
@@ -1137,7 +1163,7 @@ module tb_shell;
               s_rvalid, m_rready};
     #2;
     // configuration and command flops upstream clear with it
-    dbg_rst_n = 1'b0;
+    dbg_rst_n_in = 1'b0;
     dbg_en = 1'b0;
     cfg_stop_en = 1'b0;
     cfg_gran = 2'd0;
@@ -1162,7 +1188,7 @@ module tb_shell;
     p_arready = 100;
     p_aw = 100;
     p_ar = 100;
-    dbg_rst_n = 1'b1;
+    dbg_rst_n_in = 1'b1;
     sync();
     dbg_en = 1'b1;
     cfg_stop_en = 1'b1;
@@ -1688,8 +1714,8 @@ module tb_shell;
     clear_counts();
     interleaves = 0;
 
-    dbg_rst_n = 1'b0;
-    fn_rst_n = 1'b0;
+    dbg_rst_n_in = 1'b0;
+    fn_rst_n_in = 1'b0;
     dbg_en = 1'b1;
     cfg_stop_en = 1'b1;
     cfg_gran = 2'd0;
@@ -1697,9 +1723,9 @@ module tb_shell;
     rc_continue = 1'b0;
     rc_step = 1'b0;
     tick(3);
-    dbg_rst_n = 1'b1;
-    fn_rst_n = 1'b1;
-    tick(2);
+    dbg_rst_n_in = 1'b1;
+    fn_rst_n_in = 1'b1;
+    tick(4);
 
     traffic_on = 1;
     case (test_name)

@@ -38,6 +38,14 @@ module tb_sink;
 
   logic dbg_rst_n = 1'b0;
   logic fn_rst_n = 1'b0;
+  logic dbg_rst_n_meta = 1'b0;
+  logic dbg_rst_n_clk = 1'b0;
+
+  // clocked copy of the debug reset, asserted two edges late as in nd_rst_sync
+  always @(posedge clk) begin
+    dbg_rst_n_meta <= dbg_rst_n;
+    dbg_rst_n_clk  <= dbg_rst_n_meta;
+  end
   logic sec_dbg_en = 1'b1;
   logic fn_valid = 1'b0;
   logic [63:0] fn_data = '0;
@@ -78,6 +86,7 @@ module tb_sink;
       .clk          (clk),
       .dbg_rst_n    (dbg_rst_n),
       .fn_rst_n     (fn_rst_n),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
       .sec_dbg_en   (sec_dbg_en),
       .fn_valid     (fn_valid),
       .fn_data      (fn_data),

@@ -19,6 +19,8 @@ module tb_stop_network;
   always #5.208 clk = ~clk;
 
   logic dbg_rst_n;
+  logic dbg_rst_n_meta = 1'b0;
+  logic dbg_rst_n_clk = 1'b0;
   logic [NP-1:0] ev_trig_stop, ev_trig_halt, ev_trig_irq, ev_trig_trace;
   logic [NC-1:0] halt_in;
   logic dbg_req;
@@ -35,12 +37,19 @@ module tb_stop_network;
   wire rb_hit;
   wire [31:0] rb_rdata;
 
+  // clocked copy of the debug reset, asserted two edges late as in nd_rst_sync
+  always @(posedge clk) begin
+    dbg_rst_n_meta <= dbg_rst_n;
+    dbg_rst_n_clk  <= dbg_rst_n_meta;
+  end
+
   nd_stop_network #(
       .NUM_PORTS   (NP),
       .NUM_CLUSTERS(NC)
   ) u_dut (
       .clk            (clk),
       .dbg_rst_n      (dbg_rst_n),
+      .dbg_rst_n_clk  (dbg_rst_n_clk),
       .ev_trig_stop   (ev_trig_stop),
       .ev_trig_halt   (ev_trig_halt),
       .ev_trig_irq    (ev_trig_irq),
