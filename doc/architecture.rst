@@ -49,7 +49,9 @@ commands and W bursts pair up (W may come first). From them it reports
 ``quiescent``. It does not use the monitor's table, because that table can
 overflow on a busy target port. The run-control flops take the debug reset at
 a clock edge rather than asynchronously, because an asynchronous clear would
-change READY and VALID in the middle of a cycle on live traffic.
+change READY and VALID in the middle of a cycle on live traffic. The channel
+gates follow the functional reset at once, so no port accepts a transfer
+while the counters behind it are in reset.
 
 Monitor
 ~~~~~~~
@@ -189,6 +191,23 @@ domain and keeps running through a debug reset, so no response is ever
 matched to a stale command. A functional reset keeps every debug setting and
 every stop, so a breakpoint programmed before it catches the first
 transaction after it.
+
+Each reset input goes through its own ``nd_rst_sync``, which drives three
+nets. ``dbg_rst_n_sync`` and ``fn_rst_n_sync`` assert asynchronously, release
+at the second clock edge and go only to reset pins. ``fn_rst_n_gate`` has the
+same timing from a flop of its own and only gates VALID and READY in the
+shells. ``dbg_rst_n_clk`` and ``fn_rst_n_clk`` are taken from the first
+synchronizer stage through two flops without reset, so they change only at
+clock edges. They assert one edge after the others and release one edge
+later. Everything that samples a reset at a clock edge uses them: the
+shell's run control, the stop network's command flops, the sink's AXI
+writer, the monitor's lost count and the ``fn_rst_active`` status bit.
+
+We keep these uses apart because a net that clears some flops asynchronously
+and is sampled as data by others can change just before a clock edge. The
+sampling flops can then go metastable and settle differently, and for a cycle
+the run-control state would be a mix of reset and unreset bits. The TAP's own
+synchronizer on ``tck`` needs only the reset-pin net.
 
 Naming
 ------

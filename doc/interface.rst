@@ -139,11 +139,41 @@ handshake always happens on both sides of the shell in the same cycle.
 Clocks and resets
 -----------------
 
-Both resets are synchronized inside the block (asynchronous assertion,
-release after two ``clk`` edges). In the rules below "the cycle after
-release" is the first cycle in which the synchronized reset is high, which
-starts with the second rising edge of ``clk`` at which the input is sampled
-high.
+Both resets are synchronized inside the block by ``nd_rst_sync``, which makes
+three nets from each input. In this document edge 0 is the first rising edge
+of ``clk`` at which the reset input is low, edge L is the first rising edge
+at which it is high again, and cycle n is the cycle that starts with edge n.
+The input falls during cycle -1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 14 44
+
+   * - Net
+     - Low
+     - High again
+     - Drives
+   * - ``dbg_rst_n_sync``, ``fn_rst_n_sync``
+     - from the fall of the input
+     - cycle L+1
+     - asynchronous reset pins only
+   * - ``fn_rst_n_gate``
+     - from the fall of the input
+     - cycle L+1
+     - the VALID and READY gates of every shell
+   * - ``dbg_rst_n_clk``, ``fn_rst_n_clk``
+     - cycles 1 to L+1
+     - cycle L+2
+     - logic that samples the reset at a clock edge
+
+A flop on a reset pin is cleared when the input falls and loads again from
+edge L+2. Logic on the clocked net acts on the reset at edges 2 to L+2, so a
+flop with a synchronous reset is cleared at edge 2 and loads again from edge
+L+3. The clocked net comes from two flops without reset behind the first
+synchronizer stage, because that stage falls at an arbitrary time. No net
+drives both a reset pin and logic. In the rules below "the cycle after
+release" is cycle L+1. When the input falls within a setup time of edge 0,
+each effect given below for edges 0 to 2 can come one edge later.
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +205,82 @@ high.
      - TAP controller, instruction and data registers
      - The clock side finishes the access in flight. No register access is
        created by the TAP reset.
+
+The tables below give, for each unit, when it sees a reset and what its ports
+do until it leaves the reset. The debug reset is applied alone in the first
+table.
+
+.. list-table:: Debug reset
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Unit
+     - From the fall of the input
+     - Leaves the reset
+   * - Configuration, event units, stop network state, time, funnel, sink
+       buffer and registers, monitor outputs, TAP crossing
+     - Cleared at the fall. Monitor outputs and ``pready`` are low.
+     - loads from edge L+2
+   * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``)
+     - Low from cycle 0, because they load from flops cleared at the fall.
+       Held low by ``dbg_rst_n_clk`` at edges 2 to L+2.
+     - first pulse in cycle L+3 at the earliest
+   * - Shell run control
+     - Loads the cleared ``dbg_en`` at edge 0, so nothing is blocked from
+       cycle 0 and the stop and step state clears at edge 1. Reset at edges 2
+       to L+2, with beat granularity. The block bits change only at clock
+       edges, so no VALID or READY changes in mid-cycle.
+     - samples ``dbg_en`` again from edge L+3
+   * - Shell tracking and channels
+     - Not affected, every transfer passes.
+     - \-
+   * - Monitor tracking
+     - Not affected.
+     - \-
+   * - Sink AXI writer
+     - No AW is raised from edge 0, because MODE clears at the fall. An AW or
+       W beat already raised is held until its handshake. Beats loaded into
+       the W register at edges 0 and 1 keep their strobes. Beats loaded from
+       edge 2 carry WSTRB zero until every burst raised before edge 2 has its
+       B response.
+     - issues from edge L+3, once MODE is set again and those responses are
+       in
+
+.. list-table:: Functional reset
+   :header-rows: 1
+   :widths: 24 50 26
+
+   * - Unit
+     - From the fall of the input
+     - Leaves the reset
+   * - Shell channels
+     - VALID and READY low on both sides of all five channels.
+     - open from cycle L+1
+   * - Shell tracking
+     - Waiting flags and counters cleared at the fall.
+     - counts from edge L+2
+   * - Shell run control
+     - Stop state and granularity are kept, so a stopped port stays stopped.
+       A step in progress ends at edge 2. A step command in cycles 1 to L+1
+       is dropped, with ``sh_step_pending`` high in its own cycle only.
+     - a step taken in cycle L+2 admits from cycle L+3
+   * - Monitor tracking
+     - Table and pipeline cleared at the fall.
+     - tracks handshakes from cycle L+1
+   * - Monitor lost count
+     - Reported in cycle 2, then held at zero.
+     - counts from edge L+3
+   * - Encoder queue
+     - Flushed, and its entries and the traced completions presented count
+       as lost records.
+     - takes completions from cycle L+2
+   * - Sink AXI writer
+     - Channel state cleared at the fall, so ``snk_awvalid``,
+       ``snk_wvalid`` and ``snk_bready`` are low.
+     - writes again from edge L+2, from the oldest burst without a response
+   * - DBG_STATUS ``fn_rst_active``
+     - High from cycle 3 (``fn_rst_n_clk`` through a two-flop synchronizer).
+     - low from cycle L+4
 
 A debug reset asserted in cycle R discards every match whose count would
 reach the event unit in cycle R or later (a handshake in cycle R-3 or
@@ -410,23 +516,28 @@ Event in cycle c                                 Effect
 
 ``dbg_en`` and ``cfg_stop_en`` are sampled at every clock edge, so a stop
 is taken only if both were high in the previous cycle. The command pulses are
-used in the cycle they are high, so their flops upstream must take the debug
-reset at a clock edge like the shell's own run-control flops.
+used in the cycle they are high, so their flops upstream take the debug reset
+from ``dbg_rst_n_clk``, like the shell's own run-control flops.
 
 Resets
 ~~~~~~
 
-While ``fn_rst_n`` is low, VALID and READY are low on both sides of all five
-channels. The waiting flags and all counters clear, while the stop state and
-the latched granularity are kept. A step in progress ends at the first clock
-edge in reset. A stopped port is still stopped after the reset and withholds
+From the fall of ``fn_rst_n`` until cycle L+1, VALID and READY are low on
+both sides of all five channels (``fn_rst_n_gate``). The waiting flags and all
+counters clear, while the stop state and the latched granularity are kept.
+Run control sees this reset on ``fn_rst_n_clk``, so a step in progress ends
+at edge 2 and admits nothing after the fall, because the channels are closed.
+A step that was closing open units still takes the new granularity when it
+ends. A step command in cycles 1 to L+1 is dropped without a change of
+granularity. A stopped port is still stopped after the reset and withholds
 the first new command.
 
-The run-control flops take ``dbg_rst_n`` at a clock edge, never
-asynchronously, so the block bits never change in mid-cycle. From the first
-clock edge in debug reset nothing is blocked, and the shell is running with
-beat granularity latched when the reset ends. Counters and waiting flags keep
-tracking through a debug reset.
+The run-control flops take the debug reset from ``dbg_rst_n_clk``, never
+asynchronously, so the block bits never change in mid-cycle. They load the
+cleared ``dbg_en`` at edge 0, so nothing is blocked from cycle 0, and a
+downstream VALID raised before the reset stays raised until its handshake.
+The shell leaves the reset with beat granularity latched. Counters and
+waiting flags keep tracking through a debug reset.
 
 Counter limits
 ~~~~~~~~~~~~~~
@@ -619,12 +730,15 @@ Functional reset
 
 A functional reset clears the table and the pipeline, so open transactions
 end without a completion. The monitor keeps a debug-domain count of open,
-tracked transactions that have matched a filter with ``TRACE_EN`` set. At the
-first clock edge where ``fn_rst_n`` is low, a nonzero count is reported once
-on ``mon_fnrst_lost_valid`` and ``mon_fnrst_lost_count`` (in the following
-cycle) and cleared. A match counts when it has left the compare stage, and a
-transaction stops counting when its completion has. A handshake in the last
-two cycles before the reset edge never leaves the pipeline.
+tracked transactions that have matched a filter with ``TRACE_EN`` set. The
+count samples ``fn_rst_n_clk``, so it is taken at edge 2 and a nonzero count
+is reported once on ``mon_fnrst_lost_valid`` and ``mon_fnrst_lost_count`` in
+cycle 2. Tracking is already in reset from the fall of the input, so nothing
+opens or closes in between and the count equals the traced, tracked
+transactions open at the reset. The count is held at zero until edge L+2. A
+match counts when it has left the compare stage, and a transaction stops
+counting when its completion has. A handshake in the last two cycles before
+the reset edge never leaves the pipeline.
 
 Idle
 ~~~~
@@ -1196,11 +1310,17 @@ in the RAM. After the reset it starts again with the oldest burst without a B
 response, so every abandoned burst is written again and nothing is lost.
 
 During a debug reset alone, an AW or W beat already raised is held until its
-handshake. The bursts already raised are finished with WSTRB zero (still
-regulated, at the default share since SNK_SHARE is reset), and their
-responses are collected. No new burst is issued until the debug reset ends
-and those responses are in. The AXI writer samples the debug reset at clock
-edges for this.
+handshake. The AXI writer samples the debug reset on ``dbg_rst_n_clk``. No AW
+is raised from edge 0, because MODE clears with the registers. The beats
+loaded into the W register at edges 0 and 1 were read from the RAM before the
+reset and keep their strobes. For example, a burst with eight beats left at
+the reset may send two more beats with WSTRB all ones and then six with WSTRB
+zero. From edge 2 every beat of the bursts already raised carries WSTRB zero
+(still regulated, at the default share since SNK_SHARE is reset), and their
+responses are collected. No new burst is issued before edge L+3 and before
+those responses are in. The select of the RAM bank a fetched beat comes from
+takes the functional reset only, so a beat read just before the debug reset
+is not taken from the wrong bank.
 
 Secure content
 ~~~~~~~~~~~~~~

@@ -1001,11 +1001,11 @@ M26 by ``monitor/fnrst_untraced``).
    * - Status
      - Rows
    * - killed
-     - 28
+     - 27
    * - equivalent (eqy)
      - 1 (M27)
    * - line-gone
-     - 3 (M08, M23, M29)
+     - 4 (M08, M23, M29, M31)
    * - waived
      - 1 (M24)
    * - survived
@@ -1017,6 +1017,9 @@ flops) and one data row (M32, the default of the encoder's record bus). Every
 test of their units was run on each: ``stop_network/random`` fails on M31,
 and the encoder checker's ``a_tail_words_zero`` stops every encoder test on
 M32.
+
+M31 lost its line when the stop network's command flops moved to the clocked
+copy of the debug reset.
 
 M23 lost its line when the encoder's loss count was restructured for timing,
 and a third draw (``draw.py --add 0 1``) added M33 (a redacted record's

@@ -304,6 +304,17 @@ module nd_trace_sink (
     end
   endgenerate
 
+  // The writer loads fetched beats with strobes until it samples the debug
+  // reset two edges late, so the bank of a beat read just before that reset
+  // must not be cleared under it. The select belongs to the functional domain.
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
+      fetch_bank_q <= 1'b0;
+    end else begin
+      fetch_bank_q <= fetch_bank;
+    end
+  end
+
   assign fetch_rdata = ram_rdata[fetch_bank_q];
   wire [ND_DATA_W-1:0] buf_rdata = bank_rb_hi_q ? ram_rdata[1] : ram_rdata[0];
 
@@ -572,7 +583,6 @@ module nd_trace_sink (
       rb_rdata_s2 <= {ND_RB_DATA_W{1'b0}};
       buf_hi_q <= {ND_RB_DATA_W{1'b0}};
       bank_rb_hi_q <= 1'b0;
-      fetch_bank_q <= 1'b0;
     end else begin
       rb_req_s1 <= rb_valid & rb_region;
       rb_write_s1 <= rb_write;
@@ -582,7 +592,6 @@ module nd_trace_sink (
       rb_wstrb_s1 <= rb_wstrb;
       rb_buf_lo_s1 <= rb_buf_lo;
       bank_rb_hi_q <= bank_rb[1];
-      fetch_bank_q <= fetch_bank;
       rb_hit_s2 <= rb_req_s1;
       if (rb_buf_lo_s1) begin
         rb_rdata_s2 <= buf_rdata[ND_RB_DATA_W-1:0];

@@ -195,10 +195,11 @@ module nd_shell_formal_props (
   // A step sent in the cycle after one ends cannot be told from an ignored
   // one by the pending flag, and a functional reset ends a step early, so
   // such a window is not judged. Run control sees that reset two edges late
-  // and is still held in it for one cycle after the port opens.
+  // and drops a step command while it is low, without taking the new
+  // granularity of a closing step, so such a step is not judged either.
   assign unsure = (unsure_q && sh_step_pending) || (rc_step && pending_q) || !fn_rst_n || !fn_rst_n_clk;
-  assign win_close = step_rise ? closing : win_close_q;
-  assign win_check = step_rise ? (!closing && settled_at(gran_q)) : (win_check_q && !unsure);
+  assign win_close = step_rise ? (closing && fn_rst_n_clk) : win_close_q;
+  assign win_check = step_rise ? (!closing && settled_at(gran_q) && fn_rst_n_clk) : (win_check_q && !unsure);
   assign win_new = step_rise ? gran_now : win_new_q;
   assign gran_wide = (win_new > gran_q) ? win_new : gran_q;
   assign gran_cur = (step_end && win_close_q) ? win_new_q : gran_q;
