@@ -710,8 +710,11 @@ writes and four reads are outstanding, write data may run up to four bursts
 ahead of its address, the slave answers only complete writes and issued
 reads, and READY on both sides is arbitrary. ``rc_stop``, ``rc_continue``,
 ``rc_step``, ``dbg_en``, ``cfg_stop_en``, ``cfg_gran`` and the debug reset are
-free. The functional reset is applied only at the start, and the
-granularity register does not change in the cycle of a stop or a step. The
+free. Both resets reach the shell through ``nd_rst_sync`` as at the top
+level. The functional reset is applied only in the first cycle, and the
+properties hold from the fourth, when the port is open and run control has
+been reset. The granularity register does not change in the cycle of a stop
+or a step. The
 step tasks also assume that a step is not sent in the cycle after one in
 which a step was pending, because a step in that cycle cannot be told from
 an ignored one at the ports. The harness sets the shell's counter width
