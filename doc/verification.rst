@@ -719,8 +719,11 @@ writes and four reads are outstanding, write data may run up to four bursts
 ahead of its address, the slave answers only complete writes and issued
 reads, and READY on both sides is arbitrary. ``rc_stop``, ``rc_continue``,
 ``rc_step``, ``dbg_en``, ``cfg_stop_en``, ``cfg_gran`` and the debug reset are
-free. The functional reset is applied only at the start, and the
-granularity register does not change in the cycle of a stop or a step. The
+free. Both resets reach the shell through ``nd_rst_sync`` as at the top
+level. The functional reset is applied only in the first cycle, and the
+properties hold from the fourth, when the port is open and run control has
+been reset. The granularity register does not change in the cycle of a stop
+or a step. The
 step tasks also assume that a step is not sent in the cycle after one in
 which a step was pending, because a step in that cycle cannot be told from
 an ignored one at the ports. The harness sets the shell's counter width
@@ -1010,11 +1013,11 @@ M26 by ``monitor/fnrst_untraced``).
    * - Status
      - Rows
    * - killed
-     - 28
+     - 27
    * - equivalent (eqy)
      - 1 (M27)
    * - line-gone
-     - 3 (M08, M23, M29)
+     - 4 (M08, M23, M29, M31)
    * - waived
      - 1 (M24)
    * - survived
@@ -1026,6 +1029,9 @@ flops) and one data row (M32, the default of the encoder's record bus). Every
 test of their units was run on each: ``stop_network/random`` fails on M31,
 and the encoder checker's ``a_tail_words_zero`` stops every encoder test on
 M32.
+
+M31 lost its line when the stop network's command flops moved to the clocked
+copy of the debug reset.
 
 M23 lost its line when the encoder's loss count was restructured for timing,
 and a third draw (``draw.py --add 0 1``) added M33 (a redacted record's
