@@ -54,5 +54,11 @@ ifeq ($(ND_UNIT),sink)
   export MACRO_PLACE_HALO = 20 20
 endif
 
+# The monitor's flop arrays and their read muxes are dense in wires, so it
+# gets more room than the other units to keep detailed routing short.
+ifeq ($(ND_UNIT),monitor)
+  export CORE_UTILIZATION = 30
+endif
+
 # Fill cells only, because the decap cells break rule M1.b.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
