@@ -7,6 +7,7 @@ rtl/nd_port_monitor_addr.v
 rtl/nd_port_monitor_range.v
 rtl/nd_port_monitor_filter.v
 rtl/nd_port_monitor_early.v
+rtl/nd_port_monitor_table.v
 rtl/nd_port_monitor.v
 rtl/nd_event_unit_crc.v
 rtl/nd_event_unit_lat.v

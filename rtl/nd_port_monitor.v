@@ -2,8 +2,7 @@
 // in the outstanding table with its beat address in cycle 1 and compared
 // against the four filters in cycle 2, so every match and completion leaves
 // three cycles after its handshake. Tracking lives in the functional domain
-// and runs with debug disabled or in reset, and commands that find no room are
-// counted per ID and in the W order so later responses still find their owner.
+// and runs with debug disabled or in reset.
 
 module nd_port_monitor #(
     parameter integer NUM_OUTSTANDING = 32,
@@ -75,7 +74,6 @@ module nd_port_monitor #(
   localparam integer SPARE_ENTRIES = 6;
   localparam integer ENTRIES = NUM_OUTSTANDING + SPARE_ENTRIES;
   localparam integer IDX_W = $clog2(ENTRIES);
-  localparam integer NUM_IDS = 1 << ND_ID_W;
 
   // A target port can have every initiator's 32 transactions open at once.
   // Untracked counts per ID, in the W order and of early bursts keep two bits
@@ -152,9 +150,6 @@ module nd_port_monitor #(
   output reg [LOST_W-1:0] mon_fnrst_lost_count;
   output reg [31:0] mon_untracked_count;
   output wire mon_idle;
-
-  integer i;
-  integer f;
 
   // --------------------------------------------------------------------------
   // Cycle 0 capture
@@ -235,68 +230,7 @@ module nd_port_monitor #(
   end
 
   // --------------------------------------------------------------------------
-  // Outstanding table
-
-  // entry fields
-  reg [ENTRIES-1:0] busy_q;
-  reg [ND_ADDR_W-1:0] ent_addr_q[0:ENTRIES-1];
-  reg [ND_LEN_W-1:0] ent_len_q[0:ENTRIES-1];
-  reg [ND_SIZE_W-1:0] ent_size_q[0:ENTRIES-1];
-  reg [ND_BURST_W-1:0] ent_burst_q[0:ENTRIES-1];
-  reg [ND_PROT_W-1:0] ent_prot_q[0:ENTRIES-1];
-  reg [ND_ID_W-1:0] ent_id_q[0:ENTRIES-1];
-  reg [T-1:0] ent_issue_q[0:ENTRIES-1];
-  reg [ND_DATA_W-1:0] ent_data_q[0:ENTRIES-1];
-  reg [F-1:0] ent_match_q[0:ENTRIES-1];
-  reg [ND_LEN_W-1:0] ent_beat_q[0:ENTRIES-1];
-
-  // same-ID order: per-ID lists of reads and of writes
-  reg [IDX_W-1:0] ent_next_id_q[0:ENTRIES-1];
-  reg [ENTRIES-1:0] ent_linked_q;
-  reg [UNTR_W-1:0] ent_ahead_id_q[0:ENTRIES-1];
-  reg [NUM_IDS-1:0] rd_busy_q;
-  reg [IDX_W-1:0] rd_head_q[0:NUM_IDS-1];
-  reg [IDX_W-1:0] rd_tail_q[0:NUM_IDS-1];
-  reg [UNTR_W-1:0] rd_untr_q[0:NUM_IDS-1];
-  reg [NUM_IDS-1:0] wr_busy_q;
-  reg [IDX_W-1:0] wr_head_q[0:NUM_IDS-1];
-  reg [IDX_W-1:0] wr_tail_q[0:NUM_IDS-1];
-  reg [UNTR_W-1:0] wr_untr_q[0:NUM_IDS-1];
-
-  // W order: list of writes still owed data
-  reg [IDX_W-1:0] ent_next_w_q[0:ENTRIES-1];
-  reg [UNTR_W-1:0] ent_ahead_w_q[0:ENTRIES-1];
-  reg wo_busy_q;
-  reg [IDX_W-1:0] wo_head_q;
-  reg [IDX_W-1:0] wo_tail_q;
-  reg [UNTR_W-1:0] wo_untr_q;
-
-  reg [OPEN_W-1:0] untr_open_q;
-
-  // free entries, AW from the bottom and AR from the top
-  reg aw_free;
-  reg [IDX_W-1:0] aw_free_idx;
-  reg ar_free;
-  reg [IDX_W-1:0] ar_free_idx;
-
-  always @* begin
-    aw_free = 1'b0;
-    aw_free_idx = {IDX_W{1'b0}};
-    ar_free = 1'b0;
-    ar_free_idx = {IDX_W{1'b0}};
-    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!busy_q[i]) begin
-        aw_free = 1'b1;
-        aw_free_idx = i[IDX_W-1:0];
-      end
-    end
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (!busy_q[i]) begin
-        ar_free = 1'b1;
-        ar_free_idx = i[IDX_W-1:0];
-      end
-    end
-  end
+  // Cycle 1
 
   // early-write buffer, stage 1 side
   wire early_pending;
@@ -309,129 +243,42 @@ module nd_port_monitor #(
   wire [POS_W-1:0] early_beat_pos;
   wire early_idle;
 
-  // early beat count as a beat index, for any buffer size
-  wire [ND_LEN_W-1:0] early_head_beats;
-
-  generate
-    if (CNT_W > ND_LEN_W) begin : g_count_narrow
-      assign early_head_beats = early_head_count[ND_LEN_W-1:0];
-    end else if (CNT_W == ND_LEN_W) begin : g_count_same
-      assign early_head_beats = early_head_count;
-    end else begin : g_count_wide
-      assign early_head_beats = {{(ND_LEN_W - CNT_W) {1'b0}}, early_head_count};
-    end
-  endgenerate
-
-  // ---- AW: claim early data, allocate, W order
-  wire aw_claim = aw_valid_s1 & early_pending;
-  wire aw_alloc = aw_valid_s1 & aw_free & ~(aw_claim & early_claim_drop);
-  wire aw_untracked = aw_valid_s1 & ~aw_alloc;
-  wire aw_owes_data = ~aw_claim | early_claim_open;
-  wire aw_wo_add = aw_alloc & aw_owes_data;
-  wire aw_wo_untr = aw_untracked & aw_owes_data;
-  wire [ND_LEN_W-1:0] aw_first_beat = aw_claim ? early_head_beats : {ND_LEN_W{1'b0}};
-  wire aw_early = aw_alloc & aw_claim & (early_head_count != {CNT_W{1'b0}});
-  wire [IDX_W-1:0] aw_idx = aw_free_idx;
-
-  // ---- AR: allocate
-  wire ar_alloc = ar_valid_s1 & ar_free & ~(aw_alloc & (ar_free_idx == aw_free_idx));
-  wire ar_untracked = ar_valid_s1 & ~ar_alloc;
-  wire [IDX_W-1:0] ar_idx = ar_free_idx;
-
-  // ---- W order after this cycle's AW
-  wire wo_busy_a = wo_busy_q | aw_wo_add;
-  wire head_is_new = ~wo_busy_q;
-  wire [IDX_W-1:0] wo_head_a = wo_busy_q ? wo_head_q : aw_idx;
-  wire [IDX_W-1:0] wo_tail_a = aw_wo_add ? aw_idx : wo_tail_q;
-  wire [UNTR_W-1:0] aw_ahead_w = aw_claim ? {UNTR_W{1'b0}} : wo_untr_q;
-  wire [UNTR_W-1:0] wo_untr_a = aw_wo_add ? {UNTR_W{1'b0}} : wo_untr_q + {{(UNTR_W - 1) {1'b0}}, aw_wo_untr};
-  wire [UNTR_W-1:0] head_ahead_w = head_is_new ? aw_ahead_w : ent_ahead_w_q[wo_head_q];
-  // the head's next pointer may be written by this cycle's AW
-  wire [IDX_W-1:0] head_next_w = (aw_wo_add && wo_busy_q && (wo_head_q == wo_tail_q)) ? aw_idx : ent_next_w_q[wo_head_q];
-
-  // ---- W: owner
-  wire w_entry = w_valid_s1 & wo_busy_a & (head_ahead_w == {UNTR_W{1'b0}});
-  wire w_untr_head = w_valid_s1 & wo_busy_a & (head_ahead_w != {UNTR_W{1'b0}});
-  wire w_untr_tail = w_valid_s1 & ~wo_busy_a & (wo_untr_a != {UNTR_W{1'b0}});
-  wire w_early = w_valid_s1 & ~wo_busy_a & (wo_untr_a == {UNTR_W{1'b0}});
-  wire [IDX_W-1:0] w_idx = wo_head_a;
-  wire w_from_aw = head_is_new;
-  wire [ND_LEN_W-1:0] w_beat = w_from_aw ? aw_first_beat : ent_beat_q[w_idx];
-  wire w_pop = w_entry & w_last_s1;
-
-  wire [ND_ADDR_W-1:0] w_cmd_addr = w_from_aw ? aw_addr_s1 : ent_addr_q[w_idx];
-  wire [ND_LEN_W-1:0] w_cmd_len = w_from_aw ? aw_len_s1 : ent_len_q[w_idx];
-  wire [ND_SIZE_W-1:0] w_cmd_size = w_from_aw ? aw_size_s1 : ent_size_q[w_idx];
-  wire [ND_BURST_W-1:0] w_cmd_burst = w_from_aw ? aw_burst_s1 : ent_burst_q[w_idx];
-  wire [ND_PROT_W-1:0] w_cmd_prot = w_from_aw ? aw_prot_s1 : ent_prot_q[w_idx];
-  wire [ND_ID_W-1:0] w_cmd_id = w_from_aw ? aw_id_s1 : ent_id_q[w_idx];
-
-  // ---- R: oldest read of this ID, untracked ones ahead of it first
-  wire r_list = rd_busy_q[r_id_s1];
-  wire [IDX_W-1:0] r_idx = rd_head_q[r_id_s1];
-  wire [UNTR_W-1:0] r_ahead = ent_ahead_id_q[r_idx];
-  wire [UNTR_W-1:0] r_untr = rd_untr_q[r_id_s1];
-  wire r_entry = r_valid_s1 & r_list & (r_ahead == {UNTR_W{1'b0}});
-  wire r_untr_head = r_valid_s1 & r_list & (r_ahead != {UNTR_W{1'b0}});
-  wire r_untr_tail = r_valid_s1 & ~r_list & (r_untr != {UNTR_W{1'b0}});
-  wire r_pop = r_entry & r_last_s1;
-  wire [ND_LEN_W-1:0] r_beat = ent_beat_q[r_idx];
-
-  // read once here and carried to the completion
-  wire [ND_ADDR_W-1:0] r_cmd_addr = ent_addr_q[r_idx];
-  wire [ND_LEN_W-1:0] r_cmd_len = ent_len_q[r_idx];
-  wire [ND_SIZE_W-1:0] r_cmd_size = ent_size_q[r_idx];
-  wire [ND_BURST_W-1:0] r_cmd_burst = ent_burst_q[r_idx];
-
-  // ---- B: oldest write of this ID
-  wire b_list = wr_busy_q[b_id_s1];
-  wire [IDX_W-1:0] b_idx = wr_head_q[b_id_s1];
-  wire [UNTR_W-1:0] b_ahead = ent_ahead_id_q[b_idx];
-  wire [UNTR_W-1:0] b_untr = wr_untr_q[b_id_s1];
-  wire b_entry = b_valid_s1 & b_list & (b_ahead == {UNTR_W{1'b0}});
-  wire b_untr_head = b_valid_s1 & b_list & (b_ahead != {UNTR_W{1'b0}});
-  wire b_untr_tail = b_valid_s1 & ~b_list & (b_untr != {UNTR_W{1'b0}});
-
-  // per-ID lists after this cycle's response, before this cycle's command
-  wire rd_same = r_valid_s1 & (r_id_s1 == ar_id_s1);
-  // An entry is linked once a younger command of its ID joins behind it, so
-  // a popped head leaves its list busy only when it was linked.
-  wire rd_busy_r = r_pop ? ent_linked_q[r_idx] : r_list;
-  wire [IDX_W-1:0] rd_head_r = r_pop ? ent_next_id_q[r_idx] : r_idx;
-  wire [UNTR_W-1:0] rd_untr_r = r_untr - {{(UNTR_W - 1) {1'b0}}, r_untr_tail & r_last_s1};
-  wire ar_list = rd_same ? rd_busy_r : rd_busy_q[ar_id_s1];
-  wire [IDX_W-1:0] ar_tail = rd_tail_q[ar_id_s1];
-  wire [UNTR_W-1:0] ar_untr = rd_same ? rd_untr_r : rd_untr_q[ar_id_s1];
-
-  wire wr_same = b_valid_s1 & (b_id_s1 == aw_id_s1);
-  wire wr_busy_b = b_entry ? ent_linked_q[b_idx] : b_list;
-  wire [IDX_W-1:0] wr_head_b = b_entry ? ent_next_id_q[b_idx] : b_idx;
-  wire [UNTR_W-1:0] wr_untr_b = b_untr - {{(UNTR_W - 1) {1'b0}}, b_untr_tail};
-  wire aw_list = wr_same ? wr_busy_b : wr_busy_q[aw_id_s1];
-  wire [IDX_W-1:0] aw_tail = wr_tail_q[aw_id_s1];
-  wire [UNTR_W-1:0] aw_untr = wr_same ? wr_untr_b : wr_untr_q[aw_id_s1];
-
-  // ---- beat addresses
+  // table lookup
+  wire aw_claim;
+  wire aw_alloc;
+  wire aw_early;
+  wire [IDX_W-1:0] aw_idx;
+  wire ar_alloc;
+  wire [IDX_W-1:0] ar_idx;
+  wire w_entry;
+  wire w_early;
+  wire [IDX_W-1:0] w_idx;
   wire [ND_ADDR_W-1:0] w_beat_addr;
+  wire [ND_ID_W-1:0] w_cmd_id;
+  wire [ND_PROT_W-1:0] w_cmd_prot;
+  wire b_entry;
+  wire [IDX_W-1:0] b_idx;
+  wire r_entry;
+  wire [IDX_W-1:0] r_idx;
+  wire [ND_LEN_W-1:0] r_beat;
   wire [ND_ADDR_W-1:0] r_beat_addr;
+  wire [ND_ADDR_W-1:0] r_cmd_addr;
+  wire [ND_LEN_W-1:0] r_cmd_len;
+  wire [ND_SIZE_W-1:0] r_cmd_size;
+  wire [ND_BURST_W-1:0] r_cmd_burst;
+  wire [ND_PROT_W-1:0] r_cmd_prot;
 
-  nd_port_monitor_addr u_w_addr (
-      .cmd_addr  (w_cmd_addr),
-      .cmd_len   (w_cmd_len),
-      .cmd_size  (w_cmd_size),
-      .cmd_burst (w_cmd_burst),
-      .beat_index(w_beat),
-      .beat_addr (w_beat_addr)
-  );
-
-  nd_port_monitor_addr u_r_addr (
-      .cmd_addr  (r_cmd_addr),
-      .cmd_len   (r_cmd_len),
-      .cmd_size  (r_cmd_size),
-      .cmd_burst (r_cmd_burst),
-      .beat_index(r_beat),
-      .beat_addr (r_beat_addr)
-  );
+  // entry fields of this cycle's completions
+  wire [ND_ADDR_W-1:0] b_ent_addr;
+  wire [ND_LEN_W-1:0] b_ent_len;
+  wire [ND_SIZE_W-1:0] b_ent_size;
+  wire [ND_BURST_W-1:0] b_ent_burst;
+  wire [ND_PROT_W-1:0] b_ent_prot;
+  wire [ND_DATA_W-1:0] b_ent_data;
+  wire [T-1:0] b_ent_issue;
+  wire [ND_DATA_W-1:0] r_ent_data;
+  wire [T-1:0] r_ent_issue;
+  wire table_idle;
 
   // ---- per-filter beat ranges of both commands
   wire [F-1:0] aw_range_any;
@@ -496,7 +343,8 @@ module nd_port_monitor #(
   reg [F*ND_LEN_W-1:0] aw_early_first_hi;
   reg [F-1:0] aw_early_second_valid;
 
-  always @* begin
+  always @* begin : early_first_range
+    integer f;
     aw_early_first_valid = aw_first_valid;
     aw_early_first_lo = aw_first_lo;
     aw_early_first_hi = aw_first_hi;
@@ -507,182 +355,6 @@ module nd_port_monitor #(
         aw_early_first_lo[f*ND_LEN_W+:ND_LEN_W] = {ND_LEN_W{1'b0}};
         aw_early_first_hi[f*ND_LEN_W+:ND_LEN_W] = aw_len_s1;
         aw_early_second_valid[f] = 1'b0;
-      end
-    end
-  end
-
-  // ---- table state update
-  // Every element below takes the last write of the cycle from a per-element
-  // priority chain. Indexed writes to these reset arrays would become one
-  // bitwise mux per port on every bit.
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
-      rd_busy_q <= {NUM_IDS{1'b0}};
-      wr_busy_q <= {NUM_IDS{1'b0}};
-      for (i = 0; i < NUM_IDS; i = i + 1) begin
-        rd_head_q[i] <= {IDX_W{1'b0}};
-        rd_tail_q[i] <= {IDX_W{1'b0}};
-        rd_untr_q[i] <= {UNTR_W{1'b0}};
-        wr_head_q[i] <= {IDX_W{1'b0}};
-        wr_tail_q[i] <= {IDX_W{1'b0}};
-        wr_untr_q[i] <= {UNTR_W{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < NUM_IDS; i = i + 1) begin
-        // Reads: the new command goes after the response. A command that
-        // joins a list leaves its head as the response of the cycle left it.
-        if (ar_alloc && (ar_id_s1 == i[ND_ID_W-1:0])) begin
-          rd_busy_q[i] <= 1'b1;
-          rd_tail_q[i] <= ar_idx;
-        end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
-          rd_busy_q[i] <= rd_busy_r;
-        end
-        if (ar_alloc && !ar_list && (ar_id_s1 == i[ND_ID_W-1:0])) begin
-          rd_head_q[i] <= ar_idx;
-        end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
-          rd_head_q[i] <= rd_head_r;
-        end
-        if (ar_valid_s1 && (ar_id_s1 == i[ND_ID_W-1:0])) begin
-          rd_untr_q[i] <= ar_alloc ? {UNTR_W{1'b0}} : ar_untr + 1'b1;
-        end else if (r_valid_s1 && (r_id_s1 == i[ND_ID_W-1:0])) begin
-          rd_untr_q[i] <= rd_untr_r;
-        end
-
-        // writes: the same order
-        if (aw_alloc && (aw_id_s1 == i[ND_ID_W-1:0])) begin
-          wr_busy_q[i] <= 1'b1;
-          wr_tail_q[i] <= aw_idx;
-        end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
-          wr_busy_q[i] <= wr_busy_b;
-        end
-        if (aw_alloc && !aw_list && (aw_id_s1 == i[ND_ID_W-1:0])) begin
-          wr_head_q[i] <= aw_idx;
-        end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
-          wr_head_q[i] <= wr_head_b;
-        end
-        if (aw_valid_s1 && (aw_id_s1 == i[ND_ID_W-1:0])) begin
-          wr_untr_q[i] <= aw_alloc ? {UNTR_W{1'b0}} : aw_untr + 1'b1;
-        end else if (b_valid_s1 && (b_id_s1 == i[ND_ID_W-1:0])) begin
-          wr_untr_q[i] <= wr_untr_b;
-        end
-      end
-    end
-  end
-
-  // entry links and counts
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        ent_next_id_q[i] <= {IDX_W{1'b0}};
-        ent_linked_q[i] <= 1'b0;
-        ent_ahead_id_q[i] <= {UNTR_W{1'b0}};
-        ent_next_w_q[i] <= {IDX_W{1'b0}};
-        ent_ahead_w_q[i] <= {UNTR_W{1'b0}};
-        ent_beat_q[i] <= {ND_LEN_W{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        // a read entry and a write entry are never the same
-        if (aw_alloc && aw_list && (aw_tail == i[IDX_W-1:0])) begin
-          ent_next_id_q[i] <= aw_idx;
-          ent_linked_q[i]  <= 1'b1;
-        end else if (ar_alloc && ar_list && (ar_tail == i[IDX_W-1:0])) begin
-          ent_next_id_q[i] <= ar_idx;
-          ent_linked_q[i]  <= 1'b1;
-        end else if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
-          ent_linked_q[i] <= 1'b0;
-        end
-
-        if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
-          ent_ahead_id_q[i] <= aw_untr;
-        end else if (b_untr_head && (b_idx == i[IDX_W-1:0])) begin
-          ent_ahead_id_q[i] <= b_ahead - 1'b1;
-        end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
-          ent_ahead_id_q[i] <= ar_untr;
-        end else if (r_untr_head && r_last_s1 && (r_idx == i[IDX_W-1:0])) begin
-          ent_ahead_id_q[i] <= r_ahead - 1'b1;
-        end
-
-        // W order link behind the youngest write owed data
-        if (aw_wo_add && wo_busy_q && (wo_tail_q == i[IDX_W-1:0])) begin
-          ent_next_w_q[i] <= aw_idx;
-        end
-
-        if (w_untr_head && w_last_s1 && (w_idx == i[IDX_W-1:0])) begin
-          ent_ahead_w_q[i] <= head_ahead_w - 1'b1;
-        end else if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
-          ent_ahead_w_q[i] <= aw_ahead_w;
-        end
-
-        if (w_entry && (w_idx == i[IDX_W-1:0])) begin
-          ent_beat_q[i] <= w_beat + 1'b1;
-        end else if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
-          ent_beat_q[i] <= aw_first_beat;
-        end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
-          ent_beat_q[i] <= {ND_LEN_W{1'b0}};
-        end else if (r_entry && (r_idx == i[IDX_W-1:0])) begin
-          ent_beat_q[i] <= r_beat + 1'b1;
-        end
-      end
-    end
-  end
-
-  // W order and untracked transactions still open
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
-      wo_busy_q   <= 1'b0;
-      wo_head_q   <= {IDX_W{1'b0}};
-      wo_tail_q   <= {IDX_W{1'b0}};
-      wo_untr_q   <= {UNTR_W{1'b0}};
-      untr_open_q <= {OPEN_W{1'b0}};
-    end else begin
-      wo_busy_q <= w_pop ? (wo_head_a != wo_tail_a) : wo_busy_a;
-      wo_head_q <= (w_pop && !head_is_new) ? head_next_w : wo_head_a;
-      wo_tail_q <= wo_tail_a;
-      wo_untr_q <= wo_untr_a - {{(UNTR_W - 1) {1'b0}}, w_untr_tail & w_last_s1};
-      untr_open_q <= untr_open_q
-          + {{(OPEN_W - 1) {1'b0}}, aw_untracked} + {{(OPEN_W - 1) {1'b0}}, ar_untracked}
-          - {{(OPEN_W - 1) {1'b0}}, b_untr_head | b_untr_tail}
-          - {{(OPEN_W - 1) {1'b0}}, (r_untr_head | r_untr_tail) & r_last_s1};
-    end
-  end
-
-  // An AW claims early data only while no older write owes W beats, and a W
-  // beat of its own burst is then past beat 0. The early first beat and a W
-  // first beat therefore never meet in one cycle and share one write.
-  wire first_write = aw_early | (w_entry & (w_beat == {ND_LEN_W{1'b0}}));
-  wire [IDX_W-1:0] first_idx = aw_early ? aw_idx : w_idx;
-  wire [ND_DATA_W-1:0] first_data = aw_early ? early_head_first : w_data_s1;
-  wire r_first_write = r_entry & (r_beat == {ND_LEN_W{1'b0}});
-
-  // command fields and first data beat
-  always @(posedge clk) begin
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
-        ent_addr_q[i] <= aw_addr_s1;
-        ent_len_q[i] <= aw_len_s1;
-        ent_size_q[i] <= aw_size_s1;
-        ent_burst_q[i] <= aw_burst_s1;
-        ent_prot_q[i] <= aw_prot_s1;
-        ent_id_q[i] <= aw_id_s1;
-      end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
-        ent_addr_q[i] <= ar_addr_s1;
-        ent_len_q[i] <= ar_len_s1;
-        ent_size_q[i] <= ar_size_s1;
-        ent_burst_q[i] <= ar_burst_s1;
-        ent_prot_q[i] <= ar_prot_s1;
-        ent_id_q[i] <= ar_id_s1;
-      end
-
-      if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
-        ent_issue_q[i] <= time_s1;
-      end
-
-      // a read entry is never a write entry
-      if (first_write && (first_idx == i[IDX_W-1:0])) begin
-        ent_data_q[i] <= first_data;
-      end else if (r_first_write && (r_idx == i[IDX_W-1:0])) begin
-        ent_data_q[i] <= r_data_s1;
       end
     end
   end
@@ -758,7 +430,6 @@ module nd_port_monitor #(
       r_done_s2 <= 1'b0;
       dbg_en_s2 <= 1'b0;
       sec_en_s2 <= 1'b0;
-      busy_q <= {ENTRIES{1'b0}};
     end else begin
       aw_valid_s2 <= aw_valid_s1;
       aw_tracked_s2 <= aw_alloc;
@@ -774,16 +445,6 @@ module nd_port_monitor #(
       r_done_s2 <= r_valid_s1 & r_last_s1;
       dbg_en_s2 <= dbg_en_s1;
       sec_en_s2 <= sec_en_s1;
-
-      // an entry frees once its completion has left the compare stage
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
-          busy_q[i] <= 1'b1;
-        end else if ((b_tracked_s2 && (b_idx_s2 == i[IDX_W-1:0]))
-                     || (r_entry_s2 && r_done_s2 && (r_idx_s2 == i[IDX_W-1:0]))) begin
-          busy_q[i] <= 1'b0;
-        end
-      end
     end
   end
 
@@ -821,11 +482,91 @@ module nd_port_monitor #(
     r_len_s2 <= r_cmd_len;
     r_size_s2 <= r_cmd_size;
     r_burst_s2 <= r_cmd_burst;
-    r_prot_s2 <= ent_prot_q[r_idx];
+    r_prot_s2 <= r_cmd_prot;
     r_resp_s2 <= r_resp_s1;
     r_beat_s2 <= r_beat;
     time_s2 <= time_s1;
   end
+
+  // --------------------------------------------------------------------------
+  // Outstanding table
+
+  nd_port_monitor_table #(
+      .ENTRIES     (ENTRIES),
+      .UNTR_W      (UNTR_W),
+      .OPEN_W      (OPEN_W),
+      .WAHEAD_BEATS(WAHEAD_BEATS)
+  ) u_table (
+      .clk             (clk),
+      .fn_rst_n        (fn_rst_n),
+      .aw_valid_s1     (aw_valid_s1),
+      .aw_id_s1        (aw_id_s1),
+      .aw_addr_s1      (aw_addr_s1),
+      .aw_len_s1       (aw_len_s1),
+      .aw_size_s1      (aw_size_s1),
+      .aw_burst_s1     (aw_burst_s1),
+      .aw_prot_s1      (aw_prot_s1),
+      .w_valid_s1      (w_valid_s1),
+      .w_data_s1       (w_data_s1),
+      .w_last_s1       (w_last_s1),
+      .b_valid_s1      (b_valid_s1),
+      .b_id_s1         (b_id_s1),
+      .ar_valid_s1     (ar_valid_s1),
+      .ar_id_s1        (ar_id_s1),
+      .ar_addr_s1      (ar_addr_s1),
+      .ar_len_s1       (ar_len_s1),
+      .ar_size_s1      (ar_size_s1),
+      .ar_burst_s1     (ar_burst_s1),
+      .ar_prot_s1      (ar_prot_s1),
+      .r_valid_s1      (r_valid_s1),
+      .r_id_s1         (r_id_s1),
+      .r_data_s1       (r_data_s1),
+      .r_last_s1       (r_last_s1),
+      .time_s1         (time_s1),
+      .early_pending   (early_pending),
+      .early_claim_drop(early_claim_drop),
+      .early_claim_open(early_claim_open),
+      .early_head_count(early_head_count),
+      .early_head_first(early_head_first),
+      .aw_claim        (aw_claim),
+      .aw_alloc        (aw_alloc),
+      .aw_early        (aw_early),
+      .aw_idx          (aw_idx),
+      .ar_alloc        (ar_alloc),
+      .ar_idx          (ar_idx),
+      .w_entry         (w_entry),
+      .w_early         (w_early),
+      .w_idx           (w_idx),
+      .w_beat_addr     (w_beat_addr),
+      .w_cmd_id        (w_cmd_id),
+      .w_cmd_prot      (w_cmd_prot),
+      .b_entry         (b_entry),
+      .b_idx           (b_idx),
+      .r_entry         (r_entry),
+      .r_idx           (r_idx),
+      .r_beat          (r_beat),
+      .r_beat_addr     (r_beat_addr),
+      .r_cmd_addr      (r_cmd_addr),
+      .r_cmd_len       (r_cmd_len),
+      .r_cmd_size      (r_cmd_size),
+      .r_cmd_burst     (r_cmd_burst),
+      .r_cmd_prot      (r_cmd_prot),
+      .b_tracked_s2    (b_tracked_s2),
+      .b_idx_s2        (b_idx_s2),
+      .r_entry_s2      (r_entry_s2),
+      .r_done_s2       (r_done_s2),
+      .r_idx_s2        (r_idx_s2),
+      .b_ent_addr      (b_ent_addr),
+      .b_ent_len       (b_ent_len),
+      .b_ent_size      (b_ent_size),
+      .b_ent_burst     (b_ent_burst),
+      .b_ent_prot      (b_ent_prot),
+      .b_ent_data      (b_ent_data),
+      .b_ent_issue     (b_ent_issue),
+      .r_ent_data      (r_ent_data),
+      .r_ent_issue     (r_ent_issue),
+      .table_idle      (table_idle)
+  );
 
   // --------------------------------------------------------------------------
   // Cycle 2: filter compares
@@ -907,6 +648,8 @@ module nd_port_monitor #(
 
   // Match flags are read and written in this stage only, so back-to-back
   // beats of one entry always see each other's result.
+  reg [F-1:0] ent_match_q[0:ENTRIES-1];
+
   wire w_shares_aw = aw_tracked_s2 & (w_owner_s2 == W_ENTRY) & (w_idx_s2 == aw_idx_s2);
   wire [F-1:0] w_flags = w_shares_aw ? {F{1'b0}} : ent_match_q[w_idx_s2];
   wire [F-1:0] r_flags = ent_match_q[r_idx_s2];
@@ -916,7 +659,8 @@ module nd_port_monitor #(
   wire [F-1:0] r_new = r_match_raw & ~r_flags;
   wire [F-1:0] r_final = r_flags | r_match_raw;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : match_flag_regs
+    integer i;
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (r_entry_s2 && (r_idx_s2 == i[IDX_W-1:0])) begin
         ent_match_q[i] <= r_final;
@@ -933,7 +677,8 @@ module nd_port_monitor #(
   // new matches per filter
   reg [F*COUNT_MATCH_W-1:0] match_count;
 
-  always @* begin
+  always @* begin : match_count_sum
+    integer f;
     for (f = 0; f < F; f = f + 1) begin
       match_count[f*COUNT_MATCH_W+:COUNT_MATCH_W] =
           {{(COUNT_MATCH_W - 1) {1'b0}}, aw_match[f]} + {{(COUNT_MATCH_W - 1) {1'b0}}, ar_match[f]}
@@ -944,7 +689,8 @@ module nd_port_monitor #(
   // traced transactions: opened, closed and untracked
   reg [F-1:0] trace_en;
 
-  always @* begin
+  always @* begin : trace_enables
+    integer f;
     for (f = 0; f < F; f = f + 1) begin
       trace_en[f] = cfg_filter[f*ND_FLT_W+ND_FLT_TRACE_EN];
     end
@@ -970,16 +716,16 @@ module nd_port_monitor #(
     cplw[ND_CPL_ID_LSB+:ND_ID_W] = b_id_s2;
     cplw[ND_CPL_RESP_LSB+:ND_RESP_W] = b_resp_s2;
     if (b_tracked_s2) begin
-      cplw[ND_CPL_SECURE] = ~ent_prot_q[b_idx_s2][ND_PROT_NONSECURE_BIT];
+      cplw[ND_CPL_SECURE] = ~b_ent_prot[ND_PROT_NONSECURE_BIT];
       cplw[ND_CPL_DATA_VALID] = 1'b1;
       cplw[ND_CPL_MATCH_LSB+:F] = b_flags;
-      cplw[ND_CPL_LEN_LSB+:ND_LEN_W] = ent_len_q[b_idx_s2];
-      cplw[ND_CPL_SIZE_LSB+:ND_SIZE_W] = ent_size_q[b_idx_s2];
-      cplw[ND_CPL_BURST_LSB+:ND_BURST_W] = ent_burst_q[b_idx_s2];
-      cplw[ND_CPL_PROT_LSB+:ND_PROT_W] = ent_prot_q[b_idx_s2];
-      cplw[ND_CPL_ADDR_LSB+:ND_ADDR_W] = ent_addr_q[b_idx_s2];
-      cplw[ND_CPL_DATA_LSB+:ND_DATA_W] = ent_data_q[b_idx_s2];
-      cplw[ND_CPL_ISSUE_LSB+:T] = ent_issue_q[b_idx_s2];
+      cplw[ND_CPL_LEN_LSB+:ND_LEN_W] = b_ent_len;
+      cplw[ND_CPL_SIZE_LSB+:ND_SIZE_W] = b_ent_size;
+      cplw[ND_CPL_BURST_LSB+:ND_BURST_W] = b_ent_burst;
+      cplw[ND_CPL_PROT_LSB+:ND_PROT_W] = b_ent_prot;
+      cplw[ND_CPL_ADDR_LSB+:ND_ADDR_W] = b_ent_addr;
+      cplw[ND_CPL_DATA_LSB+:ND_DATA_W] = b_ent_data;
+      cplw[ND_CPL_ISSUE_LSB+:T] = b_ent_issue;
       cplw[ND_CPL_DONE_LSB+:T] = time_s2;
     end
 
@@ -996,8 +742,8 @@ module nd_port_monitor #(
       cplr[ND_CPL_BURST_LSB+:ND_BURST_W] = r_burst_s2;
       cplr[ND_CPL_PROT_LSB+:ND_PROT_W] = r_prot_s2;
       cplr[ND_CPL_ADDR_LSB+:ND_ADDR_W] = r_cmd_addr_s2;
-      cplr[ND_CPL_DATA_LSB+:ND_DATA_W] = (r_beat_s2 == {ND_LEN_W{1'b0}}) ? r_data_s2 : ent_data_q[r_idx_s2];
-      cplr[ND_CPL_ISSUE_LSB+:T] = ent_issue_q[r_idx_s2];
+      cplr[ND_CPL_DATA_LSB+:ND_DATA_W] = (r_beat_s2 == {ND_LEN_W{1'b0}}) ? r_data_s2 : r_ent_data;
+      cplr[ND_CPL_ISSUE_LSB+:T] = r_ent_issue;
       cplr[ND_CPL_DONE_LSB+:T] = time_s2;
     end
   end
@@ -1063,8 +809,7 @@ module nd_port_monitor #(
   end
 
   // idle: nothing open, nothing in flight
-  assign mon_idle = ~(|busy_q) & (untr_open_q == {OPEN_W{1'b0}}) & early_idle
-      & (wo_untr_q == {UNTR_W{1'b0}})
+  assign mon_idle = table_idle & early_idle
       & ~(aw_valid_s1 | w_valid_s1 | b_valid_s1 | ar_valid_s1 | r_valid_s1)
       & ~(aw_valid_s2 | w_any_s2 | b_valid_s2 | ar_valid_s2 | r_any_s2)
       & ~(mon_cplw_valid | mon_cplr_valid | mon_beat);

@@ -87,9 +87,6 @@ module nd_port_monitor_early #(
 
   output wire early_idle;
 
-  integer i;
-  integer f;
-
   // burst descriptors
   reg [POS_W-1:0] desc_start_q[0:NUM_BURSTS-1];
   reg [CNT_W-1:0] desc_count_q[0:NUM_BURSTS-1];
@@ -201,7 +198,8 @@ module nd_port_monitor_early #(
   end
 
   // control state
-  always @(posedge clk or negedge fn_rst_n) begin
+  always @(posedge clk or negedge fn_rst_n) begin : control_regs
+    integer i;
     if (!fn_rst_n) begin
       desc_head_q <= {SLOT_W{1'b0}};
       desc_used_q <= {SLOTS_W{1'b0}};
@@ -251,7 +249,8 @@ module nd_port_monitor_early #(
   end
 
   // per-beat compare results, written in the beat's compare stage
-  always @(posedge clk) begin
+  always @(posedge clk) begin : match_regs
+    integer f;
     if (match_valid) begin
       for (f = 0; f < F; f = f + 1) begin
         match_q[f][match_pos] <= match_bits[f];

@@ -1,6 +1,7 @@
 dv/checkers/nd_shell_checker.sv
 dv/checkers/nd_shell_formal_props.sv
 dv/checkers/nd_port_monitor_checker.sv
+dv/checkers/nd_port_monitor_table_checker.sv
 dv/checkers/nd_event_unit_checker.sv
 dv/checkers/nd_trace_encoder_checker.sv
 dv/checkers/nd_trace_funnel_checker.sv

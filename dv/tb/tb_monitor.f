@@ -3,6 +3,8 @@ rtl/nd_port_monitor_addr.v
 rtl/nd_port_monitor_range.v
 rtl/nd_port_monitor_filter.v
 rtl/nd_port_monitor_early.v
+rtl/nd_port_monitor_table.v
 rtl/nd_port_monitor.v
 dv/checkers/nd_port_monitor_checker.sv
+dv/checkers/nd_port_monitor_table_checker.sv
 dv/tb/tb_monitor.sv
