@@ -62,12 +62,13 @@ unit compares against the thresholds in cycle 3, the stop network merges in
 cycle 4 and fans out in cycle 5, and the shells block in cycle 6. Every
 filter, every channel and the early-write case take the same six cycles.
 
-The outstanding table is shared by reads and writes and lives in flops,
-split into arrays of at most 4,096 bits, because it is read and written
-several times per cycle. AW and AR allocate, a W beat advances the oldest
-write that still expects data (W follows AW order), an R beat looks up the
-oldest read with its ID (R may interleave IDs) and B and the last R beat
-free. Per-ID age order is kept in the table, so no lookup searches a RAM.
+The outstanding table (``nd_port_monitor_table``) is shared by reads and
+writes and lives in flops, split into arrays of at most 4,096 bits, because
+it is read and written several times per cycle. AW and AR allocate, a W
+beat advances the oldest write that still expects data (W follows AW
+order), an R beat looks up the oldest read with its ID (R may interleave
+IDs) and B and the last R beat free. Per-ID age order is kept in the
+table, so no lookup searches a RAM.
 
 The table has six spare entries beyond ``NUM_OUTSTANDING`` (38 in all). An
 entry can be reused two cycles after its B or last R beat. A completion stays

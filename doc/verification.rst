@@ -263,7 +263,7 @@ The checkers in ``dv/checkers`` are modules of concurrent assertions and
 cover points, one or two for each unit in the table below. The file of a
 checker also holds its ``bind`` statement, so a testbench binds the checker into every instance of the unit
 by listing the file, and ``make coverage`` finds the cover points by the
-same ``bind``. The system bench lists all ten files in
+same ``bind``. The system bench lists all eleven files in
 ``dv/tb/nd_tb_checkers.f``, so in ``tb_top`` every checker runs in every
 instance of its unit, sixteen times for the units of the port slice. A
 failing assertion stops the simulation before the test prints its result,
@@ -283,6 +283,10 @@ so the run fails.
      - 16 each
    * - ``nd_port_monitor_checker``
      - ``nd_port_monitor``
+     - monitor, monitor_small
+     - 16
+   * - ``nd_port_monitor_table_checker``
+     - ``nd_port_monitor_table``
      - monitor, monitor_small
      - 16
    * - ``nd_event_unit_checker``
@@ -1162,7 +1166,7 @@ reached. They can be reached by design, so none is excluded.
      - A write of ``SNK_RING_SIZE`` with byte 0 not strobed.
    * - ``nd_trace_sink_axi.v`` 167-168
      - The B response of a burst issued before a debug reset.
-   * - ``nd_port_monitor.v`` 1037, ``nd_trace_encoder.v`` 267,
+   * - ``nd_port_monitor.v`` 792, ``nd_trace_encoder.v`` 267,
        ``nd_trace_funnel.v`` 462, ``nd_trace_sink.v`` 437
      - Saturation of the untracked, loss, funnel and sink word counters,
        which needs a very long run or a counter forced close to its limit.
