@@ -112,7 +112,6 @@ module nd_event_unit (
   output rb_hit;
   output [ND_RB_DATA_W-1:0] rb_rdata;
 
-
   // The region compare runs against a strapped input and ends in a flop.
   wire [7:0] ev_region = EV_REGION_FIRST +
       ({{(8 - ND_PORT_IDX_W) {1'b0}}, port_index} << REGION_SHIFT);

@@ -48,7 +48,6 @@ module nd_event_unit_lat (
   output [LAT_W-1:0] snap_count;
   output [LAT_W-1:0] rd_hist;
 
-
   // latency, saturated to 32 bits
   wire [ND_TIME_W-1:0] ev_lat_wide = lat_done - lat_issue;
   wire [LAT_W-1:0] ev_lat = (|ev_lat_wide[ND_TIME_W-1:LAT_W]) ? LAT_MAX : ev_lat_wide[LAT_W-1:0];

@@ -37,7 +37,6 @@ module nd_trace_encoder_queue #(
   output [4:0] flush_lost;
   output queue_empty;
 
-
   reg [MARK_W-1:0] enc_mark_q[0:DEPTH-1];
   reg [INDEX_W-1:0] enc_rd_q;
   reg [INDEX_W-1:0] enc_wr_q;

@@ -191,7 +191,7 @@ module nd_trace_funnel #(
   assign arb_win_b = first_set(arb_tier_b);
   assign arb_win_c = first_set(arb_ready);
 
-  function [SRC_W-1:0] first_set;
+  function automatic [SRC_W-1:0] first_set;
     input [NUM_PORTS-1:0] req;
     integer bit_index;
     begin
@@ -218,7 +218,7 @@ module nd_trace_funnel #(
     end
   end
 
-  function [ND_WEIGHT_W-1:0] weight_eff;
+  function automatic [ND_WEIGHT_W-1:0] weight_eff;
     input integer index;
     reg [ND_WEIGHT_W-1:0] raw;
     begin
@@ -453,7 +453,7 @@ module nd_trace_funnel #(
     end
   endgenerate
 
-  function [CNT_W-1:0] sat_add;
+  function automatic [CNT_W-1:0] sat_add;
     input [CNT_W-1:0] base;
     input [CNT_W-1:0] inc;
     reg [CNT_W:0] sum;
@@ -495,7 +495,7 @@ module nd_trace_funnel #(
   end
 
   // Weight bytes of sources that do not exist stay zero
-  function [ND_RB_DATA_W-1:0] weight_reset;
+  function automatic [ND_RB_DATA_W-1:0] weight_reset;
     input integer index;
     integer byte_lane;
     begin
