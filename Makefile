@@ -27,9 +27,18 @@ coverage:
 	@if [ ! -d $(BUILD)/test/run ]; then $(MAKE) --no-print-directory test || true; fi
 	python3 dv/coverage.py $(BUILD)/test --out $(BUILD)/coverage
 
+# Conflicting drivers are checked on the flattened two-port design before any clean-up, because
+# opt_clean removes a loop variable that nothing reads together with its drivers. Its warnings
+# go to files only, and elab_check.py lists them from the log.
+DRIVER_CHECK := read_slang -f $(FLIST) --top $(TOP) --unroll-limit=100000 $(SMALL); \
+  hierarchy -check -top $(TOP); proc; flatten; check
+
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	yosys -q -l $(BUILD)/elab/drivers.log -p "$(DRIVER_CHECK)" 2>$(BUILD)/elab/drivers.err || \
+	  { tail -n 20 $(BUILD)/elab/drivers.err; exit 1; }
+	python3 syn/elab_check.py $(BUILD)/elab/drivers.log
 
 # deliberate one-line faults in copies of rtl/, for units whose own tests pass
 # every mutant build uses two cores
