@@ -453,6 +453,8 @@ module nd_trace_funnel #(
     end
   endgenerate
 
+  // Every source's counter block calls this. The functions here are automatic because the
+  // locals of a static function are one module-level set, which Yosys sees as multiply driven.
   function automatic [CNT_W-1:0] sat_add;
     input [CNT_W-1:0] base;
     input [CNT_W-1:0] inc;
