@@ -57,7 +57,7 @@ synth:
 	bash syn/run_synth.sh $(BUILD)/synth $(or $(UNIT),top)
 
 # layout of each unit at reduced size, not run in CI
-PNR_UNITS ?= sink funnel regs stop port_slice
+PNR_UNITS ?= sink funnel regs stop shell monitor event encoder port_regs
 pnr:
 	bash syn/run_pnr.sh $(BUILD)/pnr $(or $(UNIT),$(PNR_UNITS))
 

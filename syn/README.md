@@ -14,8 +14,24 @@ A unit is a module that can be synthesized or laid out on its own. Two of them a
 | sink | `nd_trace_sink` | none, both trace buffer macros are kept |
 | regs | `nd_unit_regs` (config registers, TAP, reset synchronizers) | `NUM_PORTS=2` |
 | stop | `nd_unit_stop` (stop network, timestamp, reset synchronizer) | `NUM_PORTS=2` |
+| shell | `nd_shell` | none |
+| monitor | `nd_port_monitor` | `NUM_OUTSTANDING=4`, `WAHEAD_BEATS=16` |
+| event | `nd_event_unit` | none |
+| encoder | `nd_trace_encoder` | none |
+| port_regs | `nd_port_regs` | none |
 
-Synthesis always runs at full size. Layout runs at reduced size.
+Synthesis always runs at full size. Layout runs at reduced size. The port
+slice is laid out as its five units, because the whole slice at reduced size
+is 97,797 cells after synthesis and did not finish detailed routing. The
+paths between the five units stay timed at full size by
+`make synth UNIT=port_slice`.
+
+The monitor stays large at any size. Its per-ID counts of untracked reads
+and writes (64 IDs, set by the 6-bit AXI ID) and its four filters do not
+depend on `NUM_OUTSTANDING` or `WAHEAD_BEATS`, so the monitor is 60,409
+cells after synthesis at four outstanding and a 16-beat early-write buffer,
+and still 54,014 at two and eight. We lay it out at the slice's reduced size,
+the size at which `make gates` runs the top level.
 
 ## Synthesis
 
@@ -37,7 +53,7 @@ Every run starts from a clean folder and then times the netlist at the slow and 
 
 ## Layout
 
-`make pnr` lays out the units one by one at reduced size (sink, funnel, regs, stop and port_slice by default, or the list in `PNR_UNITS`). The top level is not laid out, because even at the reduced size it is 217,524 cells after synthesis (`make gates` synthesizes it), far beyond what the flow routes here in a reasonable time. `make pnr UNIT=sink` lays out one unit. Layout is not part of CI.
+`make pnr` lays out the units one by one at reduced size (sink, funnel, regs, stop and the five units of the port slice by default, or the list in `PNR_UNITS`; `port_slice` lays out the whole slice). The top level is not laid out, because even at the reduced size it is 217,524 cells after synthesis (`make gates` synthesizes it), far beyond what the flow routes here in a reasonable time. `make pnr UNIT=sink` lays out one unit. Layout is not part of CI.
 
 A unit passes when every signal net is routed, the router reports no DRC violation, and the setup and hold slack is not negative at the slow and the fast corner with extracted parasitics. `pnr_timing.tcl` measures the routed design and `pnr_report.py` checks it. A missing report or an unparsed line fails the check.
 
