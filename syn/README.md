@@ -53,7 +53,7 @@ Every run starts from a clean folder and then times the netlist at the slow and 
 
 ## Layout
 
-`make pnr` lays out the units one by one at reduced size (sink, funnel, regs, stop and the five units of the port slice by default, or the list in `PNR_UNITS`; `port_slice` lays out the whole slice). The top level is not laid out, because even at the reduced size it is 217,524 cells after synthesis (`make gates` synthesizes it), far beyond what the flow routes here in a reasonable time. `make pnr UNIT=sink` lays out one unit. Layout is not part of CI.
+`make pnr` lays out the units one by one at reduced size (sink, funnel, regs, stop and the five units of the port slice by default, or the list in `PNR_UNITS`), and `make pnr UNIT=port_slice` still lays out the whole slice. The top level is not laid out, because even at the reduced size it is 217,524 cells after synthesis (`make gates` synthesizes it), far beyond what the flow routes here in a reasonable time. `make pnr UNIT=sink` lays out one unit. Layout is not part of CI.
 
 A unit passes when every signal net is routed, the router reports no DRC violation, and the setup and hold slack is not negative at the slow and the fast corner with extracted parasitics. `pnr_timing.tcl` measures the routed design and `pnr_report.py` checks it. A missing report or an unparsed line fails the check.
 
