@@ -214,6 +214,7 @@ class Checker:
         self.time_origins = []
         self.commit_noted = {}
         self.fn_windows = []
+        self.fn_releases = []
         self.seen_done = [0] * NUM_PORTS
         self.writes_seen = []
 
@@ -374,6 +375,7 @@ class Checker:
             elif which == "FN":
                 if level == 1:
                     self.fn_windows.append((self.fn_resets[-1] if self.fn_resets else 0, cycle + 2))
+                    self.fn_releases.append((self.fn_resets[-1] if self.fn_resets else 0, cycle))
                 if level == 0:
                     self.fn_resets.append(cycle)
                     for port in self.ports:
@@ -751,6 +753,7 @@ class TraceChecker:
         self.loss_total = [0] * NUM_PORTS
         self.all_records = [0] * NUM_PORTS
         self.traced = [(0, 0)] * NUM_PORTS
+        self.delivered = [set() for _ in range(NUM_PORTS)]
         self.complete = True
 
     def fail(self, cycle, expected, seen):
@@ -925,6 +928,7 @@ class TraceChecker:
             if record.kind == r.TYPE_FULL and not record.redacted:
                 addr_known = True
             delivered += 1
+            self.delivered[port].add(txn.seq)
         if sync_extra > self.sync_budget:
             self.fail(0, "port %d at most %d full records from sync requests" % (port, self.sync_budget),
                       "%d" % sync_extra)
@@ -997,6 +1001,58 @@ def check_funnel_counts(chk, trace, failures):
             if not lo <= total <= hi or data < trace.loss_total[port]:
                 failures.append((cycle, "FN_LOSS[%d]: records %d + loss in [%d, %d] and loss >= %d in stream" % (
                     port, trace.records[port], lo, hi, trace.loss_total[port]), "%x" % data))
+
+
+def check_reset_edges(chk, trace, failures):
+    """Functional resets moved between clock edges: quiet ports, traced first commands, exact accounting.
+
+    A reset logged at cycle a is first seen by the edge of cycle a, and one released at cycle c lets
+    handshakes through from cycle c + 2, the first cycle after release.
+    """
+    for start, release in chk.fn_releases:
+        for fields in chk.port_lines:
+            cycle = int(fields[0])
+            if fields[1] in ("snk", "top") or fields[2] == "BLOCK" or not start <= cycle <= release + 1:
+                continue
+            failures.append((cycle, "no handshake from cycle %d to %d (functional reset)" % (start, release + 1),
+                             " ".join(fields[1:4])))
+            return
+        chk.count("quiet functional resets")
+
+    lost = sum(len(port.reset_lost) for port in chk.ports)
+    if lost == 0:
+        failures.append((0, "a traced transaction open at some functional reset", "none"))
+    chk.count("functional-reset losses", lost)
+
+    if trace is None or not trace.complete:
+        failures.append((0, "a complete trace stream", "none or incomplete"))
+        return
+    first = 0
+    for _, release in chk.fn_releases:
+        for port in chk.ports:
+            for txn in port.all_txns:
+                if txn.issue != release + 2 or not txn.traced or txn.lost:
+                    continue
+                first += 1
+                if txn.seq not in trace.delivered[port.port]:
+                    failures.append((txn.issue, "port %d record of %s, accepted in the first cycle after release" % (
+                        port.port, txn.describe()), "no record"))
+                    return
+    if first == 0:
+        failures.append((0, "a traced command in the first cycle after some release", "none"))
+    chk.count("traced first commands", first)
+
+    # every traced transaction is one record or one loss
+    quiet_from = max((int(f[0]) for f in chk.port_lines), default=0) + 64
+    for cycle, op, addr, data, err in chk.reads:
+        if err or cycle < quiet_from or not REG_FN_LOSS <= addr < REG_FN_LOSS + 4 * NUM_PORTS:
+            continue
+        port = (addr - REG_FN_LOSS) // 4
+        traced = trace.traced[port][1]
+        chk.count("exact record accounting")
+        if trace.records[port] + data != traced:
+            failures.append((cycle, "port %d records %d + FN_LOSS = %d traced" % (port, trace.records[port], traced),
+                             "FN_LOSS %d" % data))
 
 
 def value_at(changes, cycle, default=0):
@@ -1170,6 +1226,8 @@ def main():
             trace.run()
             failures.extend(trace.failures)
             check_funnel_counts(chk, trace, failures)
+        if args.test == "fn_reset_edge":
+            check_reset_edges(chk, trace if chk.trace_present else None, failures)
         if args.test.startswith(("fairness_", "sink_share_")):
             failures.extend(nd_share.check(chk, trace if chk.trace_present else None, args.test))
     except Mismatch as error:

@@ -118,6 +118,7 @@
 
   // statistics
   longint unsigned fn_quiet_checks = 0;
+  longint unsigned fn_held_offers = 0;
   longint unsigned handshakes_a[P];
   longint unsigned compared_handshakes = 0;
   longint unsigned compared_cycles = 0;
@@ -255,7 +256,8 @@
         // functional reset: nothing raised on either side of any channel
         if (!fn_rst_n || !fn_sync2) begin
           fn_quiet_checks++;
-          if ((sv | sr | dv | dr) != 5'b0)
+          fn_held_offers += $countones(sv | dr);
+          if ((dv | sr) != 5'b0 || (!model_rst_skew && (sv | dr) != 5'b0))
             fail($sformatf("port %0d: VALID or READY high during the functional reset (valid/ready src %b%b dst %b%b)",
                            p, sv, sr, dv, dr));
         end

@@ -1219,6 +1219,9 @@
           "fairness_mem": test_fairness_mem();
           "sink_share_default": test_sink_share(1'b0);
           "sink_share_other": test_sink_share(1'b1);
+          // resets between clock edges
+          "fn_reset_edge": test_fn_reset_edge();
+          "dbg_reset_edge": test_dbg_reset_edge();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end

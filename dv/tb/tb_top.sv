@@ -39,11 +39,22 @@ module tb_top
   // their first VALID falls in the first cycle after the shells release.
   logic model_rst_n;
   logic copy_b_on;
-  wire model_rst_b_n = model_rst_n && copy_b_on;
   always @(posedge clk or negedge fn_rst_n) begin
     if (!fn_rst_n) model_rst_n <= 1'b0;
     else model_rst_n <= 1'b1;
   end
+
+  // With model_rst_skew set the models see the functional reset one edge late and leave it with the
+  // pin, so at both ends of the reset they drive VALID and READY while only the shells keep the
+  // ports quiet.
+  bit model_rst_skew = 1'b0;
+  logic model_rst_late_n;
+  always @(posedge clk or posedge fn_rst_n) begin
+    if (fn_rst_n) model_rst_late_n <= 1'b1;
+    else model_rst_late_n <= 1'b0;
+  end
+  wire models_rst_n = model_rst_skew ? model_rst_late_n : model_rst_n;
+  wire model_rst_b_n = models_rst_n && copy_b_on;
 
   // system copy A around the subsystem, copy B joined by wires
   wire [P-1:0] a_s_awvalid;
@@ -236,7 +247,7 @@ module tb_top
       .COPY(0)
   ) u_sys_a (
       .clk(clk),
-      .rst_n(model_rst_n),
+      .rst_n(models_rst_n),
       .s_awvalid(a_s_awvalid),
       .s_awready(a_s_awready),
       .s_awid(a_s_awid),
@@ -612,5 +623,6 @@ module tb_top
 `include "nd_tb_tests.sv"
 `include "nd_tb_tests_corner.sv"
 `include "nd_tb_tests_share.sv"
+`include "nd_tb_tests_reset.sv"
 
 endmodule
