@@ -133,7 +133,8 @@ Unit testbenches
        ``target_255_reads``, ``target_255_writes``,
        ``beat_step_interleaved_r``, ``stop_funnel_full``,
        ``global_stop_settled``, ``fairness_equal``, ``fairness_weights``,
-       ``fairness_mem``, ``sink_share_default``, ``sink_share_other``
+       ``fairness_mem``, ``sink_share_default``, ``sink_share_other``,
+       ``fn_reset_edge``, ``dbg_reset_edge``
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -174,6 +175,26 @@ Unit testbenches
        three stalls of 1,100 to 2,000 cycles with WVALID raised, and count
        the W beats in every sliding 1,024-cycle window at the default share
        and at 500 or 100 (by seed).
+       ``fn_reset_edge`` and ``dbg_reset_edge`` move both edges of each
+       reset to a random point inside a cycle, a different one per seed and
+       per reset. In ``fn_reset_edge`` the bench models see the functional
+       reset one edge late and leave it with the pin, so only the shells
+       keep the ports quiet at both ends. It traces on every port with and
+       without data compares, resets four or five times while running or
+       with part of the ports stopped, and checks that no port handshakes
+       from the first edge in reset to the last edge before the first cycle
+       after release, that the shell outputs are low 1 ps after the pin
+       falls, that commands accepted in the first cycle after release are
+       traced, and that records plus ``FN_LOSS`` equal the traced
+       transactions on every port. ``dbg_reset_edge`` asserts the debug
+       reset while stopped at beat granularity with a VALID waiting
+       downstream, and once while running. The shell outputs must not
+       change before the next edge, nothing is withheld from the edge after,
+       every raised VALID stays until its handshake, and a read set up in
+       the first cycle after release ends with PREADY four cycles later.
+       Trace is then committed under light traffic, so responses to
+       commands issued before the reset must still pair as the model
+       predicts.
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,

@@ -1167,7 +1167,9 @@ def check_stops(chk, failures):
         if any(start <= cycle <= end for start, end in chk.fn_windows):
             continue
         legal = any(start <= cycle < end for start, end in intervals)
-        legal = legal and chk.port_enabled(port, cycle) and chk.debug_enabled(cycle)
+        # Nothing is withheld from the cycle after dbg_en falls, so the fall cycle itself may still block.
+        enabled = chk.debug_enabled(cycle) or chk.debug_enabled(cycle - 1)
+        legal = legal and chk.port_enabled(port, cycle) and enabled
         if not legal:
             failures.append((cycle, "port %d no BLOCK outside a stop (stops %s)" % (
                 port, ", ".join("%d-%d" % iv for iv in intervals[:4]) or "none"), "BLOCK %s" % fields[3]))

@@ -40,6 +40,19 @@
     return (a_m_awvalid & ~a_m_awready) | (a_m_wvalid & ~a_m_wready) | (a_m_arvalid & ~a_m_arready);
   endfunction
 
+  // transactions open at each port of copy A, from commands and last responses
+  int open_at_port[P];
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      if (!fn_sync2) begin
+        open_at_port[p] = 0;
+      end else begin
+        open_at_port[p] += int'(a_m_awvalid[p] && a_m_awready[p]) + int'(a_m_arvalid[p] && a_m_arready[p]);
+        open_at_port[p] -= int'(a_m_bvalid[p] && a_m_bready[p]) + int'(a_m_rvalid[p] && a_m_rready[p] && a_m_rlast[p]);
+      end
+    end
+  end
+
   // Run control must not move between edges after a debug reset is asserted. The models only
   // change at rising edges, so any change of these signals inside the cycle comes from the block.
   bit mid_cycle_watch = 1'b0;
@@ -279,6 +292,8 @@
     logic [31:0] value;
     logic [63:0] buf_words[$];
     int stops;
+    int held;
+    int held_open;
     max_cycles = 400000;
     traffic_default();
     for (int i = 0; i < NUM_INIT; i++) init_cfg[i].gen_pct = 8;
@@ -303,21 +318,29 @@
         run_state = RUN_STOPPED;
         wait_cycles(10 + $urandom_range(60));
       end else begin
+        held = $urandom_range(NUM_TARGETS - 1);
+        tgt_hold[held] = 1'b1;
         wait_cycles(300 + $urandom_range(500));
+        held_open = open_at_port[NUM_INIT+held];
+        if (held_open == 0) fail($sformatf("nothing open at held port %0d before the debug reset", NUM_INIT + held));
       end
       dbg_reset_edge_pulse(stopped);
       wait_cycles(50 + $urandom_range(200));
     end
     if (edge_carried_valids == 0) fail("no VALID was waiting downstream at any debug reset");
 
-    // Trace is set up under light traffic, so commands issued before the last reset are still
-    // open when the commit is requested and their responses must pair as before.
+    // One target held its responses through the last reset, so commands issued before it are
+    // still open when trace is committed. Their responses must pair as before, or the commit of
+    // that port would land early and the records after it would differ.
     for (int i = 0; i < NUM_INIT; i++) init_cfg[i].gen_pct = 3;
     hot_base = {1'b0, 3'($urandom_range(NUM_TARGETS - 1)), 28'h0} + 32'h0100_0000;
     reg_write(ND_REG_DBG_CTRL, 32'h1);
     edge_filters(hot_base);
     reg_write(ND_REG_SNK_CTRL, 32'h8);
     reg_write(ND_REG_SNK_CTRL, 32'h1);
+    reg_write(ND_REG_COMMIT, 32'hFFFF);
+    wait_cycles(200);
+    tgt_hold[held] = 1'b0;
     commit_ports(32'hFFFF, 20000);
     wait_cycles(3000);
 
@@ -332,6 +355,6 @@
       reg_read(ND_REG_FN_RECORDS + 16'(4 * p), value);
       reg_read(ND_REG_FN_LOSS + 16'(4 * p), value);
     end
-    $display("dbg_reset_edge: %0d debug resets, %0d VALIDs waiting downstream at the stopped ones, %0d words traced after",
-             stops + 1, edge_carried_valids, wrptr);
+    $display("dbg_reset_edge: %0d debug resets, %0d VALIDs waiting downstream at the stopped ones, %0d open at held port %0d, %0d words traced after",
+             stops + 1, edge_carried_valids, held_open, NUM_INIT + held, wrptr);
   endtask
