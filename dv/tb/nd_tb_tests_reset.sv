@@ -221,8 +221,8 @@
 
     $display("fn_reset_edge: %0d resets, stoppable ports %04h, %0d words traced, %0d records lost in all",
              resets, stop_mask, wrptr, loss_sum);
-    $display("fn_reset_edge: %0d port-cycles checked quiet, %0d VALID or READY held off by the shells, %0d commands in first cycles",
-             fn_quiet_checks, fn_held_offers, edge_first_cmds);
+    $display("fn_reset_edge: %0d port-cycles checked quiet, %0d VALID or READY held off by the shells, %0d commands in the first cycle after %0d releases",
+             fn_quiet_checks, fn_held_offers, edge_first_cmds, edge_releases);
     if (fn_held_offers == 0) fail("the models never raised VALID or READY during a functional reset");
     if (edge_first_cmds == 0) fail("no command was accepted in the first cycle after any release");
   endtask
