@@ -325,9 +325,14 @@ module nd_trace_sink (
   wire snk_clear = ctrl_write & rb_wdata_s1[CTRL_CLEAR] & ~snk_enable_q & snk_idle;
   wire trig_now = trace_trigger & snk_enable_q & ~st_trig_q;
 
+  // The AXI writer runs on through a debug reset and samples most of the
+  // state below, so that state takes the reset at a clock edge through
+  // dbg_rst_n_clk. Cleared asynchronously, the ring, the staging counts or
+  // the bank select could change just before an edge the writer samples.
+
   // Framer
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
+  always @(posedge clk) begin
+    if (!dbg_rst_n_clk) begin
       frm_idx_q <= {IDX_W{1'b0}};
       frm_in_rec_q <= 1'b0;
       st_trig_q <= 1'b0;
@@ -380,8 +385,8 @@ module nd_trace_sink (
     end
   end
 
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
+  always @(posedge clk) begin
+    if (!dbg_rst_n_clk) begin
       que_wptr_q  <= 1'b0;
       que_rptr_q  <= 1'b0;
       que_count_q <= 2'd0;
@@ -404,8 +409,8 @@ module nd_trace_sink (
   wire [CNT_W:0] words_sum = {1'b0, snk_words_q} + {1'b0, words_inc};
   wire sec_held_nxt = st_secure_q | wr_sec;
 
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
+  always @(posedge clk) begin
+    if (!dbg_rst_n_clk) begin
       wr_idx_q <= {IDX_W{1'b0}};
       ack_idx_q <= {IDX_W{1'b0}};
       wr_pad_done_q <= {PAD_W{1'b0}};
@@ -477,8 +482,8 @@ module nd_trace_sink (
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
+  always @(posedge clk) begin
+    if (!dbg_rst_n_clk) begin
       snk_enable_q <= 1'b0;
       snk_mode_q <= 1'b0;
       snk_stop_q <= 1'b0;
@@ -570,8 +575,8 @@ module nd_trace_sink (
     endcase
   end
 
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
+  always @(posedge clk) begin
+    if (!dbg_rst_n_clk) begin
       rb_req_s1 <= 1'b0;
       rb_write_s1 <= 1'b0;
       rb_secure_s1 <= 1'b0;
@@ -579,10 +584,6 @@ module nd_trace_sink (
       rb_wdata_s1 <= {ND_RB_DATA_W{1'b0}};
       rb_wstrb_s1 <= {ND_RB_STRB_W{1'b0}};
       rb_buf_lo_s1 <= 1'b0;
-      rb_hit_s2 <= 1'b0;
-      rb_rdata_s2 <= {ND_RB_DATA_W{1'b0}};
-      buf_hi_q <= {ND_RB_DATA_W{1'b0}};
-      bank_rb_hi_q <= 1'b0;
     end else begin
       rb_req_s1 <= rb_valid & rb_region;
       rb_write_s1 <= rb_write;
@@ -591,6 +592,17 @@ module nd_trace_sink (
       rb_wdata_s1 <= rb_wdata;
       rb_wstrb_s1 <= rb_wstrb;
       rb_buf_lo_s1 <= rb_buf_lo;
+    end
+  end
+
+  // Answers go low at the fall, as every other target's do
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      rb_hit_s2 <= 1'b0;
+      rb_rdata_s2 <= {ND_RB_DATA_W{1'b0}};
+      buf_hi_q <= {ND_RB_DATA_W{1'b0}};
+      bank_rb_hi_q <= 1'b0;
+    end else begin
       bank_rb_hi_q <= bank_rb[1];
       rb_hit_s2 <= rb_req_s1;
       if (rb_buf_lo_s1) begin

@@ -113,10 +113,8 @@ module nd_trace_sink_axi (
   reg [ND_ADDR_W-1:0] ax_awaddr_q;
   reg [OUTST_W-1:0] ax_ahead_q;
   reg [OUTST_W-1:0] ax_stale_q;
-  reg [OUTST_W-1:0] ax_fetch_burst_q;
-  reg [BEAT_W-1:0] ax_fetch_beat_q;
+  reg [OUTST_W+BEAT_W-1:0] ax_fetch_pos_q;
   reg ax_fetch_pend_q;
-  reg ax_fetch_last_q;
   reg [ND_DATA_W-1:0] ax_queue_data[0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] ax_queue_last;
   reg [QPTR_W-1:0] ax_queue_wptr_q;
@@ -171,27 +169,28 @@ module nd_trace_sink_axi (
   end
 
   // Beat fetch from the buffer RAM
+
+  // The grant depends on the register bus, whose flops clear asynchronously
+  // with the debug reset. Only ax_fetch_pend_q samples it, and the fetch
+  // position follows that flop a cycle later, so a grant that changes just
+  // before an edge cannot leave the beat and burst counts apart.
+  localparam [OUTST_W+BEAT_W-1:0] POS_BURST = ND_SINK_BURST_BEATS[OUTST_W+BEAT_W-1:0];
+  wire [OUTST_W+BEAT_W-1:0] fetch_pos = ax_fetch_pos_q +
+       {{(OUTST_W + BEAT_W - 1) {1'b0}}, ax_fetch_pend_q};
+  wire [OUTST_W-1:0] fetch_burst = fetch_pos[BEAT_W+:OUTST_W];
+  wire fetch_last = ax_fetch_pos_q[BEAT_W-1:0] == BEAT_LAST;
   wire [QCNT_W-1:0] queue_claim = ax_queue_count_q + {{(QCNT_W - 1) {1'b0}}, ax_fetch_pend_q};
-  assign fetch_req = (ax_fetch_burst_q < ax_ahead_q) & (queue_claim < QUEUE_DEPTH[QCNT_W-1:0]);
-  assign fetch_idx = stg_ack_idx + {{(ND_BUF_ADDR_W - OUTST_W - BEAT_W) {1'b0}}, ax_fetch_burst_q,
-                                    ax_fetch_beat_q};
+  assign fetch_req = (fetch_burst < ax_ahead_q) & (queue_claim < QUEUE_DEPTH[QCNT_W-1:0]);
+  assign fetch_idx = stg_ack_idx + {{(ND_BUF_ADDR_W - OUTST_W - BEAT_W) {1'b0}}, fetch_pos};
   wire fetch_go = fetch_req & fetch_gnt;
-  wire fetch_burst_end = fetch_go & (ax_fetch_beat_q == BEAT_LAST);
 
   always @(posedge clk or negedge fn_rst_n) begin
     if (!fn_rst_n) begin
-      ax_fetch_burst_q <= {OUTST_W{1'b0}};
-      ax_fetch_beat_q  <= {BEAT_W{1'b0}};
-      ax_fetch_pend_q  <= 1'b0;
-      ax_fetch_last_q  <= 1'b0;
+      ax_fetch_pos_q  <= {(OUTST_W + BEAT_W) {1'b0}};
+      ax_fetch_pend_q <= 1'b0;
     end else begin
-      ax_fetch_burst_q <= ax_fetch_burst_q + {{(OUTST_W - 1) {1'b0}}, fetch_burst_end} -
-          {{(OUTST_W - 1) {1'b0}}, b_done};
-      if (fetch_go) begin
-        ax_fetch_beat_q <= ax_fetch_beat_q + 1'b1;
-      end
+      ax_fetch_pos_q  <= fetch_pos - (b_done ? POS_BURST : {(OUTST_W + BEAT_W) {1'b0}});
       ax_fetch_pend_q <= fetch_go;
-      ax_fetch_last_q <= fetch_burst_end;
     end
   end
 
@@ -205,7 +204,7 @@ module nd_trace_sink_axi (
   always @(posedge clk) begin
     if (ax_fetch_pend_q) begin
       ax_queue_data[ax_queue_wptr_q] <= fetch_rdata;
-      ax_queue_last[ax_queue_wptr_q] <= ax_fetch_last_q;
+      ax_queue_last[ax_queue_wptr_q] <= fetch_last;
     end
   end
 
