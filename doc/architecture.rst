@@ -201,7 +201,8 @@ synchronizer stage through two flops without reset, so they change only at
 clock edges. They assert one edge after the others and release one edge
 later. Everything that samples a reset at a clock edge uses them: the
 shell's run control, the stop network's command flops, the sink's AXI
-writer, the monitor's lost count and the ``fn_rst_active`` status bit.
+writer and the debug-domain state of the sink that the writer reads, the
+monitor's lost count and the ``fn_rst_active`` status bit.
 
 We keep these uses apart because a net that clears some flops asynchronously
 and is sampled as data by others can change just before a clock edge. The

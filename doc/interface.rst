@@ -217,10 +217,15 @@ table.
    * - Unit
      - From the fall of the input
      - Leaves the reset
-   * - Configuration, event units, stop network state, time, funnel, sink
-       buffer and registers, monitor outputs, TAP crossing
+   * - Configuration, event units, stop network state, time, funnel,
+       monitor outputs, TAP crossing
      - Cleared at the fall. Monitor outputs and ``pready`` are low.
      - loads from edge L+2
+   * - Sink registers, pointers, framer and RAM writer
+     - Run on at edges 0 and 1 and are cleared at edge 2 through
+       ``dbg_rst_n_clk``, because the AXI writer samples them. The register
+       answer (``rb_hit``, ``rb_rdata``) is low from the fall.
+     - loads from edge L+3
    * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``)
      - Low from cycle 0, because they load from flops cleared at the fall.
        Held low by ``dbg_rst_n_clk`` at edges 2 to L+2.
@@ -238,13 +243,13 @@ table.
      - Not affected.
      - \-
    * - Sink AXI writer
-     - No AW is raised from edge 0, because MODE clears at the fall. An AW or
-       W beat already raised is held until its handshake. Beats loaded into
-       the W register at edges 0 and 1 keep their strobes. Beats loaded from
-       edge 2 carry WSTRB zero until every burst raised before edge 2 has its
-       B response.
-     - issues from edge L+3, once MODE is set again and those responses are
-       in
+     - At most one AW is raised at edge 0 or 1, and none from edge 2. An AW
+       or W beat already raised is held until its handshake. Beats loaded
+       into the W register at edges 0 and 1 keep their strobes. Beats loaded
+       from edge 2 carry WSTRB zero until every burst raised before edge 2
+       has its B response.
+     - issues once a CLEAR after the release sets MODE again and those
+       responses are in
 
 .. list-table:: Functional reset
    :header-rows: 1
@@ -1303,22 +1308,30 @@ Resets
 
 The buffer, the pointers, the framing state and every register of the sink
 are in the debug domain. The AXI channel state, the beats on their way to the
-bus and the regulator are reset by ``fn_rst_n`` only.
+bus and the regulator are reset by ``fn_rst_n`` only. Because the AXI writer
+keeps running through a debug reset and reads the ring geometry, the staging
+pointers and the RAM bank select, the debug-domain state of the sink takes
+the reset at edge 2 through ``dbg_rst_n_clk`` and never changes between
+clock edges. Only the register answer is cleared at the fall.
 
 During a functional reset the sink issues nothing, and it keeps staging words
 in the RAM. After the reset it starts again with the oldest burst without a B
 response, so every abandoned burst is written again and nothing is lost.
 
 During a debug reset alone, an AW or W beat already raised is held until its
-handshake. The AXI writer samples the debug reset on ``dbg_rst_n_clk``. No AW
-is raised from edge 0, because MODE clears with the registers. The beats
-loaded into the W register at edges 0 and 1 were read from the RAM before the
-reset and keep their strobes. For example, a burst with eight beats left at
+handshake. The AXI writer samples the debug reset on ``dbg_rst_n_clk``, and
+the sink registers clear at edge 2, so the writer can still raise one AW at
+edge 0 or 1 from the state before the reset. That burst is the next 128-byte
+burst of the ring in use, at the offset that follows the bursts already
+raised, and it completes like the others below (16 beats with WSTRB zero and
+its response collected). No AW is raised from edge 2. The beats loaded into
+the W register at edges 0 and 1 were read from the RAM before the reset and
+keep their strobes. For example, a burst with eight beats left at
 the reset may send two more beats with WSTRB all ones and then six with WSTRB
 zero. From edge 2 every beat of the bursts already raised carries WSTRB zero
 (still regulated, at the default share since SNK_SHARE is reset), and their
-responses are collected. No new burst is issued before edge L+3 and before
-those responses are in. The select of the RAM bank a fetched beat comes from
+responses are collected. No new burst is issued until a CLEAR sets MODE
+again after the release and those responses are in. The select of the RAM bank a fetched beat comes from
 takes the functional reset only, so a beat read just before the debug reset
 is not taken from the wrong bank.
 

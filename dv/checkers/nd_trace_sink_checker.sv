@@ -51,10 +51,14 @@ module nd_trace_sink_checker (
   a_outstanding :
   assert property (@(posedge clk) disable iff (!fn_rst_n) ax_ahead_q <= 3'd4);
 
-  // no new burst while the debug reset is applied
+  // no new burst from edge 2 of a debug reset
   a_no_aw_dbg :
   assert property (@(posedge clk) disable iff (!fn_rst_n)
-    !dbg_rst_n && !snk_awvalid |=> !snk_awvalid);
+    !dbg_rst_n && $past(
+      !dbg_rst_n
+  ) && $past(
+      !dbg_rst_n, 2
+  ) && !snk_awvalid |=> !snk_awvalid);
 
   // the beat on the bus still holds its token against the depth
   a_bucket :

@@ -247,6 +247,8 @@ module tb_sink;
   logic [31:0] ring_base = 32'h8000_0000;
   int ring_log2 = 12;
   logic [31:0] err_addr_seen = '0;
+  bit check_strobed = 1'b0;     // strobed beats must carry the ring words of their offset
+  int strobed_checked = 0;
 
   always @(posedge clk) begin
     if (dbg_rst_n && snk_sync_req) sync_pulses++;
@@ -295,6 +297,15 @@ module tb_sink;
           d = wbeat_q.pop_front();
           s = wstrb_q.pop_front();
           if (resp == 2'b00 && s == 8'hFF) mem[longint'(a) / 8 + i] = d;
+          if (check_strobed && s == 8'hFF) begin
+            int index;
+            strobed_checked++;
+            index = int'((a - ring_base) / 8) + i;
+            if (index >= exp_stream.size() || d !== exp_stream[index]) begin
+              fail($sformatf("beat %0d of the burst at %h has WSTRB set and data %h, not ring word %0d",
+                             i, a, d, index));
+            end
+          end
         end
         if (resp != 2'b00) err_addr_seen = a;
         bursts_done++;
@@ -773,7 +784,9 @@ module tb_sink;
           beats_before = w_hs.size();
           hold_w = 1'b0;
           wait_cycles(400);
-          if (snk_awvalid || snk_wvalid || aw_count != aw_before) fail("sink not idle in debug reset");
+          // one burst decided before the clocked reset acts may still be raised
+          if (snk_awvalid || snk_wvalid || aw_count > aw_before + 1) fail("sink not idle in debug reset");
+          aw_before = aw_count;
           if (w_hs.size() != aw_before * 16) begin
             fail($sformatf("%0d beats for %0d bursts", w_hs.size(), aw_before));
           end
@@ -789,6 +802,80 @@ module tb_sink;
         wait_cycles(50);
         expect_reg(R_CTRL, 32'h0, "CTRL after the debug reset");
         if (aw_count != aw_before) fail("AW after the debug reset");
+      end
+
+      "dbg_reset_issue": begin
+        int rise_edge[3];
+        int hold;
+        longint fall_cycle;
+        bit aw_seen;
+        aw_pct = 90;
+        w_pct = 90;
+        b_delay = 6;
+        check_strobed = 1'b1;
+        rise_edge = '{0, 0, 0};
+        for (int delay = 0; delay < 18; delay++) begin
+          exp_stream.delete();
+          mem.delete();
+          accepted = 0;
+          start_memory(16, 1'b0, 1024);
+          gen_run = 1'b1;
+          wait_cycles(150 + $urandom_range(100));
+
+          // Find a cycle in which the writer decides to raise an AW
+          do @(negedge clk); while (!dut.u_axi.aw_issue);
+          repeat (delay) @(negedge clk);
+
+          // The funnel clears with the reset, so the words stop at the fall
+          dbg_rst_n = 1'b0;
+          gen_run = 1'b0;
+          rec_active = 1'b0;
+          fn_valid = 1'b0;
+          fall_cycle = cycle;
+          aw_seen = snk_awvalid;
+          hold = $urandom_range(40, 3);
+          for (int edge_index = 0; edge_index < hold; edge_index++) begin
+            @(negedge clk);
+            if (snk_awvalid && !aw_seen) begin
+              if (edge_index >= 2) fail($sformatf("AW raised at edge %0d of the debug reset", edge_index));
+              rise_edge[edge_index]++;
+            end
+            aw_seen = snk_awvalid;
+          end
+          dbg_rst_n = 1'b1;
+
+          // Every burst raised is finished and its response collected
+          wait_cycles(20);
+          begin
+            int guard;
+            guard = 0;
+            while (snk_awvalid || snk_wvalid || aw_q.size() != 0 || wbeat_q.size() != 0 ||
+                   b_due.size() != 0 || snk_bvalid) begin
+              @(posedge clk);
+              guard++;
+              if (guard > 5000) fail("memory port still busy after the debug reset");
+            end
+          end
+          wait_status(S_IDLE, 200, "idle after the debug reset");
+          expect_reg(R_CTRL, 32'h0, "CTRL after the debug reset");
+          if (aw_q.size() != 0 || wbeat_q.size() != 0) fail("beats left without their AW");
+          $display("delay %0d: reset held %0d cycles from cycle %0d, %0d bursts so far", delay, hold,
+                   fall_cycle, bursts_done);
+        end
+
+        // The sink starts again on a fresh ring
+        exp_stream.delete();
+        mem.delete();
+        accepted = 0;
+        start_memory(16, 1'b0, 1024);
+        run_words(1500);
+        finish_memory();
+        check_ring(exp_stream.size());
+        expect_reg(R_WORDS, 32'(exp_stream.size()), "SNK_WORDS after the restart");
+        $display("AW raised at edge 0 in %0d runs and at edge 1 in %0d runs, %0d strobed beats checked",
+                 rise_edge[0], rise_edge[1], strobed_checked);
+        if (strobed_checked == 0) fail("no strobed beat checked");
+        if (rise_edge[0] == 0) fail("no run raised an AW at edge 0 of the reset");
       end
 
       "mem_error": begin
