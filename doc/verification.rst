@@ -91,13 +91,17 @@ Unit testbenches
    * - sink
      - ``regs``, ``buf_basic``, ``buf_wrap``, ``buf_stop``, ``post_trig``,
        ``enable_no_clear``, ``secure_lock``, ``mem_basic``, ``mem_share``, ``mem_refill_stall``,
-       ``mem_stop_full``, ``mem_fn_reset``, ``mem_dbg_reset``, ``mem_error``
+       ``mem_stop_full``, ``mem_fn_reset``, ``mem_dbg_reset``,
+       ``dbg_reset_issue``, ``mem_error``
      - Every word in the buffer or in memory against the stream fed in,
        padding at block ends, the regulator in every sliding 1,024-cycle
        window (including a stall across a refill with a full bucket),
        post-trigger fill, wrap and stop-on-full, a functional reset during
-       ring writes, a debug reset with WVALID raised, an error response,
-       secure lock of the buffer.
+       ring writes, a debug reset with WVALID raised, a debug reset falling
+       0 to 17 cycles after an AW decision (16 beats and a response for
+       every AW, no AW outside the ring or from edge 2, strobed beats equal
+       to the ring words of their offset, then idle and restarted), an error
+       response, secure lock of the buffer.
    * - regs
      - ``apb_basic``, ``arb``, ``commit``, ``secure``, ``dbg_reset``,
        ``random``, ``port_map``, ``commit_all``
