@@ -99,6 +99,24 @@ module tb_shell;
       .sh_wait(sh_wait)
   );
 
+  // Reset nets as the interface tables give them, from the raw inputs. Bit 0
+  // holds the input at the last rising edge, bits 1 and 2 at the two before.
+  logic [2:0] dbg_rst_seen = 3'b000;
+  logic [2:0] fn_rst_seen = 3'b000;
+  logic ref_dbg_rst_n, ref_dbg_rst_n_clk, ref_fn_rst_n, ref_fn_rst_n_gate, ref_fn_rst_n_clk;
+
+  always @(posedge clk) begin
+    dbg_rst_seen <= {dbg_rst_seen[1:0], dbg_rst_n_in};
+    fn_rst_seen <= {fn_rst_seen[1:0], fn_rst_n_in};
+  end
+
+  // pins and gates low from the fall until cycle L+1, clocked copy low in cycles 1 to L+1
+  assign ref_dbg_rst_n = dbg_rst_n_in && dbg_rst_seen[0] && dbg_rst_seen[1];
+  assign ref_dbg_rst_n_clk = dbg_rst_seen[1] && dbg_rst_seen[2];
+  assign ref_fn_rst_n = fn_rst_n_in && fn_rst_seen[0] && fn_rst_seen[1];
+  assign ref_fn_rst_n_gate = ref_fn_rst_n;
+  assign ref_fn_rst_n_clk = fn_rst_seen[1] && fn_rst_seen[2];
+
   // ---------------------------------------------------------------------
   // test knobs
   string test_name;
@@ -157,6 +175,18 @@ module tb_shell;
     if (cycle > watchdog) fail("watchdog expired");
   end
 
+  // synchronizer nets against the tables, once the power-up reset has reached them
+  always @(negedge clk) begin
+    logic [5:0] nets, expected;
+    nets = {dbg_rst_n_sync, dbg_rst_n_gate, dbg_rst_n_clk, fn_rst_n, fn_rst_n_gate, fn_rst_n_clk};
+    expected = {ref_dbg_rst_n, ref_dbg_rst_n, ref_dbg_rst_n_clk, ref_fn_rst_n, ref_fn_rst_n_gate,
+                ref_fn_rst_n_clk};
+    if (cycle > 3 && nets !== expected) begin
+      fail($sformatf("reset nets (debug pin, gate, clocked, functional pin, gate, clocked) expected %b seen %b",
+                     expected, nets));
+    end
+  end
+
   // ---------------------------------------------------------------------
   // master model, drives at the clock edge
   int wr_len[MAX_TXN];
@@ -179,7 +209,7 @@ module tb_shell;
 
   always @(posedge clk) begin
     int aw_next, w_next, w_beat, ar_next, aw_raised, w_beats;
-    if (!fn_rst_n) begin
+    if (!ref_fn_rst_n) begin
       s_awvalid <= 1'b0;
       s_wvalid <= 1'b0;
       s_arvalid <= 1'b0;
@@ -257,7 +287,7 @@ module tb_shell;
   endtask
 
   always @(negedge clk) begin
-    if (!fn_rst_n) begin
+    if (!ref_fn_rst_n) begin
       if (mst_aw_done + mst_ar_done + mst_wl_done > 0) master_clear();
     end else begin
       if (s_awvalid && s_awready) begin
@@ -334,7 +364,7 @@ module tb_shell;
 
   always @(posedge clk) begin
     int aw_count, wl_count, w_beat, b_next, r_index;
-    if (!fn_rst_n) begin
+    if (!ref_fn_rst_n) begin
       slv_awready_q <= 1'b0;
       slv_wready_q <= 1'b0;
       slv_arready_q <= 1'b0;
@@ -435,6 +465,8 @@ module tb_shell;
   int ref_pend_aw, ref_pend_w, ref_pend_ar;
   int ref_aw_count, ref_w_write, ref_w_beat, ref_wr_out, ref_rd_out;
   bit ref_blk_aw, ref_blk_w, ref_blk_ar;
+  bit ref_gate_mid, ref_stop_mid, ref_beat_mid, ref_pick_tried, ref_pick_turn;
+  bit [2:0] ref_adm_passed;  // AR W AW admissions the mid-cycle sample saw pass
   bit ref_check_on = 1;
 
   function automatic int norm_gran(logic [1:0] g);
@@ -477,6 +509,31 @@ module tb_shell;
     ref_rd_out = 0;
   endtask
 
+  // Step pick among the withheld candidates. The write side tries W, then
+  // AW, and never a W beat whose own AW has not passed. The sides take turns.
+  task automatic ref_pick(bit cand_aw, bit cand_w, bit cand_ar, bit beat, bit owed, bit ahead, bit open_write);
+    bit pick_aw, pick_w, pick_ar;
+    pick_w = beat && cand_w && !ahead;
+    if (beat && cand_w && ahead) held_first_w++;
+    pick_aw = !pick_w && cand_aw && !(beat && owed);
+    pick_ar = cand_ar && (ref_read_turn || !(pick_w || pick_aw));
+    if (pick_ar) begin
+      pick_w = 0;
+      pick_aw = 0;
+    end
+    ref_armed = !(pick_w || pick_aw || pick_ar);
+    if (!ref_armed) ref_read_turn = !pick_ar;
+    if (pick_w) begin
+      ref_adm_w = 1;
+      if (!open_write) ref_adm_aw = 1;
+    end
+    if (pick_aw) begin
+      ref_adm_aw = 1;
+      if (beat && !ahead) ref_adm_w = 1;
+    end
+    if (pick_ar) ref_adm_ar = 1;
+  endtask
+
   task automatic expect_bit(string name, logic seen, bit expected);
     if (seen !== expected) fail($sformatf("%s expected %0d seen %0d", name, expected, seen));
   endtask
@@ -488,8 +545,11 @@ module tb_shell;
     int g_now;
     logic [5:0] wait_exp;
 
-    fn = fn_rst_n;
-    gate = fn_rst_n_gate;
+    fn = ref_fn_rst_n;
+    gate = ref_fn_rst_n_gate;
+    ref_gate_mid = gate;
+    ref_adm_passed = 3'b000;
+    ref_pick_tried = 0;
     if (!fn) ref_reset_fn();
     owed = ref_w_write < ref_aw_count;
     ahead = ref_w_write > ref_aw_count || (ref_w_write == ref_aw_count && ref_w_beat > 0);
@@ -508,6 +568,8 @@ module tb_shell;
     ref_blk_aw = stop_now && !pass_aw;
     ref_blk_w = stop_now && !pass_w;
     ref_blk_ar = stop_now && !pass_ar;
+    ref_stop_mid = stop_now;
+    ref_beat_mid = beat;
 
     if (ref_check_on) begin
       expect_bit("m_awvalid", m_awvalid, s_awvalid && !ref_blk_aw && gate);
@@ -545,7 +607,7 @@ module tb_shell;
     rl_hs = m_rvalid && m_rready && m_rlast;
 
     // run-control update
-    if (!dbg_rst_n_clk) begin
+    if (!ref_dbg_rst_n_clk) begin
       ref_reset_run();
     end else begin
       int en_next, gcfg_next;
@@ -566,7 +628,7 @@ module tb_shell;
       end else begin
         done = ref_step && !ref_armed && !ref_adm_aw && !ref_adm_w && !ref_adm_ar
             && ref_settled(ref_gran);
-        if (!fn_rst_n_clk || done) begin
+        if (!ref_fn_rst_n_clk || done) begin
           ref_step = 0;
           ref_armed = 0;
           ref_adm_aw = 0;
@@ -580,36 +642,16 @@ module tb_shell;
           ref_gran_after = ref_gran_cfg;
           if (ref_gran_cfg > ref_gran) ref_gran = ref_gran_cfg;
         end else begin
-          bit cand_aw, cand_w, cand_ar, pick_aw, pick_w, pick_ar;
           if (step_acc) ref_step = 1;
+          ref_adm_passed = {ref_adm_ar && ar_hs, ref_adm_w && w_hs, ref_adm_aw && aw_hs};
           if (ref_adm_aw && aw_hs) ref_adm_aw = 0;
           if (ref_adm_w && w_hs) ref_adm_w = 0;
           if (ref_adm_ar && ar_hs) ref_adm_ar = 0;
           if (ref_armed || step_acc) begin
-            cand_aw = s_awvalid && ref_blk_aw;
-            cand_w = s_wvalid && ref_blk_w;
-            cand_ar = s_arvalid && ref_blk_ar;
-            // write side: W then AW, read side AR, the sides take turns
-            // no W beat whose own AW has not passed
-            pick_w = beat && cand_w && !ahead;
-            if (beat && cand_w && ahead) held_first_w++;
-            pick_aw = !pick_w && cand_aw && !(beat && owed);
-            pick_ar = cand_ar && (ref_read_turn || !(pick_w || pick_aw));
-            if (pick_ar) begin
-              pick_w = 0;
-              pick_aw = 0;
-            end
-            ref_armed = !(pick_w || pick_aw || pick_ar);
-            if (!ref_armed) ref_read_turn = !pick_ar;
-            if (pick_w) begin
-              ref_adm_w = 1;
-              if (!open_write) ref_adm_aw = 1;
-            end
-            if (pick_aw) begin
-              ref_adm_aw = 1;
-              if (beat && !ahead) ref_adm_w = 1;
-            end
-            if (pick_ar) ref_adm_ar = 1;
+            ref_pick_tried = 1;
+            ref_pick_turn = ref_read_turn;
+            ref_pick(s_awvalid && ref_blk_aw, s_wvalid && ref_blk_w, s_arvalid && ref_blk_ar, beat, owed, ahead,
+                     open_write);
           end
         end
       end
@@ -667,14 +709,14 @@ module tb_shell;
   // A VALID raised downstream stays high until its handshake
   bit dn_aw_wait = 0, dn_w_wait = 0, dn_ar_wait = 0;
   always @(negedge clk) begin
-    if (fn_rst_n) begin
+    if (ref_fn_rst_n) begin
       if (dn_aw_wait && !m_awvalid) fail("m_awvalid dropped before its handshake");
       if (dn_w_wait && !m_wvalid) fail("m_wvalid dropped before its handshake");
       if (dn_ar_wait && !m_arvalid) fail("m_arvalid dropped before its handshake");
     end
-    dn_aw_wait = fn_rst_n && m_awvalid && !m_awready;
-    dn_w_wait = fn_rst_n && m_wvalid && !m_wready;
-    dn_ar_wait = fn_rst_n && m_arvalid && !m_arready;
+    dn_aw_wait = ref_fn_rst_n && m_awvalid && !m_awready;
+    dn_w_wait = ref_fn_rst_n && m_wvalid && !m_wready;
+    dn_ar_wait = ref_fn_rst_n && m_arvalid && !m_arready;
   end
 
   // Handshake log of the directed tests. Writes are named A, B, C in AW order
@@ -689,7 +731,7 @@ module tb_shell;
   always @(negedge clk) begin
     string entry;
     entry = "";
-    if (directed && fn_rst_n) begin
+    if (directed && ref_fn_rst_n) begin
       if (m_awvalid && m_awready) entry = {entry, "+AW", write_name(aw_tag)};
       if (m_wvalid && m_wready) entry = {entry, "+", write_name(w_tag), $sformatf("%0d", mst_w_beat + 1)};
       if (m_arvalid && m_arready) entry = {entry, "+R", $sformatf("%0d", ar_tag)};
@@ -1688,23 +1730,47 @@ module tb_shell;
   // ---------------------------------------------------------------------
   // Resets asserted and released between clock edges
 
-  // The model takes both resets at the falling edge, so a reset asserted in
-  // the second half of a cycle would reach it one cycle after the shell's
-  // flops. The part that the flops take at the rising edge is applied here too.
+  // The model samples the port in mid-cycle. A functional reset that falls
+  // after that sample still closes the channels before the edge, so the
+  // handshakes the model saw never happened, and the shell's tracking is
+  // already clear when its run control picks a step unit or ends a step at
+  // the edge. We redo those decisions here before the edge's own resets.
+  task automatic ref_end_step();
+    ref_step = 0;
+    ref_armed = 0;
+    ref_adm_aw = 0;
+    ref_adm_w = 0;
+    ref_adm_ar = 0;
+    if (ref_close) ref_gran = ref_gran_after;
+    ref_close = 0;
+  endtask
+
   always @(posedge clk) begin
-    if (!fn_rst_n) begin
+    if (ref_gate_mid && !ref_fn_rst_n_gate) begin
+      if (ref_adm_passed[0]) ref_adm_aw = 1;
+      if (ref_adm_passed[1]) ref_adm_w = 1;
+      if (ref_adm_passed[2]) ref_adm_ar = 1;
+      ref_adm_passed = 3'b000;
       ref_reset_fn();
-      if (ref_step) begin
-        ref_step = 0;
-        ref_armed = 0;
+      if (ref_pick_tried) begin
+        ref_armed = 1;
         ref_adm_aw = 0;
         ref_adm_w = 0;
         ref_adm_ar = 0;
-        if (ref_close) ref_gran = ref_gran_after;
-        ref_close = 0;
+        ref_read_turn = ref_pick_turn;
+        ref_pick(s_awvalid && ref_stop_mid, s_wvalid && ref_stop_mid, s_arvalid && ref_stop_mid, ref_beat_mid, 0,
+                 0, 0);
+        ref_pick_tried = 0;
+      end
+      if (ref_step && !ref_armed && !ref_adm_aw && !ref_adm_w && !ref_adm_ar && ref_settled(ref_gran)) begin
+        ref_end_step();
       end
     end
-    if (!dbg_rst_n) ref_reset_run();
+
+    // reset pins at edges 0 to L+1, clocked copies at edges 2 to L+2
+    if (!ref_fn_rst_n) ref_reset_fn();
+    if (!ref_fn_rst_n_clk && ref_step) ref_end_step();
+    if (!ref_dbg_rst_n_clk) ref_reset_run();
   end
 
   // Offsets from the rising edge. The falling edge at 5 is left out because
@@ -1758,7 +1824,8 @@ module tb_shell;
     watch_on = 1;
   endtask
 
-  always @(posedge clk) watch_open <= watch_on && !dbg_rst_n;
+  // run control held in reset, cycles 2 to L+2
+  always @(posedge clk) watch_open <= watch_on && !ref_dbg_rst_n_clk;
 
   always @(negedge clk) begin
     logic [2:0] up_valid, up_ready, down_valid, down_ready;
@@ -1783,7 +1850,7 @@ module tb_shell;
         fail("handshake seen on one side only");
       end
 
-      // nothing blocked from the first edge in debug reset
+      // nothing blocked while run control is in reset
       if (watch_open) begin
         if (down_valid !== up_valid || up_ready !== down_ready) begin
           fail($sformatf("blocked in debug reset, AR W AW VALID expected %b seen %b, READY expected %b seen %b",
@@ -1926,7 +1993,7 @@ module tb_shell;
     @(posedge clk);
     #(on_offset);
     port_start = port_bits();
-    dbg_rst_n = 1'b0;
+    dbg_rst_n_in = 1'b0;
     #1;
     if (port_bits() !== port_start || sh_stopped !== 1'b1) begin
       fail($sformatf("%s: port %b, stopped %b after the reset, expected %b, 1", what, port_bits(), sh_stopped,
@@ -1940,16 +2007,28 @@ module tb_shell;
       end
     end
 
-    // the withheld requests go downstream from the first edge
+    // The enables stay high here, so the stop holds until the clocked reset
+    // reaches run control at edge 2.
     @(posedge clk);
     #1;
-    if ((withheld & ~{m_arvalid, m_wvalid, m_awvalid}) != 0) begin
-      fail($sformatf("%s: AR W AW withheld %b, downstream in the first cycle in reset %b", what, withheld,
-                     {m_arvalid, m_wvalid, m_awvalid}));
+    for (int reset_cycle = 0; reset_cycle < 2; reset_cycle++) begin
+      if ((withheld & {m_arvalid, m_wvalid, m_awvalid}) != 0 || sh_stopped !== 1'b1) begin
+        fail($sformatf("%s: in cycle %0d of the reset AR W AW withheld %b, downstream %b, stopped %b, expected none downstream and stopped",
+                       what, reset_cycle, withheld, {m_arvalid, m_wvalid, m_awvalid}, sh_stopped));
+      end
+      sync();
+    end
+
+    // the withheld requests go downstream from cycle 2
+    if ((withheld & ~{m_arvalid, m_wvalid, m_awvalid}) != 0 || sh_stopped !== 1'b0) begin
+      fail($sformatf("%s: in cycle 2 of the reset AR W AW withheld %b, downstream %b, stopped %b, expected all downstream and not stopped",
+                     what, withheld, {m_arvalid, m_wvalid, m_awvalid}, sh_stopped));
     end
     edge_released += $countones(withheld);
 
-    // hold, release between edges and offer one transfer right after
+    // Hold and release between edges (cycle L-1 is loop step hold). The
+    // limit is raised at the start of cycle L, so the master raises the
+    // transfer exactly in cycle L+1.
     hold = 2 + next_rand(rng_ctrl) % 5;
     // readies move at +1, so they stay clear of a release at +1
     ready_at = next_rand(rng_ctrl) % (hold + 3);
@@ -1965,9 +2044,7 @@ module tb_shell;
       if (i == hold) begin
         if (off_offset > 1) #(off_offset - 1);
         port_start = port_bits();
-        dbg_rst_n = 1'b1;
-        if (kind == WAIT_AR) allow(writes, beats_of(writes), reads);
-        else ar_limit = reads;
+        dbg_rst_n_in = 1'b1;
         #1;
         if (port_bits() !== port_start) begin
           fail($sformatf("%s: release changed the port before the next edge, %b expected %b", what,
@@ -1975,6 +2052,10 @@ module tb_shell;
         end
       end
       if (i == hold + 1) begin
+        if (kind == WAIT_AR) allow(writes, beats_of(writes), reads);
+        else ar_limit = reads;
+      end
+      if (i == hold + 2) begin
         if (kind == WAIT_AR && !(s_awvalid && s_awready && m_awvalid && m_awready)) begin
           fail($sformatf("%s: AW offered in the first cycle after release, handshake expected, seen %b%b up %b%b down",
                          what, s_awvalid, s_awready, m_awvalid, m_awready));
@@ -2027,8 +2108,8 @@ module tb_shell;
     mc_drain();
   endtask
 
-  // VALID and READY of all five channels in functional reset, sampled in
-  // every time unit and at every rising edge
+  // VALID and READY of all five channels while the gates are closed, sampled
+  // in every time unit and at every rising edge
   bit quiet_watch = 0;
   int quiet_samples = 0;
   int quiet_edge_samples = 0;
@@ -2041,29 +2122,37 @@ module tb_shell;
 
   always begin
     #1;
-    if (quiet_watch) begin
+    if (quiet_watch && !ref_fn_rst_n_gate) begin
       check_quiet("between edges");
       quiet_samples++;
     end
   end
 
   always @(posedge clk) begin
-    if (quiet_watch) begin
+    if (quiet_watch && !ref_fn_rst_n_gate) begin
       check_quiet("at the edge");
       quiet_edge_samples++;
     end
   end
 
+  task automatic expect_run_state(bit pending, string when);
+    if (sh_stopped !== 1'b1 || sh_step_pending !== pending) begin
+      fail($sformatf("%s stopped, step pending expected 1%b seen %b%b", when, pending, sh_stopped,
+                     sh_step_pending));
+    end
+  endtask
+
   // Functional reset between edges on a stopped port under random traffic
   task automatic test_fn_reset_edge();
-    int steps_cut, changes;
+    int steps_pending, steps_cut, changes;
+    steps_pending = 0;
     steps_cut = 0;
     changes = 0;
     n_writes = 2000;
     n_reads = 2000;
     for (int round = 0; round < 24; round++) begin
       int gran, new_gran, on_offset, off_offset, hold;
-      bit step_now, change_now, pending;
+      bit step_now, change_now, pending, cut;
       gran = round % 3;
       new_gran = gran;
       step_now = (round / 3) % 2;
@@ -2076,45 +2165,56 @@ module tb_shell;
       pulse(1, 0, 0);
       tick(1 + next_rand(rng_ctrl) % 6);
 
-      // a step taken in the cycle before the reset is still pending in its cycle
+      // A step taken in the cycle before the reset is still pending in its
+      // cycle. One whose unit has not passed can only end by the reset, so
+      // every other step waits for a settled port to avoid a closing step.
+      if (step_now && round % 2 == 1) wait_settled(500);
       clear_counts();
       rc_step = step_now;
       sync();
       rc_step = 1'b0;
+      cut = step_now && (ref_armed || ref_adm_aw || ref_adm_w || ref_adm_ar);
       if (on_offset > 1) #(on_offset - 1);
       pending = sh_step_pending;
       if (step_now && pending !== 1'b1) fail("step not pending in the cycle after it was taken");
-      steps_cut += int'(pending);
+      steps_pending += int'(pending);
+      steps_cut += int'(cut);
 
       // VALID and READY fall at the assertion, run control waits for the edge
-      fn_rst_n = 1'b0;
+      fn_rst_n_in = 1'b0;
       #1;
       quiet_watch = 1;
       check_quiet("at the assertion");
-      if (sh_stopped !== 1'b1 || sh_step_pending !== pending) begin
-        fail($sformatf("between the assertion and the first edge stopped, step pending expected 1%b seen %b%b",
-                       pending, sh_stopped, sh_step_pending));
-      end
+      expect_run_state(pending, "between the assertion and the first edge");
 
+      // the clocked copy ends the step at edge 2, the release comes in cycle hold - 1
       @(posedge clk);
       #1;
-      for (int i = 0; i < hold; i++) begin
-        if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) begin
-          fail($sformatf("in functional reset stopped, step pending expected 10 seen %b%b", sh_stopped,
-                         sh_step_pending));
+      for (int reset_cycle = 0; reset_cycle < hold; reset_cycle++) begin
+        if (reset_cycle < 2 && cut) expect_run_state(1'b1, $sformatf("in cycle %0d of the reset", reset_cycle));
+        if (reset_cycle < 2) begin
+          if (sh_stopped !== 1'b1) fail($sformatf("stop lost in cycle %0d of the functional reset", reset_cycle));
+        end else begin
+          expect_run_state(1'b0, $sformatf("in cycle %0d of the reset", reset_cycle));
         end
-        if (i == 0 && change_now) begin
+        if (reset_cycle == 0 && change_now) begin
           new_gran = (gran + 1 + next_rand(rng_ctrl) % 2) % 3;
           cfg_gran = new_gran;
           changes++;
         end
-        if (i < hold - 1) sync();
+        if (reset_cycle < hold - 1) sync();
       end
-
-      // release between edges, the stopped port withholds the new commands
       if (off_offset > 1) #(off_offset - 1);
+      fn_rst_n_in = 1'b1;
+
+      // gates closed through cycle L, run control in reset through L+1
+      sync();
+      expect_run_state(1'b0, "in cycle L of the reset");
+      sync();
+      expect_run_state(1'b0, "in cycle L+1 of the reset");
       quiet_watch = 0;
-      fn_rst_n = 1'b1;
+
+      // the stopped port withholds the new commands
       clear_counts();
       tick(30);
       if (cnt_aw + cnt_w + cnt_ar != 0) begin
@@ -2139,7 +2239,9 @@ module tb_shell;
       check_unit(new_gran);
       pulse(0, 1, 0);
     end
-    if (steps_cut < 12) fail($sformatf("only %0d steps pending at a functional reset", steps_cut));
+    $display("fn_reset_edge: %0d steps pending at the reset, %0d cut at edge 2", steps_pending, steps_cut);
+    if (steps_pending < 12) fail($sformatf("only %0d steps pending at a functional reset", steps_pending));
+    if (steps_cut < 8) fail($sformatf("only %0d steps cut by a functional reset", steps_cut));
     if (changes < 12) fail($sformatf("only %0d granularity changes in functional reset", changes));
     if (quiet_samples < 24 * 20 || quiet_edge_samples < 24 * 2) begin
       fail($sformatf("only %0d samples between edges and %0d at edges in functional reset", quiet_samples,
