@@ -43,13 +43,20 @@ Unit testbenches
        interleaved read IDs, granularity changes while stopped, stop,
        continue and step in one cycle, functional and debug resets in
        mid-traffic with a handshake in the first cycle after release. The
-       ``*_reset_edge`` tests assert and release the resets between clock
-       edges on a stopped port. A debug reset must leave the port unchanged
-       until the next edge and block nothing from it, with a VALID waiting
-       downstream on AW, W, AR or AW and W together. A functional reset must
-       drop every VALID and READY at once, end a pending step at the edge
-       and keep the stop and its granularity. The ``mc_*`` tests replay the
-       protocol model's counterexamples.
+       bench drives the raw reset inputs through two ``nd_rst_sync``
+       instances, as the top level does, checks their six nets against the
+       reset tables of the interface specification, and takes every reset
+       cycle of its model from those tables. The ``*_reset_edge`` tests
+       assert and release the resets between clock edges on a stopped port.
+       The enables stay high through the debug reset, so the port must stay
+       unchanged until edge 0, stay stopped in cycles 0 and 1 and block
+       nothing from cycle 2, when the run-control reset arrives. This is
+       checked with a VALID waiting downstream on AW, W, AR or AW and W
+       together, and a transfer offered in cycle L+1 must pass. A functional
+       reset must drop every VALID and READY at once and keep them low until
+       cycle L+1, end a step whose unit has not passed at edge 2, and keep
+       the stop and its granularity. The ``mc_*`` tests replay the protocol
+       model's counterexamples.
    * - monitor
      - ``b2b_beats``, ``single_read``, ``reuse``, ``full32``, ``overflow``,
        ``id_reuse``, ``wlead256``, ``fnrst``, ``fnrst_untraced``, ``dbgrst``,
