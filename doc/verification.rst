@@ -1055,7 +1055,7 @@ M26 by ``monitor/fnrst_untraced``).
    * - line-gone
      - 4 (M08, M23, M29, M31)
    * - waived
-     - 1 (M24)
+     - 2 (M24, M34)
    * - survived
      - 0
 
@@ -1067,7 +1067,9 @@ and the encoder checker's ``a_tail_words_zero`` stops every encoder test on
 M32.
 
 M31 lost its line when the stop network's command flops moved to the clocked
-copy of the debug reset.
+copy of the debug reset. A fourth draw (``draw.py --add 1 0``) added M34, the
+reset value of the funnel's start-of-record flag, which no test kills (see
+below).
 
 M23 lost its line when the encoder's loss count was restructured for timing,
 and a third draw (``draw.py --add 0 1``) added M33 (a redacted record's
@@ -1075,7 +1077,8 @@ address delta of all ones), which ``encoder/secure`` kills. The other
 encoder rows (M15, M30, M32) were run again on the new encoder and are still
 killed.
 
-The draw placed no row in funnel, tap, event_unit or the top level.
+The draws placed no row in tap, event_unit or the top level, and one in
+the funnel (M34).
 
 .. list-table::
    :header-rows: 1
@@ -1107,6 +1110,15 @@ The draw placed no row in funnel, tap, event_unit or the top level.
        value is never read. eqy cannot show this, because the output
        property needs an invariant on which slots were written since reset,
        which its partitions cannot express.
+   * - M34 (funnel)
+     - reset value of ``out_sop_q`` in ``nd_trace_funnel``
+     - Waived. ``fn_sop`` is read by the sink only through ``frm_take``,
+       which needs ``fn_valid``, and the first word loaded after reset sets
+       ``out_sop_q`` in the same edge that raises ``out_valid_q``. So the
+       reset value never reaches a flop or an output of the block. It does
+       reach the funnel's own ``fn_sop`` port, so eqy at the funnel's ports
+       cannot prove it. No eqy run of the funnel and the sink together was
+       made. This is the second of the two waivers the sign-off allows.
    * - M26 (monitor)
      - ``ar_traced`` with ``|`` instead of ``&``
      - Survived every monitor test, because in ``fnrst`` every read matches

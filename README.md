@@ -110,7 +110,7 @@ Closure checks:
 | RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines, 98.3 % of branches, 38 of 38 cover points, over 299 passing runs of the unit testbenches, the OpenOCD bench and the system bench | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
-| Mutants | every mutant killed, at most two waived | 27 killed, 1 proven equivalent (eqy), 1 waived, of 29 (four more rows are kept as line-gone) | `make mutants` |
+| Mutants | every mutant killed, at most two waived | 27 killed, 1 proven equivalent (eqy), 2 waived, of 30 (four more rows are kept as line-gone) | `make mutants` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps the block at full size, and
