@@ -54,9 +54,10 @@ ifeq ($(ND_UNIT),sink)
   export MACRO_PLACE_HALO = 20 20
 endif
 
-# The monitor's flop arrays and their read muxes are dense in wires, so it
-# gets more room than the other units to keep detailed routing short.
-ifeq ($(ND_UNIT),monitor)
+# The monitor's flop arrays and the event unit's histograms and CRC are
+# dense in wires. At 40 % the event unit still had 18,546 router violations
+# in the second detailed routing pass, so both get more room.
+ifneq ($(filter $(ND_UNIT),monitor event),)
   export CORE_UTILIZATION = 30
 endif
 
