@@ -1288,6 +1288,35 @@ seed 12. These are the open points, each with its reason.
        no RTL change is made, and the layout's hold repair inserts the delay
        (see the sink layout). Every other path of the block meets setup and
        hold at both corners before placement.
+   * - Reset-domain crossings at the first edge of a functional reset
+     - Flops cleared when ``fn_rst_n`` falls are sampled at edge 0 by flops
+       that are not in that reset. When the input falls within a setup time
+       of that edge, each sampling flop can take the old or the new value.
+       In the sink, the writer's response flags (``ax_b_ok``, ``ax_b_err``)
+       and its fetch request feed the acknowledged index, SNK_WORDS,
+       SNK_ERR_ADDR, the write index and the RAM address, so a pointer, a
+       count or one staged trace word can be corrupted, and a CLEAR in that
+       cycle can be applied in part. In the monitor and the encoder, a
+       completion or the lost count captured at edge 0 can be off by one,
+       which breaks records plus losses equal matches for that reset. This
+       was found by reading the RTL after the reset nets were separated.
+       Simulation cannot show it, because Verilator takes one value for
+       every flop, and no fix is in this release. The debug reset's
+       crossings into the sink's writer were fixed (the state the writer
+       reads takes the debug reset at a clock edge), and those into the
+       shell and the stop network resolve to legal values either way.
+   * - Synthesis merges the gate copy of the reset
+     - ``nd_rst_sync`` drives the shells' channel gates from its own flop,
+       with the timing of the reset-pin flop, so that no net drives both a
+       reset pin and logic. The flow's synthesis merges the two identical
+       flops (four flops remain of five), so in the netlist the gates hang
+       on the reset-pin net again. Function and timing are the same. A
+       ``keep`` attribute did not stop the merge.
+   * - The monitor file is still past the house limit
+     - After the outstanding table moved to ``nd_port_monitor_table.v``
+       (474 lines of logic), ``nd_port_monitor.v`` has 711 lines of logic,
+       against about 600. About 110 of them are the table's instance and its
+       wires. The next split would take the completion records out.
    * - Pre-placement timing rests on the flow's buffering
      - The synthesized netlist is timed after ``remove_buffers`` and
        ``repair_design -pre_placement``, which add 367,966 buffers to the
