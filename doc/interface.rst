@@ -224,7 +224,10 @@ table.
    * - Sink registers, pointers, framer and RAM writer
      - Run on at edges 0 and 1 and are cleared at edge 2 through
        ``dbg_rst_n_clk``, because the AXI writer samples them. The register
-       answer (``rb_hit``, ``rb_rdata``) is low from the fall.
+       answer (``rb_hit``, ``rb_rdata``) is low from the fall. The trace
+       buffer RAM takes no record write and no register read from the fall
+       until edge L+2, so words still queued are not stored. Beat fetches for
+       the AXI writer go on.
      - loads from edge L+3
    * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``)
      - Low from cycle 0, because they load from flops cleared at the fall.

@@ -282,6 +282,22 @@ module nd_trace_sink (
   wire [ND_DATA_W-1:0] ram_rdata[0:1];
   reg bank_rb_hi_q;
   reg fetch_bank_q;
+  reg ram_open_q;
+
+  // The queue and the register-read stage take the debug reset two edges
+  // late and come up unknown, so their RAM requests are closed from the fall
+  // of the reset. Fetches keep running, because the writer still loads beats
+  // with strobes until it sees the reset.
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      ram_open_q <= 1'b0;
+    end else begin
+      ram_open_q <= 1'b1;
+    end
+  end
+
+  wire [1:0] ram_rb = bank_rb & {2{ram_open_q}};
+  wire [1:0] ram_wr = bank_wr & {2{ram_open_q}};
 
   genvar gb;
   generate
@@ -295,8 +311,8 @@ module nd_trace_sink (
           .ADDR_W(ND_RAM_ADDR_W)
       ) u_ram (
           .clk  (clk),
-          .en   (bank_rb[gb] | bank_fetch[gb] | bank_wr[gb]),
-          .we   (bank_wr[gb]),
+          .en   (ram_rb[gb] | bank_fetch[gb] | ram_wr[gb]),
+          .we   (ram_wr[gb]),
           .addr (bank_addr),
           .wdata(wr_data),
           .rdata(ram_rdata[gb])
