@@ -79,21 +79,26 @@ The bench's port count `P` is passed by `run.sh`.
 ## Results
 
 The netlist was made by `dv/gates/synth.sh` at NUM_PORTS=2, NUM_OUTSTANDING=4
-and WAHEAD_BEATS=16. It has 217,524 cells, of which 30,680 are flip-flops and
-two are the SRAM macros. Flattened with the Liberty functions it is 536,212
-generic gates for Verilator. On the shared machine with two cores, synthesis
-took 7 minutes (0.3 GB), and `make gates` on that netlist took 17 minutes
-(4.0 GB), most of it the Verilator build of the netlist bench.
+and WAHEAD_BEATS=16. It has 217,705 cells, of which 30,687 are flip-flops and
+two are the SRAM macros. On the shared machine with two to four cores,
+synthesis took 393 s, and the checks on that netlist took about 20 minutes,
+most of it the Verilator build of the netlist bench.
 
 | Check | Result | Time |
 |-------|--------|------|
-| Sink tests on the macro model | 27 of 27 pass | 44 s with the build |
-| `stop_latency` on the netlist, seeds 1 and 2 | pass, 8 triggers each, first withheld handshake 6 cycles after the match on both ports | 47 s and 45 s |
-| `e2e_trace` on the netlist, seeds 1 and 2 | pass, 36 and 37 records, 0 lost, 32 words also read through the TAP | 75 s and 85 s |
-| Reset from X | pass, no control output X or Z in 68 cycles | 47 s with the build |
+| Sink tests on the macro model | 29 of 29 pass | 52 s with the build |
+| `stop_latency` on the netlist, seeds 1 and 2 | pass, 8 triggers each, first withheld handshake 6 cycles after the match on both ports | 30 s and 28 s |
+| `e2e_trace` on the netlist, seeds 1 and 2 | pass, 36 and 37 records, 0 lost, 32 words also read through the TAP | 142 s and 143 s |
+| Reset from X | pass, no control output X or Z in 68 cycles, and no unknown enable at either SRAM macro | with the build |
 
-Of the 15 minutes that the top-level tests needed, flattening took 2 and the
-bench build 10. The same four top-level tests also pass on the RTL at this size.
+The run before the last sink change failed the reset check. The sink's
+queue and register-read stage take the debug reset two edges late, so they
+came out of a reset from X unknown and drove unknown enables into both
+macros for the first three clock edges. The RAM's record writes and register
+reads are now closed from the fall of the debug reset.
+
+In an earlier run, flattening took 2 of the 15 minutes that the top-level
+tests needed and the bench build 10. The same four top-level tests also pass on the RTL at this size.
 
 Three deliberate faults show that the checks can fail. The reset check on this
 netlist without any reset pulse fails with 10 of its 19 control outputs
@@ -103,8 +108,8 @@ reads the word at the address with bit 0 flipped failed 24 of the 27 sink
 tests, which was tried when the model was written and not repeated, because
 the sink and its tests do not depend on the top size.
 
-The reference model still has a 256-beat early-write buffer. In these four
-runs at most 6 W beats led their AW on a port at once, counted from the
+The reference model still has a 256-beat early-write buffer. In the four
+runs on the earlier netlist at most 6 W beats led their AW on a port at once, counted from the
 port logs, so the 16-beat buffer never filled and both sizes predict the
 same. The model check at two ports also counts 16 ports in its stopped-port
 total, because `dv/model/nd_check.py` is sized for 16. Ports 2 to 15 have no
