@@ -52,6 +52,9 @@ ifeq ($(ND_UNIT),sink)
   export CORE_AREA = 20 20 1710 980
   export MACRO_PLACEMENT_TCL = $(ND_ROOT)/syn/macro_place.tcl
   export MACRO_PLACE_HALO = 20 20
+  # The macros' data inputs need 0.87 ns of hold at the slow corner, and
+  # routing took 0.22 ns of the default margin there, so repair with more.
+  export HOLD_SLACK_MARGIN = 0.35
 endif
 
 # The monitor's flop arrays and the event unit's histograms and CRC are
