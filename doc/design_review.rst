@@ -196,6 +196,36 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - minor
      - The branch is removed, so every ``nd_sync`` has at least two stages.
      - ``make lint``, ``make elab``
+   * - R23
+     - The synchronized resets drove asynchronous reset pins and were also
+       sampled at clock edges (the shell's run control, the sink's writer,
+       the monitor's lost count, a status bit). When a reset falls just
+       before an edge, those flops can resolve differently, and the shell's
+       run-control state is a mix of reset and unreset bits for a cycle.
+     - serious
+     - ``nd_rst_sync`` drives separate nets for reset pins, for the shells'
+       channel gates and for clocked logic. The clocked copy asserts and
+       releases at clock edges, and the per-unit cycles are specified.
+     - ``shell/dbg_reset_edge``, ``shell/fn_reset_edge``,
+       ``top/fn_reset_edge``, ``top/dbg_reset_edge``, ``make lint``
+   * - R24
+     - The sink's writer samples debug-domain state that cleared at the fall
+       of the debug reset. A fall just before a burst issue can raise an AW
+       that is not counted, count one that is not raised, or mix the bits of
+       its address.
+     - serious
+     - The state the writer reads takes the debug reset at a clock edge, and
+       one flop samples the fetch grant. The trace buffer RAM takes no record
+       write or register read from the fall, so no enable is unknown after a
+       reset from X.
+     - ``sink/dbg_reset_issue``, ``make gates`` (reset from X)
+   * - R25
+     - The same kind of crossing at the functional reset: the sink's response
+       flags and fetch request, and the monitor's and encoder's completions,
+       are sampled at the first edge by flops outside that reset.
+     - serious
+     - None yet. Listed as a known issue.
+     - none
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the
