@@ -1266,20 +1266,29 @@ seed 12. These are the open points, each with its reason.
 
    * - Issue
      - Reason
-   * - The port slice has not finished its layout
-     - ``make pnr`` passes for the register block, the stop network, the
-       funnel and the sink (every net routed, no DRC violation, no negative
-       slack at either corner). The port slice at four outstanding and a
-       16-beat early-write buffer (97,797 cells) was laid out twice. The
-       first run reached -0.051 ns of setup slack after the clock tree on
-       the monitor's open count and was stopped for the monitor change described below.
-       The second met setup and hold after global routing (+0.01 ns and
-       +0.15 ns with estimated parasitics) but was still in detailed routing
-       at the end of the run, so it has no routed figure. The first sink
-       layout failed the flow's power check, because the cell rows in the
-       40 um gap between the macros had no power stripe, and the gap is now
-       80 um. The top level at the same size is 217,524 cells after
-       synthesis, so it is laid out unit by unit.
+   * - Two units of the port slice have no passing layout
+     - The port slice at four outstanding and a 16-beat early-write buffer
+       (97,797 cells) did not finish detailed routing in two earlier runs,
+       so it is laid out as its five units. The shell, the encoder and the
+       port registers pass, as do the register block, the stop network, the
+       funnel and the sink. The monitor at the same size is 60,310 cells
+       after synthesis, because its per-ID untracked counts and its filters
+       do not shrink with the parameters. Its worst setup slack was
+       -0.27 ns after the clock tree, and the timing repair after global
+       routing stopped at -0.970 ns with 904 failing endpoints. The worst
+       path runs from the filter configuration input ``cfg_filter``, which
+       the SDC gives 3.5 ns of input delay, through the second interval of a
+       WRAP burst to ``aw_second_hi_s2``. Inside the port slice the same
+       path starts at a flop of the port registers and meets timing at full
+       size (+1.746 ns, ``make synth UNIT=port_slice``). The fix belongs in
+       the RTL, for example a range computed from the configuration one
+       cycle earlier, and the run was stopped before detailed routing.
+       The event unit (22,924 cells) met setup after global routing at
+       40 % core utilization (+0.52 ns with estimated parasitics), but its
+       detailed routing still had 16,275 violations in the second pass after
+       68 minutes and was stopped. At 30 % the first pass reached 13,242
+       violations at 90 %, and that run had not finished at the end of this
+       work. The histograms and the CRC make it dense in wires.
    * - Hold before placement at the trace buffer macros
      - ``make synth`` gives -0.446 ns of hold slack at the slow corner and
        -0.158 ns at the fast one, from the write data staging flops of the
@@ -1344,20 +1353,16 @@ seed 12. These are the open points, each with its reason.
        target-side port is tested on the netlist. The reference model keeps
        its 256-beat early-write buffer, and the four runs never filled the
        16-beat one (at most 6 beats ahead of their AW).
-   * - The time of ``.ci/run`` on two cores is estimated, not measured
-     - ``make test`` with ``JOBS=2`` took 1,936 s on the loaded eight-core
-       machine (287 passed, 0 failed). Building the system bench took 323 s,
-       the other benches 728 s one after the other, and the runs the
-       remaining 885 s, in which the 42 top-level runs took 1,639 s between
-       the two jobs. We take 32 minutes as the estimate of ``make test`` on
-       a two-core runner. ``make mutants`` runs one mutant at a time there,
-       so from its 437 s at four at a time on eight cores we expect about 30
-       minutes, and lint, elab and formal (86 s, 168 s and 414 s on eight
-       cores) share the two cores with the rest. That puts ``.ci/run`` at
-       about 65 to 75 minutes on two cores, within the 120-minute limit.
-       Only ``make test`` was run with two jobs, before the checkers were
-       bound in the system bench, and ``.ci/run`` itself has not been run on
-       two cores.
+   * - ``.ci/run`` on two cores is close to its 100-minute margin
+     - On a fresh clone with an empty HOME, pinned to two cores of the
+       eight-core machine (``nproc`` gives 2) while layouts ran on the other
+       cores, ``.ci/run`` took 5,615 s: ``make test`` 3,014 s (314 passed,
+       0 failed, one listed known failure, 536 s of it the system bench's
+       build), ``make coverage`` 4 s and ``make mutants`` 2,590 s with one
+       mutant at a time, while lint, elab and formal (94 s, 222 s and 393 s)
+       ran beside them. That is within the 100 minutes that leave margin under
+       CI's limit of 120, but by only six. Every mutant rebuilds its unit
+       bench with coverage on, so the mutants are the part to shorten first.
    * - Some checker cover points are reached only in the unit testbenches
      - Every checker also runs in ``tb_top`` (see "Bound checkers"), and all
        42 top-level runs pass with them. Those runs alone hit 23 of the 38
@@ -1366,10 +1371,11 @@ seed 12. These are the open points, each with its reason.
        response on the sink's memory port, need stimulus that only the unit
        benches apply.
    * - Mutant rows added after lines were removed
-     - M08, M23 and M29 lost their lines to the review fixes, the smaller
-       monitor and the encoder's timing change. Later draws added M31, M32
-       and M33, each killed by the test named for it when run with
-       ``dv/mutants/run.py``.
+     - M08, M23, M29 and M31 lost their lines to the review fixes, the
+       smaller monitor, the encoder's timing change and the clocked debug
+       reset of the stop network's command flops. Later draws added M31,
+       M32, M33 and M34. M32 and M33 are killed by the test named for them,
+       and M34 survives and is waived (see "Mutants").
    * - Buffer-mode fairness windows rest on a probe inside the block
      - The buffer holds half a window, so ``fairness_equal`` and
        ``fairness_weights`` place each record by the cycle the sink took its

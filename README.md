@@ -107,45 +107,47 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines, 98.3 % of branches, 38 of 38 cover points, over 299 passing runs of the unit testbenches, the OpenOCD bench and the system bench | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (1,902 of 1,905), 98.4 % of branches (870 of 884), 38 of 38 cover points, over 313 passing runs of the unit testbenches, the OpenOCD bench and the system bench | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
 | Mutants | every mutant killed, at most two waived | 27 killed, 1 proven equivalent (eqy), 2 waived, of 30 (four more rows are kept as line-gone) | `make mutants` |
+| CI time | within 120 minutes, and 100 minutes on two cores | 5,615 s (94 minutes) on two cores, from a fresh clone with an empty HOME: 393 passed, 0 failed; `make test` 3,014 s, `make mutants` 2,590 s, with lint, elab and formal beside them. The previous landing's CI took 1,169 s on eight cores | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
-Implementation on IHP SG13G2. `make synth` maps the block at full size, and
-its slack is timed before placement after the flow's fan-out buffering
-(`syn/README.md`). `make pnr` lays out each unit at reduced size and times
-the routed design with extracted parasitics. Slack is in ns.
+Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
+at full size, and its slack is timed before placement after the flow's
+fan-out buffering (`syn/README.md`). `make pnr` lays out each unit, at
+reduced size where the unit is large, and times the routed design with
+extracted parasitics. The port slice is laid out as its five units, and the
+paths between them are timed at full size by `make synth UNIT=port_slice`.
+Slack is in ns.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Port slice size | at most 110,000 cells | 105,901 cells | `make cells` |
-| Whole block at full size | within three hours and 20 GB, no negative slack | 3,309,936 cells, 353,418 flops, 50.3 mm2 with both macros; synthesis 31 minutes and 6.3 GB, timing step 59 minutes and 12.5 GB; setup +0.827 slow, +3.283 fast; hold -0.446 slow, -0.158 fast, only at the trace buffer macros' data inputs | `make synth` |
-| Port slice, full size | no negative slack | 195,212 cells, 20,754 flops; setup +1.579 slow, +2.840 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
+| Whole block at full size | within three hours and 20 GB, no negative slack | 3,309,936 cells, 353,418 flops, 50.3 mm2 with both macros; synthesis 31 minutes and 6.3 GB, timing step 59 minutes and 12.5 GB; setup +0.827 slow, +3.283 fast; hold -0.446 slow, -0.158 fast, only at the trace buffer macros' data inputs. Not rerun since the reset nets were separated and the outstanding table moved to its own module | `make synth` |
+| Port slice, full size | no negative slack | 202,665 cells, 20,754 flops; setup +1.746 slow, +2.864 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
-| Sink with both macros | no negative slack | 5,757 cells, 979 flops; setup +0.848 slow, +5.318 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
-| Register block with TAP, full size | no negative slack | 1,562 cells; setup +5.750 slow, +6.427 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
-| Stop network with timestamp, full size | no negative slack | 3,055 cells; setup +5.100 slow, +6.155 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
-| Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,898 cells, 2,113 nets all routed, 0 DRC; setup +4.942 slow, +6.146 fast; hold +0.231 slow, +0.149 fast | `make pnr UNIT=regs` |
-| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,477 cells, 1,516 nets all routed, 0 DRC; setup +4.131 slow, +5.826 fast; hold +0.211 slow, +0.190 fast | `make pnr UNIT=stop` |
-| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast | `make pnr UNIT=funnel` |
-| Sink with both macros, routed | every net routed, no DRC, no negative slack | 7,428 cells and 2 macros, 7,650 nets all routed, 0 DRC; setup +0.162 slow, +4.681 fast; hold +0.294 slow, +0.148 fast | `make pnr UNIT=sink` |
-| Port slice, four outstanding, 16-beat early write buffer | every net routed, no DRC, no negative slack | not finished: 97,797 cells after synthesis; after global routing (estimated parasitics) setup +0.01 and hold +0.15; detailed routing was still running at the end of this run | `make pnr UNIT=port_slice` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 217,524 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 27 of 27 pass on the SRAM macro model; 17 minutes after a 7-minute synthesis | `make gates` |
+| Sink with both macros | no negative slack | 5,917 cells, 980 flops; setup +0.848 slow, +5.257 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
+| Register block with TAP, full size | no negative slack | 1,571 cells; setup +5.750 slow, +6.427 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
+| Stop network with timestamp, full size | no negative slack | 3,058 cells; setup +5.100 slow, +6.155 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
+| Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,908 cells, 2,124 nets all routed, 0 DRC; setup +4.371 slow, +5.902 fast; hold +0.193 slow, +0.183 fast | `make pnr UNIT=regs` |
+| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,481 cells, 1,519 nets all routed, 0 DRC; setup +3.706 slow, +5.659 fast; hold +0.211 slow, +0.190 fast | `make pnr UNIT=stop` |
+| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast (laid out before its functions were made automatic; Yosys proves the two versions equivalent at two sources) | `make pnr UNIT=funnel` |
+| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,037 cells and 2 macros, 9,258 nets all routed, 0 DRC; setup +0.211 slow, +4.288 fast; hold +0.353 slow, +0.170 fast (a first run with the default 0.2 ns hold repair margin missed hold by 0.022 ns at a macro data input) | `make pnr UNIT=sink` |
+| Shell, full size, routed | every net routed, no DRC, no negative slack | 475 cells, 498 nets all routed, 0 DRC; setup +1.267 slow, +2.566 fast; hold +0.242 slow, +0.196 fast | `make pnr UNIT=shell` |
+| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,736 cells, 12,201 nets all routed, 0 DRC; setup +0.497 slow, +3.171 fast; hold +0.260 slow, +0.190 fast | `make pnr UNIT=encoder` |
+| Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,217 cells, 8,233 nets all routed, 0 DRC; setup +2.481 slow, +5.181 fast; hold +0.492 slow, +0.189 fast | `make pnr UNIT=port_regs` |
+| Event unit, full size, routed | every net routed, no DRC, no negative slack | not finished: 22,924 cells after synthesis. At 40 % core utilization setup met after global routing (+0.52, estimated parasitics), but detailed routing still had 16,275 violations in its second pass after 68 minutes and was stopped. At 30 % the first pass reached 13,242 violations at 90 %, and the run was still going at the end of this work | `make pnr UNIT=event` |
+| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | not met: 60,310 cells after synthesis; worst setup slack -0.27 after the clock tree and -0.970 (904 failing endpoints) after the timing repair of global routing, worst from the filter configuration input to the second WRAP interval (`aw_second_hi_s2`); stopped before detailed routing | `make pnr UNIT=monitor` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 217,705 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X, and no unknown SRAM enable; sink tests 29 of 29 pass on the SRAM macro model; synthesis 393 s, checks about 20 minutes | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
 the clock is still ideal there. The layout's hold repair fixes it (see the
-sink layout). The four smaller units pass their layout. The port slice did not finish
-detailed routing in the time of this run, so its routed figures are missing
-and the top level is not laid out (`syn/README.md`). This is not release 1.0.
+sink layout). This is not release 1.0. The monitor and the event unit have no passing layout (see the rows above), and reset-domain crossings at the first clock edge of a functional reset can corrupt a pointer or a count in the sink, the monitor and the encoder (known issues).
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
-The main ones: the port slice has not finished its layout; one seed of `fairness_weights` misses 5 % on
-transaction records alone (every record delivered stays within 1.77 %); the
-hold slack before placement is negative at the trace buffer macros' inputs
-until the layout's hold repair; and the time of `.ci/run` on a two-core
-machine is estimated, not measured.
+The main ones: the monitor misses timing at unit level on its filter configuration inputs and the event unit has not finished detailed routing, so this is not release 1.0; a functional reset that falls within a setup time of a clock edge can corrupt a pointer or a count, because flops cleared at the fall are sampled by flops outside that reset; one seed of `fairness_weights` misses 5 % on transaction records alone (every record delivered stays within 1.77 %); and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
