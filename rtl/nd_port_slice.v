@@ -450,7 +450,7 @@ module nd_port_slice #(
   nd_trace_encoder u_encoder (
       .clk                 (clk),
       .dbg_rst_n           (dbg_rst_n),
-      .fn_rst_n            (fn_rst_n),
+      .fn_rst_n_clk        (fn_rst_n_clk),
       .port_index          (port_index),
       .dbg_en              (dbg_en),
       .sec_dbg_en          (sec_dbg_en),

@@ -6,7 +6,7 @@
 module nd_trace_encoder (
     clk,
     dbg_rst_n,
-    fn_rst_n,
+    fn_rst_n_clk,
     port_index,
     dbg_en,
     sec_dbg_en,
@@ -69,7 +69,7 @@ module nd_trace_encoder (
 
   input clk;
   input dbg_rst_n;
-  input fn_rst_n;
+  input fn_rst_n_clk;
   input [ND_PORT_IDX_W-1:0] port_index;
   input dbg_en;
   input sec_dbg_en;
@@ -98,13 +98,15 @@ module nd_trace_encoder (
 
   integer f;
 
-  // The queue belongs to the functional domain: while that domain is in reset the queue is
-  // flushed and its entries are counted as lost records.
+  // The queue belongs to the functional domain. It is flushed in cycles 2 to L+2 of a functional
+  // reset, and its entries and the completions of those cycles count as lost. We take the reset
+  // from fn_rst_n_clk into this one flop so that the pointers and loss counts behind it only see
+  // clocked changes.
   reg enc_fn_live_q;
 
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) enc_fn_live_q <= 1'b0;
-    else enc_fn_live_q <= 1'b1;
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) enc_fn_live_q <= 1'b0;
+    else enc_fn_live_q <= fn_rst_n_clk;
   end
 
   wire enc_flush = ~enc_fn_live_q;

@@ -1,4 +1,6 @@
 // Unit testbench of nd_trace_encoder with a funnel FIFO model and an independent record decoder
+`timescale 1ns / 1ps
+
 module tb_encoder;
   `include "nd_defs.vh"
 
@@ -13,6 +15,7 @@ module tb_encoder;
   logic clk = 1'b0;
   logic dbg_rst_n = 1'b0;
   logic fn_rst_n = 1'b0;
+  wire fn_rst_n_clk;
   logic dbg_en = 1'b0;
   logic sec_dbg_en = 1'b0;
   logic [F*ND_FLT_W-1:0] cfg_filter = '0;
@@ -35,10 +38,21 @@ module tb_encoder;
   wire [ND_LOSS_INC_W-1:0] enc_loss_inc;
   wire enc_idle;
 
+  // the functional reset reaches the encoder as in the block, through a synchronizer
+  /* verilator lint_off PINCONNECTEMPTY */
+  nd_rst_sync u_fn_rst_sync (
+      .clk           (clk),
+      .rst_n_in      (fn_rst_n),
+      .rst_n_out     (),
+      .rst_n_gate_out(),
+      .rst_n_clk_out (fn_rst_n_clk)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   nd_trace_encoder dut (
       .clk(clk),
       .dbg_rst_n(dbg_rst_n),
-      .fn_rst_n(fn_rst_n),
+      .fn_rst_n_clk(fn_rst_n_clk),
       .port_index(4'(PortIndex)),
       .dbg_en(dbg_en),
       .sec_dbg_en(sec_dbg_en),
@@ -86,6 +100,8 @@ module tb_encoder;
   int pop_words;  // funnel words out per cycle at most
   bit drop_late;  // fn_drop one cycle after the flush
   bit lossless;
+  bit edge_resets;  // functional resets placed just before or after a clock edge, within a burst
+  bit strict;  // the funnel always has room, so every completion the queue model builds is a record
 
   // traced completions in order, write first within a cycle
   typedef struct {
@@ -102,8 +118,28 @@ module tb_encoder;
     logic [63:0] data;
     longint unsigned done;
     longint unsigned lat;
+    longint seq;
   } cpl_t;
   cpl_t expect_q[$];
+
+  // Queue model. The oldest entry leaves in every cycle outside the flush, whether its record fits
+  // or not, so the queue depends on the completions and the reset alone. Completions it loses, at
+  // entry or in a flush, must never come out as records.
+  localparam int QueueDepth = 4;
+  longint mq[$];
+  bit model_lost[longint];
+  longint next_seq = 0;
+  longint lost_entry = 0;
+  longint lost_flush = 0;
+
+  // Functional reset as the encoder must see it. Cycle n is low when the reset input is low at any
+  // time in it, and the encoder flushes in the third cycle after each low cycle, that is in cycles
+  // 2 to L+2 counted from edge 0.
+  bit fn_low_seen = 1'b1;
+  bit [3:0] low_hist = 4'hF;
+  int fn_resets = 0;
+  int flush_cycles = 0;
+  bit prev_flush = 1'b1;
 
   // encoder-side model, advanced one cycle behind the DUT outputs
   longint unsigned m_time_base;
@@ -223,6 +259,7 @@ module tb_encoder;
   function automatic cpl_t to_cpl(logic [ND_CPL_W-1:0] c);
     cpl_t e;
     longint unsigned l;
+    e.seq = next_seq++;
     e.write = c[ND_CPL_WRITE];
     e.secure = c[ND_CPL_SECURE];
     e.sec_entry = sec_dbg_en;
@@ -301,6 +338,16 @@ module tb_encoder;
         end
       end
       if (pos < 0) fail($sformatf("record %h %h matches no traced completion", w[0], w[1]));
+      if (model_lost.exists(expect_q[pos].seq))
+        fail($sformatf("record of completion %0d, which the queue model counts as lost",
+                       expect_q[pos].seq));
+      if (strict) begin
+        for (int i = 0; i < pos; i++) begin
+          if (!model_lost.exists(expect_q[i].seq))
+            fail($sformatf("completion %0d lost although it was built with room in the funnel",
+                           expect_q[i].seq));
+        end
+      end
       if (pos > 0) begin
         // earlier completions were lost
         skips += pos;
@@ -449,13 +496,68 @@ module tb_encoder;
     end
   endtask
 
+  // Functional resets near a clock edge. Each one falls just before or just after edge T, inside
+  // a burst that fills the queue, and the monitor's lost count arrives in one of the cycles around
+  // it. Offsets run from 1 ps to half a period.
+  localparam real Period = 10.0;
+  real offsets[5] = '{0.001, 0.01, 0.1, 1.0, 4.999};
+  int next_plan = 40;
+  int burst_from = -1;
+  int burst_to = -1;
+  int lost_cycle = -1;
+  int edge_falls_before = 0;
+  int edge_falls_after = 0;
+  int flush_full = 0;
+
+  task automatic lower_fn_reset();
+    if (fn_rst_n) fn_resets++;
+    fn_rst_n = 1'b0;
+    fn_low_seen = 1'b1;
+  endtask
+
+  task automatic plan_edge_reset();
+    int target = cyc + 14;
+    bit fall_before = $urandom_range(1);
+    real fall_offset = offsets[$urandom_range(4)];
+    real rise_offset = offsets[$urandom_range(4)];
+    int length = $urandom_range(6, 1);
+    int edge0 = fall_before ? target : target + 1;
+    bit rise_before = $urandom_range(1);
+    real fall_at = (target - cyc) * Period + (fall_before ? -fall_offset : fall_offset);
+    real rise_at = rise_before ? (edge0 + length - cyc) * Period - rise_offset :
+        (edge0 + length - 1 - cyc) * Period + rise_offset;
+    burst_from = target - 12;
+    burst_to = target + 5;
+    lost_cycle = target + $urandom_range(5) - 1;
+    if (fall_before) edge_falls_before++;
+    else edge_falls_after++;
+    next_plan = edge0 + length + $urandom_range(60, 20);
+    fork
+      begin
+        #(fall_at);
+        lower_fn_reset();
+        #(rise_at - fall_at);
+        fn_rst_n = 1'b1;
+      end
+    join_none
+  endtask
+
   // main cycle process
+  bit seeded = 0;
   always @(posedge clk) begin
+    // this process draws most of the stimulus, so it takes the test seed as well
+    if (!seeded) begin
+      process::self().srandom(seed);
+      seeded = 1;
+    end
+    low_hist = {low_hist[2:0], fn_low_seen};
+    fn_low_seen = !fn_rst_n;
     if (started) begin
       int input_lost;
       int drop_now;
       bit pushed_full;
       bit next_sec;
+      bit in_burst;
       if (cyc >= Watchdog) fail("watchdog");
 
       // outputs of the ending cycle
@@ -483,14 +585,49 @@ module tb_encoder;
       known_losses += prev_input_lost + prev_fn_drop;
       fn_drop_total += prev_fn_drop;
 
-      // traced completions of the ending cycle
-      if (is_traced(mon_cplw_valid, mon_cplw)) begin
-        expect_q.push_back(to_cpl(mon_cplw));
-        traced_total++;
-      end
-      if (is_traced(mon_cplr_valid, mon_cplr)) begin
-        expect_q.push_back(to_cpl(mon_cplr));
-        traced_total++;
+      // traced completions of the ending cycle, through the queue model
+      begin
+        bit flush;
+        cpl_t e;
+        flush = low_hist[3];
+        if (flush) begin
+          flush_cycles++;
+          if (!prev_flush && mq.size() == QueueDepth) flush_full++;
+          foreach (mq[i]) model_lost[mq[i]] = 1;
+          lost_flush += mq.size();
+          mq.delete();
+        end else if (mq.size() != 0) begin
+          void'(mq.pop_front());
+        end
+        if (is_traced(mon_cplw_valid, mon_cplw)) begin
+          e = to_cpl(mon_cplw);
+          expect_q.push_back(e);
+          traced_total++;
+          if (flush) begin
+            model_lost[e.seq] = 1;
+            lost_flush++;
+          end else if (mq.size() < QueueDepth) begin
+            mq.push_back(e.seq);
+          end else begin
+            model_lost[e.seq] = 1;
+            lost_entry++;
+          end
+        end
+        if (is_traced(mon_cplr_valid, mon_cplr)) begin
+          e = to_cpl(mon_cplr);
+          expect_q.push_back(e);
+          traced_total++;
+          if (flush) begin
+            model_lost[e.seq] = 1;
+            lost_flush++;
+          end else if (mq.size() < QueueDepth) begin
+            mq.push_back(e.seq);
+          end else begin
+            model_lost[e.seq] = 1;
+            lost_entry++;
+          end
+        end
+        prev_flush = flush;
       end
 
       // remember this cycle's inputs for the record built in it
@@ -534,21 +671,23 @@ module tb_encoder;
       if (!draining && $urandom_range(999) < p_data_flip) cfg_trace_data <= ~cfg_trace_data;
       snk_sync_req <= !draining && ($urandom_range(999) < p_sync);
       mon_untracked_lost <= (!draining && $urandom_range(999) < p_untracked) ? 2'($urandom_range(2, 1)) : 2'd0;
-      if (!draining && $urandom_range(999) < p_fnrst_lost) begin
+      if (edge_resets && !draining && cyc == next_plan) plan_edge_reset();
+      in_burst = edge_resets && cyc >= burst_from && cyc <= burst_to;
+      if (!draining && ($urandom_range(999) < p_fnrst_lost || cyc == lost_cycle)) begin
         mon_fnrst_lost_valid <= 1'b1;
         mon_fnrst_lost_count <= $urandom;
       end else begin
         mon_fnrst_lost_valid <= 1'b0;
         mon_fnrst_lost_count <= $urandom;
       end
-      if (!draining && quiet == 0 && fn_reset_left == 0 && $urandom_range(99) < p_cpl) begin
+      if (!draining && quiet == 0 && fn_reset_left == 0 && $urandom_range(99) < (in_burst ? 100 : p_cpl)) begin
         mon_cplw_valid <= 1'b1;
         mon_cplw <= make_cpl(1'b1);
       end else begin
         mon_cplw_valid <= 1'b0;
         mon_cplw <= $urandom_range(1) ? make_cpl(1'b1) : '0;
       end
-      if (!draining && quiet == 0 && fn_reset_left == 0 && $urandom_range(99) < p_cpl) begin
+      if (!draining && quiet == 0 && fn_reset_left == 0 && $urandom_range(99) < (in_burst ? 100 : p_cpl)) begin
         mon_cplr_valid <= 1'b1;
         mon_cplr <= make_cpl(1'b0);
       end else begin
@@ -566,9 +705,9 @@ module tb_encoder;
     cyc++;
   end
 
-  // functional reset is asserted between edges, like a reset synchronizer output
+  // functional reset falls in the middle of a cycle
   always @(negedge clk) begin
-    if (started && fn_reset_left > 0 && fn_rst_n) fn_rst_n = 1'b0;
+    if (started && fn_reset_left > 0 && fn_rst_n) lower_fn_reset();
   end
 
   // a slow, undisturbed stream that the encoder must carry without a loss
@@ -607,6 +746,8 @@ module tb_encoder;
     pop_words = 1;
     drop_late = 0;
     lossless = 0;
+    edge_resets = 0;
+    strict = 0;
     case (test_name)
       "random": ;
       "basic": lossless_setup();
@@ -659,6 +800,17 @@ module tb_encoder;
         p_dbg_off = 15;
         p_cpl = 40;
       end
+      "fnreset_edge": begin
+        edge_resets = 1;
+        strict = 1;
+        p_traced = 90;
+        p_pop = 100;
+        pop_words = 4;
+        p_flush = 0;
+        p_sec_flip = 0;
+        p_dbg_off = 0;
+        p_untracked = 10;
+      end
       default: begin
         $display("RESULT FAIL %s seed=%0d cycle=0 unknown test", test_name, seed);
         $fatal(1);
@@ -692,7 +844,8 @@ module tb_encoder;
     repeat (3) @(posedge clk);
     dbg_rst_n <= 1'b1;
     fn_rst_n <= 1'b1;
-    @(posedge clk);
+    // the encoder takes completions from cycle L+3 of the functional reset
+    repeat (4) @(posedge clk);
     started = 1;
     wait (cyc >= run_cycles);
     @(posedge clk);
@@ -701,6 +854,12 @@ module tb_encoder;
     @(posedge clk);
 
     // every traced completion is a record or a counted loss
+    if (strict) begin
+      foreach (expect_q[i]) begin
+        if (!model_lost.exists(expect_q[i].seq))
+          fail($sformatf("completion %0d never came out as a record", expect_q[i].seq));
+      end
+    end
     skips += expect_q.size();
     known_losses += expect_q.size();
     if (!enc_idle) fail("encoder not idle after draining");
@@ -717,9 +876,17 @@ module tb_encoder;
     if (test_name == "period" && records_txn < 600) fail("too few records for the period check");
     if ((test_name == "saturate" || test_name == "loss") && (skips == 0 || records_loss == 0 && test_name == "loss"))
       fail("no losses in a lossy test");
+    if (strict && skips != lost_entry + lost_flush)
+      fail($sformatf("%0d completions lost, the queue model expects %0d at entry and %0d in flushes",
+                     skips, lost_entry, lost_flush));
+    if (edge_resets && (edge_falls_before < 100 || edge_falls_after < 100 || flush_full < 100))
+      fail($sformatf("too few edge resets: %0d before, %0d after an edge, %0d with a full queue",
+                     edge_falls_before, edge_falls_after, flush_full));
     $display("traced=%0d records=%0d full=%0d loss_records=%0d skipped=%0d input_lost=%0d fn_drop=%0d delivered=%0d",
              traced_total, records_txn, records_full, records_loss, skips, input_lost_total,
              fn_drop_total, delivered);
+    $display("fn_resets=%0d flush_cycles=%0d lost_entry=%0d lost_flush=%0d flush_full=%0d",
+             fn_resets, flush_cycles, lost_entry, lost_flush, flush_full);
     $display("RESULT PASS %s seed=%0d", test_name, seed);
     $finish;
   end
