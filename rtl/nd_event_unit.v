@@ -6,7 +6,6 @@
 module nd_event_unit (
     clk,
     dbg_rst_n,
-    fn_rst_n,
     port_index,
     dbg_en,
     sec_dbg_en,
@@ -73,10 +72,6 @@ module nd_event_unit (
 
   input clk;
   input dbg_rst_n;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // every state of this unit belongs to the debug domain
-  input fn_rst_n;
-  /* verilator lint_on UNUSEDSIGNAL */
   input [ND_PORT_IDX_W-1:0] port_index;
   input dbg_en;
   input sec_dbg_en;

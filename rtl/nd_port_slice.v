@@ -417,7 +417,6 @@ module nd_port_slice #(
   nd_event_unit u_event (
       .clk              (clk),
       .dbg_rst_n        (dbg_rst_n),
-      .fn_rst_n         (fn_rst_n),
       .port_index       (port_index),
       .dbg_en           (dbg_en),
       .sec_dbg_en       (sec_dbg_en),

@@ -19,7 +19,6 @@ module tb_event_unit;
   // DUT signals
   logic clk = 1'b0;
   logic dbg_rst_n = 1'b0;
-  logic fn_rst_n = 1'b0;
   logic dbg_en = 1'b0;
   logic sec_dbg_en = 1'b0;
   logic [F*ND_FLT_W-1:0] cfg_filter = '0;
@@ -50,7 +49,6 @@ module tb_event_unit;
   nd_event_unit dut (
       .clk(clk),
       .dbg_rst_n(dbg_rst_n),
-      .fn_rst_n(fn_rst_n),
       .port_index(4'(PortIndex)),
       .dbg_en(dbg_en),
       .sec_dbg_en(sec_dbg_en),
@@ -724,7 +722,6 @@ module tb_event_unit;
     q_hist[1] = 0;
     repeat (3) @(posedge clk);
     dbg_rst_n = 1'b1;
-    fn_rst_n = 1'b1;
     @(posedge clk);
     started = 1;
     wait (cyc >= run_cycles);
