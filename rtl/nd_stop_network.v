@@ -161,24 +161,33 @@ module nd_stop_network #(
 
   wire rc_first_stop = rc_merge_stop & ~rc_stopped_q;
 
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
-      rc_async_prev_q <= {(NUM_CLUSTERS + 1) {1'b0}};
+  // These take the debug reset at a clock edge, because sixteen fan-out flops sample the merged
+  // commands and several sink flops sample the trace pulse. Each of them is then the only flop
+  // that samples its sources while the fall of the debug reset clears them.
+  always @(posedge clk) begin
+    if (!dbg_rst_n_clk) begin
       rc_stop_g_q     <= 1'b0;
       rc_continue_g_q <= 1'b0;
       rc_step_g_q     <= 1'b0;
-      rc_halt_g_q     <= 1'b0;
       rc_trace_q      <= 1'b0;
+    end else begin
+      rc_stop_g_q     <= rc_merge_stop;
+      rc_continue_g_q <= rc_merge_continue;
+      rc_step_g_q     <= rc_merge_step;
+      rc_trace_q      <= rc_merge_trace;
+    end
+  end
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      rc_async_prev_q <= {(NUM_CLUSTERS + 1) {1'b0}};
+      rc_halt_g_q     <= 1'b0;
       rc_stopped_q    <= 1'b0;
       rc_stop_src_q   <= {STOP_SRC_W{1'b0}};
       rc_stop_time_q  <= {ND_TIME_W{1'b0}};
     end else begin
       rc_async_prev_q <= rc_async_sync;
-      rc_stop_g_q     <= rc_merge_stop;
-      rc_continue_g_q <= rc_merge_continue;
-      rc_step_g_q     <= rc_merge_step;
       rc_halt_g_q     <= rc_merge_halt;
-      rc_trace_q      <= rc_merge_trace;
 
       if (!dbg_en) begin
         rc_stopped_q <= 1'b0;
@@ -200,20 +209,25 @@ module nd_stop_network #(
   reg [NUM_PORTS-1:0] rc_stop_q;
   reg [NUM_PORTS-1:0] rc_continue_q;
   reg [NUM_PORTS-1:0] rc_step_q;
+  reg rc_fan_en_q;
   reg [NUM_CLUSTERS-1:0] rc_halt_req_q;
   reg rc_irq_q;
 
   // The shells use these pulses combinationally in the cycle they arrive, so
   // they take the debug reset at a clock edge to avoid a mid-cycle change.
+  // dbg_en is sampled for them by rc_fan_en_q alone and ANDed after the flops,
+  // so at the fall of the debug reset every shell gets the pulse or none does.
   always @(posedge clk) begin
     if (!dbg_rst_n_clk) begin
       rc_stop_q     <= {NUM_PORTS{1'b0}};
       rc_continue_q <= {NUM_PORTS{1'b0}};
       rc_step_q     <= {NUM_PORTS{1'b0}};
+      rc_fan_en_q   <= 1'b0;
     end else begin
-      rc_stop_q     <= {NUM_PORTS{rc_stop_g_q & dbg_en}} & rc_port_en_q;
-      rc_continue_q <= {NUM_PORTS{rc_continue_g_q & dbg_en}} & rc_port_en_q;
-      rc_step_q     <= {NUM_PORTS{rc_step_g_q & dbg_en}} & rc_port_en_q & rc_step_mask_q;
+      rc_stop_q     <= {NUM_PORTS{rc_stop_g_q}} & rc_port_en_q;
+      rc_continue_q <= {NUM_PORTS{rc_continue_g_q}} & rc_port_en_q;
+      rc_step_q     <= {NUM_PORTS{rc_step_g_q}} & rc_port_en_q & rc_step_mask_q;
+      rc_fan_en_q   <= dbg_en;
     end
   end
 
@@ -233,9 +247,9 @@ module nd_stop_network #(
     end
   end
 
-  assign rc_stop       = rc_stop_q;
-  assign rc_continue   = rc_continue_q;
-  assign rc_step       = rc_step_q;
+  assign rc_stop       = rc_stop_q & {NUM_PORTS{rc_fan_en_q}};
+  assign rc_continue   = rc_continue_q & {NUM_PORTS{rc_fan_en_q}};
+  assign rc_step       = rc_step_q & {NUM_PORTS{rc_fan_en_q}};
   assign rc_port_en    = rc_port_en_q;
   assign halt_req      = rc_halt_req_q;
   assign irq           = rc_irq_q;
@@ -253,10 +267,25 @@ module nd_stop_network #(
   wire rc_status_clear = rc_write && rc_offset == ND_REG_RC_STATUS[7:0];
   wire rc_time_lo_read = rc_sel && !rb_write && rc_offset == ND_REG_TIME_LO[7:0];
 
+  // The shells and the fan-out flops sample these masks, so they take the debug reset at a clock
+  // edge as well. A write in the cycle of the fall can land in some bits only. Nothing acts on
+  // the masks before edge 2 sets them again, because dbg_en is low at edge 1.
+  always @(posedge clk) begin
+    if (!dbg_rst_n_clk) begin
+      rc_port_en_q   <= {NUM_PORTS{1'b1}};
+      rc_step_mask_q <= {NUM_PORTS{1'b1}};
+    end else if (rc_write) begin
+      if (rc_offset == ND_REG_RC_PORT_EN[7:0]) begin
+        rc_port_en_q <= (rc_port_en_q & ~rc_lanes[NUM_PORTS-1:0]) | rc_wbits[NUM_PORTS-1:0];
+      end
+      if (rc_offset == ND_REG_RC_STEP_MASK[7:0]) begin
+        rc_step_mask_q <= (rc_step_mask_q & ~rc_lanes[NUM_PORTS-1:0]) | rc_wbits[NUM_PORTS-1:0];
+      end
+    end
+  end
+
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
-      rc_port_en_q      <= {NUM_PORTS{1'b1}};
-      rc_step_mask_q    <= {NUM_PORTS{1'b1}};
       rc_src_en_q       <= {SRC_EN_W{1'b1}};
       rc_halt_on_stop_q <= {NUM_CLUSTERS{1'b0}};
       rc_halt_on_trig_q <= {NUM_CLUSTERS{1'b1}};
@@ -270,10 +299,6 @@ module nd_stop_network #(
     end else begin
       if (rc_write) begin
         case (rc_offset)
-          ND_REG_RC_PORT_EN[7:0]:
-          rc_port_en_q <= (rc_port_en_q & ~rc_lanes[NUM_PORTS-1:0]) | rc_wbits[NUM_PORTS-1:0];
-          ND_REG_RC_STEP_MASK[7:0]:
-          rc_step_mask_q <= (rc_step_mask_q & ~rc_lanes[NUM_PORTS-1:0]) | rc_wbits[NUM_PORTS-1:0];
           ND_REG_RC_SRC_EN[7:0]:
           rc_src_en_q <= (rc_src_en_q & ~rc_lanes[SRC_EN_W-1:0]) | rc_wbits[SRC_EN_W-1:0];
           ND_REG_RC_HALT_CTRL[7:0]: begin
