@@ -127,8 +127,6 @@ module tb_stop_network;
   read_t read_q[$];
 
   function automatic void model_reset();
-    m_port_en = '1;
-    m_step_mask = '1;
     m_src_en = '1;
     m_halt_on_stop = '0;
     m_halt_on_trig = '1;
@@ -174,6 +172,8 @@ module tb_stop_network;
   endfunction
 
   bit [NP-1:0] exp_stop, exp_cont, exp_step;
+  bit reset_low_before = 1'b1;
+  int pulses_at_fall = 0;
   bit [NC-1:0] exp_halt_req;
   bit exp_irq, exp_trace;
 
@@ -195,6 +195,17 @@ module tb_stop_network;
       );
     if (cycle > WATCHDOG) fail("watchdog");
     if (!dbg_rst_n) begin
+      // From edge 0 no pulse leaves, and the port masks change only at edge 2
+      if (reset_low_before) begin
+        if (rc_stop !== '0 || rc_continue !== '0 || rc_step !== '0 || trace_trigger !== 1'b0)
+          fail($sformatf("pulse during the debug reset: stop %h continue %h step %h trace %b",
+                         rc_stop, rc_continue, rc_step, trace_trigger));
+      end else begin
+        if (u_dut.rc_stop_g_q || u_dut.rc_continue_g_q || u_dut.rc_step_g_q) pulses_at_fall++;
+      end
+      if (halt_req !== '0 || irq !== 1'b0) fail("halt request or interrupt after the fall");
+      if (rc_port_en !== m_port_en)
+        fail($sformatf("rc_port_en %h expected %h during the debug reset", rc_port_en, m_port_en));
       model_reset();
       read_q.delete();
     end else begin
@@ -318,6 +329,13 @@ module tb_stop_network;
         end
       end
     end
+
+    // the port masks take the debug reset at a clock edge
+    if (!dbg_rst_n_clk) begin
+      m_port_en = '1;
+      m_step_mask = '1;
+    end
+    reset_low_before = !dbg_rst_n;
   end
 
   // ---------------------------------------------------------------------
@@ -642,6 +660,79 @@ module tb_stop_network;
     wait_cycles(3);
   endtask
 
+  // Debug resets that fall and rise just before or just after a clock edge while triggers and
+  // commands are on their way to the shells. At the fall the bench clears what the debug reset
+  // clears outside the network: dbg_en, the trigger flops and the register request.
+  task automatic test_dbg_reset_edge(int count);
+    real offsets[5] = '{0.002, 0.01, 0.1, 1.0, 5.0};
+    for (int i = 0; i < count; i++) begin
+      bit stop_drive = 0;
+      int lead = $urandom_range(0, 4);
+      int length = $urandom_range(1, 5);
+      real fall_offset = offsets[$urandom_range(0, 4)];
+      real rise_offset = offsets[$urandom_range(0, 4)];
+      bit fall_late = $urandom_range(0, 1);
+      bit rise_late = $urandom_range(0, 1);
+
+      rb_write_reg(ND_REG_RC_PORT_EN, $urandom);
+      rb_write_reg(ND_REG_RC_STEP_MASK, $urandom);
+      rb_write_reg(ND_REG_RC_HALT_CTRL, $urandom);
+      rb_write_reg(ND_REG_RC_IRQ_EN, 32'h3);
+      if ($urandom_range(0, 1)) begin
+        pulse_triggers(16'h1);
+        wait_cycles(3);
+      end
+
+      // a command write and random triggers up to the fall
+      #1ps;
+      rb_valid = 1;
+      rb_write = 1;
+      rb_addr = ND_REG_RC_CMD;
+      rb_wdata = 32'h1 << $urandom_range(0, 2);
+      rb_wstrb = 4'hF;
+      fork
+        begin
+          @(posedge clk);
+          #1ps;
+          rb_valid = 0;
+          while (!stop_drive) begin
+            ev_trig_stop  = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
+            ev_trig_halt  = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
+            ev_trig_irq   = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
+            ev_trig_trace = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
+            @(posedge clk);
+            #1ps;
+          end
+        end
+      join_none
+      repeat (lead + 1) @(posedge clk);
+      if (fall_late) #(PERIOD - fall_offset);
+      else #(fall_offset);
+      stop_drive = 1;
+      dbg_rst_n = 0;
+      dbg_en = 0;
+      rb_valid = 0;
+      ev_trig_stop = '0;
+      ev_trig_halt = '0;
+      ev_trig_irq = '0;
+      ev_trig_trace = '0;
+
+      // release just before or just after an edge
+      @(posedge clk);
+      repeat (length - 1) @(posedge clk);
+      if (rise_late) #(PERIOD - rise_offset);
+      else #(rise_offset);
+      dbg_rst_n = 1;
+      wait_cycles(5);
+      #1ps dbg_en = 1;
+      @(posedge clk);
+    end
+    $display("debug resets %0d, with a pulse in the merge flops at the fall %0d", count, pulses_at_fall);
+    if (pulses_at_fall < count / 4)
+      fail($sformatf("only %0d of %0d resets fell with a pulse in the merge flops", pulses_at_fall,
+                     count));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "latency";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -681,6 +772,7 @@ module tb_stop_network;
       "time_hi_first": test_time_hi_first();
       "dbg_en_low": test_dbg_en_low();
       "random": test_random(1500);
+      "dbg_reset_edge": test_dbg_reset_edge(300);
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
