@@ -111,6 +111,13 @@ carries the loss count. This matters under saturation: if loss and sync
 records could jump the queue, they would take every freed slot and no
 transaction record would ever get through.
 
+Everything in the encoder is on the debug reset. It sees the functional
+reset only through one flop loaded from ``fn_rst_n_clk``, which flushes the
+queue in cycles 2 to L+2 and counts what it held as lost. The queue pointers
+and the loss counts all follow that flop. Cleared at the asynchronous fall
+instead, it could reach some of them and not others when the fall came just
+before edge 0, and records plus losses would no longer equal the matches.
+
 Port registers
 ~~~~~~~~~~~~~~
 
@@ -134,6 +141,13 @@ same cycle and the stopped state is a consistent cut through the fabric. It
 also drives the halt requests and the interrupt, sends the trace trigger to
 the sink, records the stop time and every source that fired in the stop
 cycle.
+
+The shells and the sink sample the network's outputs on ``dbg_rst_n_clk``,
+so those outputs must not change at the fall of the debug reset. The merge
+flops, the fan-out flops, the trace trigger and the port masks therefore take
+the debug reset at a clock edge. ``dbg_en`` gates the pulses through a single
+flop after the fan-out, so a debug reset that falls just before edge 0 gives
+every shell the same pulse or none.
 
 Timestamp
 ~~~~~~~~~
@@ -210,6 +224,81 @@ and is sampled as data by others can change just before a clock edge. The
 sampling flops can then go metastable and settle differently, and for a cycle
 the run-control state would be a mix of reset and unreset bits. The TAP's own
 synchronizer on ``tck`` needs only the reset-pin net.
+
+Reset crossings
+---------------
+
+Every path from a flop in one reset into a flop outside it is listed here
+with the reason it is safe. "Pin" means a flop cleared at the fall of the
+input, "clocked" a flop that takes ``dbg_rst_n_clk`` or ``fn_rst_n_clk`` at a
+clock edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Source
+     - Destination
+     - Why it is safe
+   * - ``fn_rst_n_clk``
+     - ``enc_fn_live_q`` (encoder, debug pin)
+     - Ordinary clocked path. It is the only encoder flop that sees the
+       functional reset.
+   * - ``enc_fn_live_q``
+     - Encoder queue pointers, marks and count, loss count, report counter
+     - Same reset, and the flop changes only at clock edges.
+   * - Monitor outputs (``mon_cplw*``, ``mon_cplr*``,
+       ``mon_untracked_lost``, ``mon_fnrst_lost_*``, debug pin)
+     - Encoder queue and loss counts (debug pin)
+     - Same debug reset. On the functional side they change only at clock
+       edges, because the monitor's tracking and lost count take
+       ``fn_rst_n_clk``.
+   * - ``mon_cplw``, ``mon_cplr`` (cleared at the fall of the debug reset)
+     - Encoder queue entries (no reset)
+     - An entry loaded at edge 0 can be partial. The count that makes it
+       valid is cleared by the same fall, so it is never read.
+   * - ``snk_sync_req`` (sink, clocked)
+     - ``enc_sync_q`` and the record build (debug pin)
+     - The source changes only at clock edges, and it is low at edge L+2,
+       the first edge the encoder loads again.
+   * - Event unit triggers, command flops, halt and pin edges, ``dbg_en``
+       (debug pin)
+     - ``rc_stop_g_q``, ``rc_continue_g_q``, ``rc_step_g_q``,
+       ``rc_trace_q`` (clocked)
+     - One sampling flop per merged result. A stop, continue or step
+       captured at edge 0 never leaves, because ``rc_fan_en_q`` is low from
+       cycle 1. A trace trigger captured at edge 0 comes from before the
+       fall, and the sink sees it whole or not at all.
+   * - ``rc_*_g_q`` (clocked)
+     - Sixteen fan-out flops per pulse (clocked)
+     - Ordinary clocked path.
+   * - ``dbg_en`` (register block, debug pin)
+     - ``rc_fan_en_q`` (clocked)
+     - One sampling flop, ANDed after the fan-out flops, so every shell gets
+       a pulse in cycle 0 or none does.
+   * - Register bus (``rb_*``, debug pin)
+     - ``rc_port_en_q``, ``rc_step_mask_q`` (clocked)
+     - A write in the cycle of the fall can land in some bits only. Nothing
+       acts on the masks before edge 2 sets them, because ``rc_fan_en_q``
+       and the shells load the low ``dbg_en`` at edge 1.
+   * - ``rc_port_en_q`` (clocked)
+     - Shell ``sh_active_q`` and the fan-out flops (clocked)
+     - Ordinary clocked path.
+   * - ``rc_trace_q`` (clocked)
+     - Sink ``st_trig_q`` and ``post_count_q`` (clocked)
+     - Ordinary clocked path.
+   * - Shell status (``sh_stopped``, ``sh_settled``, ``sh_step_pending``,
+       ``sh_quiescent``)
+     - Stop network read data ``rc_rdata_s1_q`` (debug pin)
+     - Only the addressed register loads, one flop per bit, so a read in the
+       cycle of a functional reset's fall returns each bit from before or
+       after it. Through the shell's tracking flops this path starts at the
+       asynchronous ``fn_rst_n`` unless the shell moves them to
+       ``fn_rst_n_clk``.
+   * - ``rc_halt_req_q``, ``rc_irq_q`` (debug pin)
+     - ``halt_req`` and ``irq`` outside the block
+     - Cleared at the fall. The clusters and the interrupt controller must
+       take them as asynchronous inputs.
 
 Naming
 ------

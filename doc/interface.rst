@@ -229,9 +229,15 @@ table.
        until edge L+2, so words still queued are not stored. Beat fetches for
        the AXI writer go on.
      - loads from edge L+3
-   * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``)
-     - Low from cycle 0, because they load from flops cleared at the fall.
-       Held low by ``dbg_rst_n_clk`` at edges 2 to L+2.
+   * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``,
+       ``trace_trigger``) and ``RC_PORT_EN``, ``RC_STEP_MASK``
+     - Pulses are low from cycle 0, because the flops that load them at
+       edge 0 see the cleared ``dbg_en`` (for stop, continue and step a
+       single flop gates all ports). When the input falls within a setup
+       time of edge 0, a pulse from before the fall can still come in
+       cycle 0, on every enabled shell or on none. The masks keep their
+       value until edge 2. All of this takes the reset from
+       ``dbg_rst_n_clk`` at edges 2 to L+2.
      - first pulse in cycle L+3 at the earliest
    * - Shell run control
      - Loads the cleared ``dbg_en`` at edge 0, so nothing is blocked from
@@ -279,9 +285,10 @@ table.
      - Reported in cycle 2, then held at zero.
      - counts from edge L+3
    * - Encoder queue
-     - Flushed, and its entries and the traced completions presented count
-       as lost records.
-     - takes completions from cycle L+2
+     - Runs on in cycles 0 and 1. In cycles 2 to L+2 it is flushed, and
+       its entries and the traced completions presented in those cycles
+       count as lost records.
+     - takes completions from cycle L+3
    * - Sink AXI writer
      - Channel state cleared at the fall, so ``snk_awvalid``,
        ``snk_wvalid`` and ``snk_bready`` are low.
@@ -764,7 +771,7 @@ Each port has an event unit next to its monitor. It counts filter matches and fi
 actions, counts total and busy cycles, keeps read and write latency statistics with histograms,
 and folds every matched completion into a CRC-32 signature. The unit is a register bus target at
 port block offset 0x100 to 0x1FF. Every value belongs to the debug domain, so a functional reset
-leaves it unchanged.
+leaves it unchanged, and the unit has no functional reset input.
 
 Match counters and triggers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -980,9 +987,14 @@ record enters the funnel or not, so a completion waits at most four cycles. A co
 finds the queue full is lost. Its loss is counted when the entry in front of it leaves, so the
 loss is reported at its place in completion order.
 
-The queue belongs to the functional domain. While the functional reset is active (from its
-assertion to the first clock edge after its release) the queue is emptied, and every entry in it,
-and every traced completion presented meanwhile, counts as a lost record.
+The queue belongs to the functional domain, but the encoder sees the functional reset only
+through one flop that samples ``fn_rst_n_clk``. The queue therefore runs on in cycles 0 and 1,
+where the monitor presents its last completions, and it is flushed in cycles 2 to L+2. In those
+cycles nothing enters and no record is built, and the entries still in the queue in cycle 2 and
+every traced completion presented in cycles 2 to L+2 count as lost records. The queue takes
+completions again from cycle L+3. For example, a completion presented in cycle 0 to an empty queue
+is built in cycle 1 and can still enter the funnel, while one presented in cycle 1 is in the queue
+in cycle 2 and is lost. Losses reported by the monitor are counted in every cycle, flush or not.
 
 Entering the funnel
 ~~~~~~~~~~~~~~~~~~~
@@ -1790,6 +1802,9 @@ Rules:
   leaves the network, sources and commands are dropped, and the stopped state and the
   halt requests are cleared. The shells see dbg_en low and release a stop themselves.
   Sticky status bits are kept.
+* The debug reset clears the network at its fall, except for the flops that the shells
+  and the sink sample: the merge and fan-out flops of stop, continue and step, the trace
+  trigger, RC_PORT_EN and RC_STEP_MASK. These take the reset at edges 2 to L+2.
 
 .. list-table:: Run-control registers (all cleared by the debug reset only)
    :header-rows: 1

@@ -83,12 +83,19 @@ Unit testbenches
    * - encoder
      - ``basic``, ``enable``, ``period``, ``loss``, ``saturate``,
        ``secure``, ``securelate``, ``sync``, ``timejump``, ``fnreset``,
-       ``random``
+       ``fnreset_edge``, ``random``
      - Every record decoded by an independent decoder: time and address
        reconstruction, a full record every 256, loss records and counts,
        records plus losses equal traced completions, saturated FIFOs that
        still deliver transaction records, secure redaction and withdrawal,
-       sync requests, functional reset accounting.
+       sync requests, functional reset accounting. The functional reset
+       comes through ``nd_rst_sync``, and a queue model marks every
+       completion that a full queue or a flush loses, which must never
+       become a record. ``fnreset_edge`` lets the reset fall and rise 1 ps
+       to half a period before or after an edge, in a burst that fills the
+       queue, with the monitor's lost count in one of the cycles around
+       edge 0. Its funnel always has room, so every other completion must
+       come out as a record.
    * - funnel
      - ``regs``, ``fair_equal``, ``fair_weights``, ``weights_random``,
        ``bursty_stall``, ``one_word``, ``secure_withdraw``
@@ -132,10 +139,15 @@ Unit testbenches
    * - stop_network
      - ``latency``, ``two_triggers``, ``stop_continue``, ``halt_pin``,
        ``step_mask``, ``irq``, ``time``, ``time_hi_first``, ``dbg_en_low``,
-       ``random``
+       ``random``, ``dbg_reset_edge``
      - Trigger to ``rc_stop`` latency on every port, two triggers in one
        cycle, stop and continue in one cycle, halt inputs and the pin
        through their synchronizers, step masks, interrupt status, stop time.
+       ``dbg_reset_edge`` lets the debug reset fall and rise just before or
+       after an edge while triggers and a command are in flight, and checks
+       that no pulse leaves from cycle 0, that the halt requests and the
+       interrupt are low from the fall and that the port masks change at
+       edge 2.
    * - openocd
      - ``flow``, ``reset_values``, ``trst_phantom``
      - OpenOCD 0.12 over remote_bitbang on the real top level (two ports):
