@@ -130,13 +130,13 @@ Slack is in ns.
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
 | Sink with both macros | no negative slack | 5,917 cells, 980 flops; setup +0.848 slow, +5.257 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
 | Register block with TAP, full size | no negative slack | 1,571 cells; setup +5.750 slow, +6.427 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
-| Stop network with timestamp, full size | no negative slack | 3,058 cells; setup +5.100 slow, +6.155 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
+| Stop network with timestamp, full size | no negative slack | 3,165 cells, 381 flops; setup +5.020 slow, +6.128 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,908 cells, 2,124 nets all routed, 0 DRC; setup +4.371 slow, +5.902 fast; hold +0.193 slow, +0.183 fast | `make pnr UNIT=regs` |
-| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,481 cells, 1,519 nets all routed, 0 DRC; setup +3.706 slow, +5.659 fast; hold +0.211 slow, +0.190 fast | `make pnr UNIT=stop` |
+| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,481 cells, 1,519 nets all routed, 0 DRC; setup +3.706 slow, +5.659 fast; hold +0.211 slow, +0.190 fast. Laid out before the merge, trace and mask flops took the debug reset at a clock edge, not rerun | `make pnr UNIT=stop` |
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast (laid out before its functions were made automatic; Yosys proves the two versions equivalent at two sources) | `make pnr UNIT=funnel` |
 | Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,037 cells and 2 macros, 9,258 nets all routed, 0 DRC; setup +0.211 slow, +4.288 fast; hold +0.353 slow, +0.170 fast (a first run with the default 0.2 ns hold repair margin missed hold by 0.022 ns at a macro data input) | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 475 cells, 498 nets all routed, 0 DRC; setup +1.267 slow, +2.566 fast; hold +0.242 slow, +0.196 fast | `make pnr UNIT=shell` |
-| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,736 cells, 12,201 nets all routed, 0 DRC; setup +0.497 slow, +3.171 fast; hold +0.260 slow, +0.190 fast | `make pnr UNIT=encoder` |
+| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,736 cells, 12,201 nets all routed, 0 DRC; setup +0.497 slow, +3.171 fast; hold +0.260 slow, +0.190 fast. Laid out before the encoder took the functional reset from `fn_rst_n_clk`, not rerun. Synthesis of the current encoder: 8,718 cells, 1,217 flops; setup +0.783 slow, +3.265 fast; hold +0.360 slow, +0.176 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,217 cells, 8,233 nets all routed, 0 DRC; setup +2.481 slow, +5.181 fast; hold +0.492 slow, +0.189 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | not finished: 22,924 cells after synthesis. At 40 % core utilization setup met after global routing (+0.52, estimated parasitics), but detailed routing still had 16,275 violations in its second pass after 68 minutes and was stopped. At 30 % the first pass reached 13,242 violations at 90 %, and the run was still going at the end of this work | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | not met: 60,310 cells after synthesis; worst setup slack -0.27 after the clock tree and -0.970 (904 failing endpoints) after the timing repair of global routing, worst from the filter configuration input to the second WRAP interval (`aw_second_hi_s2`); stopped before detailed routing | `make pnr UNIT=monitor` |
