@@ -261,6 +261,9 @@ clock edge.
      - ``enc_sync_q`` and the record build (debug pin)
      - The source changes only at clock edges, and it is low at edge L+2,
        the first edge the encoder loads again.
+   * - Monitor match counts, beat flag and completions (debug pin)
+     - Event unit counters, statistics and CRC (debug pin)
+     - Same debug reset. The event unit has no functional reset input.
    * - Event unit triggers, command flops, halt and pin edges, ``dbg_en``
        (debug pin)
      - ``rc_stop_g_q``, ``rc_continue_g_q``, ``rc_step_g_q``,
