@@ -564,8 +564,9 @@ module nd_fabric_debug #(
   nd_trace_sink u_sink (
       .clk          (clk),
       .dbg_rst_n    (dbg_rst_n_sync),
-      .fn_rst_n     (fn_rst_n_sync),
       .dbg_rst_n_clk(dbg_rst_n_clk),
+      .fn_rst_n_gate(fn_rst_n_gate),
+      .fn_rst_n_clk (fn_rst_n_clk),
       .sec_dbg_en   (sec_dbg_en),
       .fn_valid     (fn_valid),
       .fn_data      (fn_data),

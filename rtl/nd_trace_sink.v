@@ -6,8 +6,9 @@
 module nd_trace_sink (
     clk,
     dbg_rst_n,
-    fn_rst_n,
     dbg_rst_n_clk,
+    fn_rst_n_gate,
+    fn_rst_n_clk,
     sec_dbg_en,
     fn_valid,
     fn_data,
@@ -52,8 +53,9 @@ module nd_trace_sink (
 
   input clk;
   input dbg_rst_n;
-  input fn_rst_n;
   input dbg_rst_n_clk;
+  input fn_rst_n_gate;
+  input fn_rst_n_clk;
   input sec_dbg_en;
   input fn_valid;
   input [ND_REC_WORD_W-1:0] fn_data;
@@ -284,10 +286,11 @@ module nd_trace_sink (
   reg fetch_bank_q;
   reg ram_open_q;
 
-  // The queue and the register-read stage take the debug reset two edges
-  // late and come up unknown, so their RAM requests are closed from the fall
-  // of the reset. Fetches keep running, because the writer still loads beats
-  // with strobes until it sees the reset.
+  // The RAM takes no access from the fall of the debug reset, because the
+  // queue, the register-read stage and the AXI writer come up unknown after
+  // power-up until their clocked resets act. A fetch still takes its turn in
+  // that time and loads the held RAM output, which only goes out with WSTRB
+  // zero.
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
       ram_open_q <= 1'b0;
@@ -297,6 +300,7 @@ module nd_trace_sink (
   end
 
   wire [1:0] ram_rb = bank_rb & {2{ram_open_q}};
+  wire [1:0] ram_fetch = bank_fetch & {2{ram_open_q}};
   wire [1:0] ram_wr = bank_wr & {2{ram_open_q}};
 
   genvar gb;
@@ -311,7 +315,7 @@ module nd_trace_sink (
           .ADDR_W(ND_RAM_ADDR_W)
       ) u_ram (
           .clk  (clk),
-          .en   (ram_rb[gb] | bank_fetch[gb] | ram_wr[gb]),
+          .en   (ram_rb[gb] | ram_fetch[gb] | ram_wr[gb]),
           .we   (ram_wr[gb]),
           .addr (bank_addr),
           .wdata(wr_data),
@@ -323,8 +327,8 @@ module nd_trace_sink (
   // The writer loads fetched beats with strobes until it samples the debug
   // reset two edges late, so the bank of a beat read just before that reset
   // must not be cleared under it. The select belongs to the functional domain.
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always @(posedge clk) begin
+    if (!fn_rst_n_clk) begin
       fetch_bank_q <= 1'b0;
     end else begin
       fetch_bank_q <= fetch_bank;
@@ -635,7 +639,8 @@ module nd_trace_sink (
 
   nd_trace_sink_axi u_axi (
       .clk          (clk),
-      .fn_rst_n     (fn_rst_n),
+      .fn_rst_n_gate(fn_rst_n_gate),
+      .fn_rst_n_clk (fn_rst_n_clk),
       .dbg_rst_n_clk(dbg_rst_n_clk),
       .cfg_mem_mode (act_mode_q),
       .cfg_stop     (act_stop_q),

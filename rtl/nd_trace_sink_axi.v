@@ -4,7 +4,8 @@
 // debug reset the bursts already raised are finished with WSTRB zero.
 module nd_trace_sink_axi (
     clk,
-    fn_rst_n,
+    fn_rst_n_gate,
+    fn_rst_n_clk,
     dbg_rst_n_clk,
     cfg_mem_mode,
     cfg_stop,
@@ -67,7 +68,8 @@ module nd_trace_sink_axi (
   localparam [ND_LEN_W-1:0] AW_LEN = BEAT_LAST_N[ND_LEN_W-1:0];
 
   input clk;
-  input fn_rst_n;
+  input fn_rst_n_gate;
+  input fn_rst_n_clk;
   input dbg_rst_n_clk;
   input cfg_mem_mode;
   input cfg_stop;
@@ -125,8 +127,28 @@ module nd_trace_sink_axi (
   reg [ND_STRB_W-1:0] ax_wstrb_q;
   reg ax_wlast_q;
   reg ax_bready_q;
+  reg ax_b_take_q;
+  reg ax_b_resp_q;
 
-  wire b_done = snk_bvalid & ax_bready_q;
+  // The writer clears at edge 2 of a functional reset, through fn_rst_n_clk,
+  // because the debug-domain pointers sample its flags and requests. Until
+  // then it runs on behind the port gate, and what it does there is dropped.
+
+  // BVALID can fall at any time when the memory side enters reset, so one
+  // flop takes the handshake and every response count follows that flop.
+  wire b_handshake = snk_bvalid & snk_bready;
+
+  always @(posedge clk) begin
+    if (!fn_rst_n_clk) begin
+      ax_b_take_q <= 1'b0;
+      ax_b_resp_q <= 1'b0;
+    end else begin
+      ax_b_take_q <= b_handshake;
+      ax_b_resp_q <= snk_bresp[1];
+    end
+  end
+
+  wire b_done = ax_b_take_q;
   wire b_fresh = b_done & (ax_stale_q == {OUTST_W{1'b0}});
 
   // Next burst, and room for it when the read pointer must be respected
@@ -143,8 +165,8 @@ module nd_trace_sink_axi (
        {{(OUTST_W - 1) {1'b0}}, b_done};
 
   // Address channel
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always @(posedge clk) begin
+    if (!fn_rst_n_clk) begin
       ax_awvalid_q <= 1'b0;
       ax_awaddr_q  <= {ND_ADDR_W{1'b0}};
       ax_ahead_q   <= {OUTST_W{1'b0}};
@@ -184,8 +206,8 @@ module nd_trace_sink_axi (
   assign fetch_idx = stg_ack_idx + {{(ND_BUF_ADDR_W - OUTST_W - BEAT_W) {1'b0}}, fetch_pos};
   wire fetch_go = fetch_req & fetch_gnt;
 
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always @(posedge clk) begin
+    if (!fn_rst_n_clk) begin
       ax_fetch_pos_q  <= {(OUTST_W + BEAT_W) {1'b0}};
       ax_fetch_pend_q <= 1'b0;
     end else begin
@@ -208,8 +230,8 @@ module nd_trace_sink_axi (
     end
   end
 
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always @(posedge clk) begin
+    if (!fn_rst_n_clk) begin
       ax_queue_wptr_q <= {QPTR_W{1'b0}};
       ax_queue_rptr_q <= {QPTR_W{1'b0}};
       ax_queue_count_q <= {QCNT_W{1'b0}};
@@ -239,20 +261,20 @@ module nd_trace_sink_axi (
 
   nd_trace_sink_regulator u_regulator (
       .clk           (clk),
-      .fn_rst_n      (fn_rst_n),
+      .fn_rst_n_clk  (fn_rst_n_clk),
       .reg_share     (cfg_share),
       .reg_take      (w_load),
       .reg_valid_next(w_valid_nxt),
       .reg_allow     (reg_allow)
   );
 
-  assign ax_b_ok = b_fresh & ~snk_bresp[1];
-  assign ax_b_err = b_fresh & snk_bresp[1];
+  assign ax_b_ok = b_fresh & ~ax_b_resp_q;
+  assign ax_b_err = b_fresh & ax_b_resp_q;
   assign ax_idle = (ax_ahead_q == {OUTST_W{1'b0}}) & ~ax_wvalid_q & ~queue_nonempty &
        ~ax_fetch_pend_q;
   assign ax_ring_wait = ~ax_awvalid_q & issue_ready & ~ring_room;
 
-  assign snk_awvalid = ax_awvalid_q;
+  assign snk_awvalid = ax_awvalid_q & fn_rst_n_gate;
   assign snk_awid = {ND_ID_W{1'b0}};
   assign snk_awaddr = ax_awaddr_q;
   assign snk_awlen = AW_LEN;
@@ -260,10 +282,10 @@ module nd_trace_sink_axi (
   assign snk_awburst = ND_BURST_INCR;
   assign snk_awcache = AW_CACHE;
   assign snk_awprot = AW_PROT;
-  assign snk_wvalid = ax_wvalid_q;
+  assign snk_wvalid = ax_wvalid_q & fn_rst_n_gate;
   assign snk_wdata = ax_wdata_q;
   assign snk_wstrb = ax_wstrb_q;
   assign snk_wlast = ax_wlast_q;
-  assign snk_bready = ax_bready_q;
+  assign snk_bready = ax_bready_q & fn_rst_n_gate;
 
 endmodule

@@ -4,7 +4,7 @@
 // against the depth until its handshake.
 module nd_trace_sink_regulator (
     clk,
-    fn_rst_n,
+    fn_rst_n_clk,
     reg_share,
     reg_take,
     reg_valid_next,
@@ -17,7 +17,7 @@ module nd_trace_sink_regulator (
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
-  input fn_rst_n;
+  input fn_rst_n_clk;
   input [ND_SINK_SHARE_W-1:0] reg_share;
   input reg_take;
   input reg_valid_next;
@@ -51,8 +51,8 @@ module nd_trace_sink_regulator (
        tokens_left;
   wire [TOKEN_W-1:0] tokens_nxt = (tokens_fill > room) ? room : tokens_fill;
 
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always @(posedge clk) begin
+    if (!fn_rst_n_clk) begin
       reg_acc_q <= {WIN_W{1'b0}};
       reg_tokens_q <= {TOKEN_W{1'b0}};
     end else if (reg_unlimited) begin

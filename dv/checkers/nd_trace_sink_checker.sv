@@ -2,7 +2,8 @@
 module nd_trace_sink_checker (
     input logic clk,
     input logic dbg_rst_n,
-    input logic fn_rst_n,
+    input logic fn_rst_n_gate,
+    input logic fn_rst_n_clk,
     input logic fn_valid,
     input logic fn_sop,
     input logic [63:0] fn_data,
@@ -16,6 +17,7 @@ module nd_trace_sink_checker (
     input logic [63:0] snk_wdata,
     input logic [7:0] snk_wstrb,
     input logic snk_wlast,
+    input logic snk_bready,
     input logic [2:0] ax_ahead_q,
     input logic [5:0] reg_tokens_q,
     input logic [5:0] reg_depth,
@@ -24,17 +26,19 @@ module nd_trace_sink_checker (
     input logic wrap,
     input logic beat_withheld,
     input logic refill_tick,
-    input logic b_err
+    input logic b_ok,
+    input logic b_err,
+    input logic clear
 );
 
   // raised VALIDs are held with their payload
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
     snk_awvalid && !snk_awready |=> snk_awvalid && $stable(
       snk_awaddr
   ));
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
     snk_wvalid && !snk_wready |=> snk_wvalid && $stable(
       snk_wdata
   ) && $stable(
@@ -45,15 +49,21 @@ module nd_trace_sink_checker (
 
   // a burst never crosses 4 KiB
   a_4k :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
     snk_awvalid |-> ({1'b0, snk_awaddr[11:0]} + ({5'd0, snk_awlen} + 9'd1) * 13'd8) <= 13'h1000);
 
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) ax_ahead_q <= 3'd4);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) ax_ahead_q <= 3'd4);
+
+  // nothing on the memory port until the writer has left the functional reset
+  a_fn_reset_quiet :
+  assert property (@(posedge clk) !fn_rst_n_clk || !$past(
+      fn_rst_n_clk
+  ) |-> !snk_awvalid && !snk_wvalid && !snk_bready);
 
   // no new burst from edge 2 of a debug reset
   a_no_aw_dbg :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
     !dbg_rst_n && $past(
       !dbg_rst_n
   ) && $past(
@@ -62,18 +72,18 @@ module nd_trace_sink_checker (
 
   // the beat on the bus still holds its token against the depth
   a_bucket :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) !reg_unlimited && $stable(
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) !reg_unlimited && $stable(
       reg_depth
   ) |-> ({1'b0, reg_tokens_q} + {6'd0, snk_wvalid}) <= {1'b0, reg_depth});
 
   // WLAST on every 16th beat
   logic [3:0] chk_beat;
-  always_ff @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) chk_beat <= 4'd0;
+  always_ff @(posedge clk or negedge fn_rst_n_gate) begin
+    if (!fn_rst_n_gate) chk_beat <= 4'd0;
     else if (snk_wvalid && snk_wready) chk_beat <= chk_beat + 4'd1;
   end
   a_wlast :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
     snk_wvalid |-> (snk_wlast == (chk_beat == 4'd15)));
 
   // cover points
@@ -84,26 +94,48 @@ module nd_trace_sink_checker (
   cover property (@(posedge clk) disable iff (!dbg_rst_n) wrap);
 
   c_regulator_holds :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) beat_withheld);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) beat_withheld);
 
   // the stalled beat keeps its token, so the tick adds nothing
   c_stall_refill_full :
-  cover property (@(posedge clk) disable iff (!fn_rst_n)
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
     snk_wvalid && !snk_wready && refill_tick && !reg_unlimited &&
     ({1'b0, reg_tokens_q} + 7'd1) == {1'b0, reg_depth});
 
   c_b_error :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) b_err);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) b_err);
 
   c_dbg_reset_wvalid :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) !dbg_rst_n && snk_wvalid);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) !dbg_rst_n && snk_wvalid);
+
+  // an AW that the writer decided in cycle 0 of a debug reset
+  c_dbg_reset_aw_edge1 :
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
+    !dbg_rst_n && $past(
+      !dbg_rst_n
+  ) && $past(
+      !dbg_rst_n, 2
+  ) && $past(
+      dbg_rst_n, 3
+  ) && snk_awvalid && !$past(
+      snk_awvalid
+  ));
+
+  // a response taken just before a functional reset, counted at edge 0
+  c_fn_reset_b_counted :
+  cover property (@(posedge clk) !fn_rst_n_gate && fn_rst_n_clk && b_ok);
+
+  // a CLEAR decided on the writer's state at edge 0 or 1 of a functional reset
+  c_fn_reset_clear :
+  cover property (@(posedge clk) !fn_rst_n_gate && fn_rst_n_clk && clear);
 
 endmodule
 
 bind nd_trace_sink nd_trace_sink_checker u_checker (
     .clk          (clk),
     .dbg_rst_n    (dbg_rst_n),
-    .fn_rst_n     (fn_rst_n),
+    .fn_rst_n_gate(fn_rst_n_gate),
+    .fn_rst_n_clk (fn_rst_n_clk),
     .fn_valid     (fn_valid),
     .fn_sop       (fn_sop),
     .fn_data      (fn_data),
@@ -117,6 +149,7 @@ bind nd_trace_sink nd_trace_sink_checker u_checker (
     .snk_wdata    (snk_wdata),
     .snk_wstrb    (snk_wstrb),
     .snk_wlast    (snk_wlast),
+    .snk_bready   (snk_bready),
     .ax_ahead_q   (u_axi.ax_ahead_q),
     .reg_tokens_q (u_axi.u_regulator.reg_tokens_q),
     .reg_depth    (u_axi.u_regulator.depth),
@@ -125,5 +158,7 @@ bind nd_trace_sink nd_trace_sink_checker u_checker (
     .wrap         (wr_wrap),
     .beat_withheld(u_axi.queue_nonempty && (!u_axi.ax_wvalid_q || snk_wready) && !u_axi.reg_allow),
     .refill_tick  (u_axi.u_regulator.refill_tick),
-    .b_err        (ax_b_err)
+    .b_ok         (ax_b_ok),
+    .b_err        (ax_b_err),
+    .clear        (snk_clear)
 );
