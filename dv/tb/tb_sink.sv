@@ -36,16 +36,32 @@ module tb_sink;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
+  // reset inputs as the system drives them, and the nets the sink sees
   logic dbg_rst_n = 1'b0;
   logic fn_rst_n = 1'b0;
-  logic dbg_rst_n_meta = 1'b0;
-  logic dbg_rst_n_clk = 1'b0;
+  wire dbg_rst_n_sync;
+  wire dbg_rst_n_clk;
+  wire fn_rst_n_gate;
+  wire fn_rst_n_clk;
 
-  // clocked copy of the debug reset, asserted two edges late as in nd_rst_sync
-  always @(posedge clk) begin
-    dbg_rst_n_meta <= dbg_rst_n;
-    dbg_rst_n_clk  <= dbg_rst_n_meta;
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  tb_sink_reset_nets u_dbg_nets (
+      .clk       (clk),
+      .rst_n     (dbg_rst_n),
+      .rst_n_sync(dbg_rst_n_sync),
+      .rst_n_gate(),
+      .rst_n_clk (dbg_rst_n_clk)
+  );
+
+  tb_sink_reset_nets u_fn_nets (
+      .clk       (clk),
+      .rst_n     (fn_rst_n),
+      .rst_n_sync(),
+      .rst_n_gate(fn_rst_n_gate),
+      .rst_n_clk (fn_rst_n_clk)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   logic sec_dbg_en = 1'b1;
   logic fn_valid = 1'b0;
   logic [63:0] fn_data = '0;
@@ -84,9 +100,10 @@ module tb_sink;
 
   nd_trace_sink dut (
       .clk          (clk),
-      .dbg_rst_n    (dbg_rst_n),
-      .fn_rst_n     (fn_rst_n),
+      .dbg_rst_n    (dbg_rst_n_sync),
       .dbg_rst_n_clk(dbg_rst_n_clk),
+      .fn_rst_n_gate(fn_rst_n_gate),
+      .fn_rst_n_clk (fn_rst_n_clk),
       .sec_dbg_en   (sec_dbg_en),
       .fn_valid     (fn_valid),
       .fn_data      (fn_data),
@@ -238,6 +255,8 @@ module tb_sink;
   logic [7:0] wstrb_q[$];
   longint b_due[$];
   logic [1:0] b_resp_q[$];
+  logic [31:0] b_addr_q[$];
+  logic [31:0] b_addr_out = '0;  // address of the burst whose response is on the bus
   int bursts_done = 0;          // bursts committed since the start
   int bursts_ok = 0;            // OKAY responses handed over
   int aw_count = 0;
@@ -254,13 +273,21 @@ module tb_sink;
     if (dbg_rst_n && snk_sync_req) sync_pulses++;
   end
 
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  // The memory side takes the functional reset at the fall, or one or two
+  // edges later like a slave with a synchronized reset.
+  int mem_rst_delay = 0;
+  logic [1:0] fn_rst_late = '0;
+  always @(posedge clk) fn_rst_late <= {fn_rst_late[0], fn_rst_n};
+  wire mem_rst_n = (mem_rst_delay == 0) ? fn_rst_n : fn_rst_late[mem_rst_delay-1];
+
+  always @(posedge clk or negedge mem_rst_n) begin
+    if (!mem_rst_n) begin
       aw_q.delete();
       wbeat_q.delete();
       wstrb_q.delete();
       b_due.delete();
       b_resp_q.delete();
+      b_addr_q.delete();
       snk_awready <= 1'b0;
       snk_wready <= 1'b0;
       snk_bvalid <= 1'b0;
@@ -311,21 +338,85 @@ module tb_sink;
         bursts_done++;
         b_due.push_back(cycle + b_delay + $urandom_range(8));
         b_resp_q.push_back(resp);
+        b_addr_q.push_back(a);
       end
       if (snk_bvalid && snk_bready) begin
         if (snk_bresp == 2'b00) bursts_ok++;
         void'(b_due.pop_front());
         void'(b_resp_q.pop_front());
+        void'(b_addr_q.pop_front());
         snk_bvalid <= 1'b0;
       end else if (!snk_bvalid && b_due.size() > 0 && b_due[0] <= cycle &&
                    ($urandom_range(99) < b_pct)) begin
         snk_bvalid <= 1'b1;
         snk_bresp <= b_resp_q[0];
+        b_addr_out <= b_addr_q[0];
       end
       snk_awready <= $urandom_range(99) < aw_pct;
       snk_wready <= !hold_w && ($urandom_range(99) < w_pct);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Responses as the sink must count them, from the handshakes on its port
+  // ---------------------------------------------------------------------------
+  longint edge_no = 0;
+  longint ok_edges[$];          // OKAY handshakes since the last clear
+  longint err_edge = -1;        // first error handshake since the last clear
+  logic [31:0] err_addr_model = '0;
+  int b_handshakes = 0;
+
+  // edges of interest around a functional reset, for the hit counts only
+  bit edge_log_on = 1'b0;
+  longint b_taken_edges[$];
+  longint b_shown_edges[$];     // BVALID up with BREADY low
+  longint fetch_edges[$];
+
+  always @(posedge clk) begin
+    edge_no++;
+    if (snk_bvalid && snk_bready) begin
+      b_handshakes++;
+      if (edge_log_on) b_taken_edges.push_back(edge_no);
+      if (err_edge < 0) begin
+        if (snk_bresp[1]) begin
+          err_edge = edge_no;
+          err_addr_model = b_addr_out;
+        end else begin
+          ok_edges.push_back(edge_no);
+        end
+      end
+    end else if (snk_bvalid && edge_log_on) begin
+      b_shown_edges.push_back(edge_no);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (edge_log_on && dut.u_axi.fetch_req && dut.fetch_gnt) fetch_edges.push_back(edge_no + 1);
+  end
+
+  // A response handshake at edge e is counted at edge e+1, so a register read
+  // raised in cycle k sees every handshake up to edge k.
+  function automatic int acked_words(longint upto);
+    int bursts;
+    bursts = 0;
+    foreach (ok_edges[i]) if (ok_edges[i] <= upto) bursts++;
+    return bursts * 16;
+  endfunction
+
+  function automatic bit error_seen(longint upto);
+    return err_edge >= 0 && err_edge <= upto;
+  endfunction
+
+  function automatic void model_clear();
+    ok_edges.delete();
+    err_edge = -1;
+    err_addr_model = '0;
+  endfunction
+
+  function automatic bit edge_logged(ref longint edges[$], input longint which);
+    foreach (edges[i]) if (edges[i] == which) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Register bus master
@@ -354,6 +445,17 @@ module tb_sink;
 
   task automatic rd(input logic [15:0] addr, output logic [31:0] data);
     rb_access(1'b0, addr, '0, 1'b1, data);
+  endtask
+
+  // at a falling edge, a read raised at the next edge, which is returned too
+  task automatic rd_now(input logic [15:0] addr, output logic [31:0] data, output longint raised);
+    raised = edge_no + 1;
+    rd(addr, data);
+  endtask
+
+  task automatic rd_edge(input logic [15:0] addr, output logic [31:0] data, output longint raised);
+    @(negedge clk);
+    rd_now(addr, data, raised);
   endtask
 
   task automatic expect_reg(input logic [15:0] addr, input logic [31:0] value, input string what);
@@ -507,6 +609,133 @@ module tb_sink;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Functional reset inside a cycle
+  // ---------------------------------------------------------------------------
+  localparam int PERIOD = 10;
+
+  // SNK_WORDS, SNK_WRPTR, SNK_ERR_ADDR and STATUS.ERROR against the handshakes
+  task automatic check_counts(input string when);
+    logic [31:0] data;
+    longint raised;
+    int words;
+    rd_edge(R_WORDS, data, raised);
+    words = acked_words(raised);
+    if (data !== 32'(words)) fail($sformatf("%s: SNK_WORDS %0d, expected %0d", when, data, words));
+    rd_edge(R_WRPTR, data, raised);
+    words = acked_words(raised);
+    if (data !== 32'((words * 8) % (1 << ring_log2))) begin
+      fail($sformatf("%s: SNK_WRPTR %h, expected %h", when, data, (words * 8) % (1 << ring_log2)));
+    end
+    rd_edge(R_ERR_ADDR, data, raised);
+    if (data !== (error_seen(raised) ? err_addr_model : 32'd0)) begin
+      fail($sformatf("%s: SNK_ERR_ADDR %h, expected %h", when, data,
+                     error_seen(raised) ? err_addr_model : 32'd0));
+    end
+    rd_edge(R_STATUS, data, raised);
+    if (data[S_ERROR] !== error_seen(raised)) fail($sformatf("%s: STATUS %h, ERROR expected %0d", when,
+                                                             data, error_seen(raised)));
+  endtask
+
+  function automatic bit port_driven();
+    return snk_awvalid || snk_wvalid || snk_bready;
+  endfunction
+
+  // Drops fn_rst_n now, releases it at release_offset into a cycle about hold
+  // cycles later, and checks the port up to the first AW after the reset, a
+  // register read raised in cycle L+3 and the AW handshake at edge L+4.
+  task automatic fn_reset_pulse(input int hold, input int release_offset, output longint edge0);
+    bit abandoned;
+    bit aw_pending;
+    int aw_before;
+    longint edge_l;
+    longint raised;
+    logic [31:0] words;
+
+    abandoned = aw_count + int'(snk_awvalid) > b_handshakes && err_edge < 0;
+    aw_pct = 100;
+    fn_rst_n = 1'b0;
+    edge0 = edge_no + 1;
+    #1;
+    if (port_driven()) fail("memory port still driven after the functional reset fell");
+
+    repeat (hold) begin
+      @(negedge clk);
+      if (port_driven()) fail("memory port driven during the functional reset");
+    end
+    @(posedge clk);
+    #(release_offset);
+    fn_rst_n = 1'b1;
+    edge_l = edge_no + 1;
+
+    // quiet up to cycle L+2
+    do begin
+      @(negedge clk);
+      if (port_driven()) fail($sformatf("memory port driven in cycle L+%0d", edge_no - edge_l));
+    end while (edge_no < edge_l + 2);
+
+    fork
+      begin
+        rd_now(R_WORDS, words, raised);
+      end
+      begin
+        @(posedge clk);
+        #1;
+        if (abandoned && !snk_awvalid) fail("no AW in cycle L+3 for the bursts abandoned at the reset");
+        aw_pending = !snk_awvalid;
+        if (snk_awvalid) begin
+          check_first_aw();
+          aw_before = aw_count;
+          @(posedge clk);
+          #1;
+          if (aw_count != aw_before + 1) fail("AW raised in cycle L+3 not taken at edge L+4");
+        end
+      end
+    join
+    if (words !== 32'(acked_words(raised))) begin
+      fail($sformatf("SNK_WORDS %0d read in cycle L+3, expected %0d", words, acked_words(raised)));
+    end
+    aw_pct = 80;
+
+    if (aw_pending && err_edge < 0) begin
+      int guard;
+      guard = 0;
+      while (!snk_awvalid && guard < 3000) begin
+        @(negedge clk);
+        guard++;
+      end
+      if (snk_awvalid) check_first_aw();
+    end
+  endtask
+
+  // the first burst after a functional reset is the oldest one without a response
+  task automatic check_first_aw();
+    logic [31:0] expected;
+    expected = ring_base + 32'((acked_words(edge_no) * 8) % (1 << ring_log2));
+    if (snk_awaddr !== expected) fail($sformatf("first AW after the reset at %h, expected %h", snk_awaddr, expected));
+  endtask
+
+  // A CLEAR write whose decision falls on edge d of a functional reset that
+  // falls offset into its cycle. The write is raised in cycle k and applied
+  // at edge k+2.
+  task automatic clear_at_reset_edge(input int d, input int offset, output longint edge0);
+    longint start;
+    @(negedge clk);
+    start = edge_no;
+    fork
+      begin
+        repeat (2) @(posedge clk);
+        wr(R_CTRL, C_CLEAR | C_MODE);
+      end
+      begin
+        repeat (4 - d) @(posedge clk);
+        #(offset);
+        fn_rst_n = 1'b0;
+      end
+    join
+    edge0 = start + 5 - d;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
   initial begin
@@ -518,7 +747,7 @@ module tb_sink;
     repeat (5) @(posedge clk);
     dbg_rst_n <= 1'b1;
     fn_rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    repeat (4) @(posedge clk);
 
     case (test_name)
       "regs": begin
@@ -814,17 +1043,31 @@ module tb_sink;
         b_delay = 6;
         check_strobed = 1'b1;
         rise_edge = '{0, 0, 0};
-        for (int delay = 0; delay < 18; delay++) begin
+        for (int delay = 0; delay < 21; delay++) begin
           exp_stream.delete();
           mem.delete();
           accepted = 0;
+          aw_pct = (delay < 18) ? 90 : 25;
           start_memory(16, 1'b0, 1024);
           gen_run = 1'b1;
           wait_cycles(150 + $urandom_range(100));
 
-          // Find a cycle in which the writer decides to raise an AW
-          do @(negedge clk); while (!dut.u_axi.aw_issue);
-          repeat (delay) @(negedge clk);
+          if (delay < 18) begin
+            // Find a cycle in which the writer decides to raise an AW
+            do @(negedge clk); while (!dut.u_axi.aw_issue);
+            repeat (delay) @(negedge clk);
+          end else begin
+            // An AW taken at the next edge with another burst ready behind
+            // it, so the writer raises that one at edge 1 of the reset. A slow
+            // AWREADY lets the bursts queue up.
+            int guard;
+            guard = 0;
+            do begin
+              @(negedge clk);
+              guard++;
+              if (guard > 3000) fail("no AW handshake with a burst waiting behind it");
+            end while (!(snk_awvalid && snk_awready && dut.u_axi.issue_ready && dut.u_axi.ring_room));
+          end
 
           // The funnel clears with the reset, so the words stop at the fall
           dbg_rst_n = 1'b0;
@@ -864,6 +1107,7 @@ module tb_sink;
         end
 
         // The sink starts again on a fresh ring
+        aw_pct = 90;
         exp_stream.delete();
         mem.delete();
         accepted = 0;
@@ -876,6 +1120,172 @@ module tb_sink;
                  rise_edge[0], rise_edge[1], strobed_checked);
         if (strobed_checked == 0) fail("no strobed beat checked");
         if (rise_edge[0] == 0) fail("no run raised an AW at edge 0 of the reset");
+        if (rise_edge[1] == 0) fail("no run raised an AW at edge 1 of the reset");
+      end
+
+      "fn_reset_edge": begin
+        int hits[string];
+        longint edge0;
+        string names[$];
+        names = '{"B taken at edge -1", "B shown at edge 0", "B shown at edge 1", "fetch at edge -1",
+                  "fetch at edge 0", "fetch at edge 1", "CLEAR at edge -1", "CLEAR at edge 0",
+                  "CLEAR at edge 1", "CLEAR at edge 2", "CLEAR at edge 3"};
+        foreach (names[i]) hits[names[i]] = 0;
+        aw_pct = 80;
+        w_pct = 80;
+        b_pct = 90;
+        b_delay = 2;
+        check_strobed = 1'b1;
+        edge_log_on = 1'b1;
+        ring_base = 32'h8000_0000 + ($urandom_range(7) << 18);
+        model_clear();
+        start_memory(18, 1'b0, 1024);
+        gen_run = 1'b1;
+
+        // Falls just before or after the edge of a response or a beat fetch
+        for (int pulse = 0; pulse < 24; pulse++) begin
+          bit on_fetch;
+          bit after;
+          int offset;
+          longint target;
+          on_fetch = pulse % 2 == 1;
+          after = $urandom_range(1);
+          mem_rst_delay = $urandom_range(2);
+          b_taken_edges.delete();
+          b_shown_edges.delete();
+          fetch_edges.delete();
+          wait_cycles($urandom_range(300, 60));
+          do begin
+            @(posedge clk);
+            #1;
+          end while (!(on_fetch ? (dut.u_axi.fetch_req && dut.fetch_gnt) : snk_bvalid));
+          target = edge_no + 1;
+          offset = $urandom_range(1) ? (after ? 1 : PERIOD - 1) : $urandom_range(PERIOD - 1, 2);
+          if (after) #(PERIOD - 1 + offset);
+          else #(offset - 1);
+          fn_reset_pulse($urandom_range(12, 2), $urandom_range(PERIOD - 1, 1), edge0);
+          $display("pulse %0d: fall %0d into the cycle before edge %0d, %s at edge %0d, memory reset %0d edges late",
+                   pulse, offset, edge0, on_fetch ? "fetch" : "response", target - edge0, mem_rst_delay);
+          if (edge_logged(b_taken_edges, edge0 - 1)) hits["B taken at edge -1"]++;
+          if (edge_logged(b_shown_edges, edge0)) hits["B shown at edge 0"]++;
+          if (edge_logged(b_shown_edges, edge0 + 1)) hits["B shown at edge 1"]++;
+          if (edge_logged(fetch_edges, edge0 - 1)) hits["fetch at edge -1"]++;
+          if (edge_logged(fetch_edges, edge0)) hits["fetch at edge 0"]++;
+          if (edge_logged(fetch_edges, edge0 + 1)) hits["fetch at edge 1"]++;
+          if (edge_logged(b_taken_edges, edge0) || edge_logged(b_taken_edges, edge0 + 1)) begin
+            fail("response handshake at edge 0 or 1 of the functional reset");
+          end
+          check_counts($sformatf("after pulse %0d", pulse));
+        end
+        mem_rst_delay = 0;
+        edge_log_on = 1'b0;
+        stop_source();
+        finish_memory();
+        check_ring(exp_stream.size());
+        check_counts("after the pulses");
+        if (acked_words(edge_no) != exp_stream.size()) begin
+          fail($sformatf("%0d words acknowledged on the port, %0d staged", acked_words(edge_no),
+                         exp_stream.size()));
+        end
+
+        // CLEAR decided around the fall: idle, with bursts open, and stopped by
+        // an error with bursts open
+        wr(R_CTRL, C_MODE);
+        for (int trial = 0; trial < 15; trial++) begin
+          int kind;
+          int d;
+          int offset;
+          bit open_bursts;
+          bit expect_clear;
+          logic [31:0] data;
+          kind = trial % 3;
+          d = trial / 3 - 1;
+          exp_stream.delete();
+          mem.delete();
+          accepted = 0;
+          model_clear();
+          b_pct = 90;
+          err_burst = (kind == 2) ? bursts_done + $urandom_range(5, 2) : -1;
+
+          // Bursts raised behind an error are fetched one burst early, which
+          // is allowed because they lie past SNK_WRPTR.
+          check_strobed = kind != 2;
+          start_memory(14, 1'b0, 1024);
+          gen_run = 1'b1;
+          if (kind == 2) begin
+            int guard;
+            guard = 0;
+            while (err_edge < 0) begin
+              @(negedge clk);
+              guard++;
+              if (guard > 20000) fail("no error response");
+            end
+            b_pct = 0;
+
+            // the sink takes nothing after the error, so the record is dropped
+            gen_run = 1'b0;
+            rec_active = 1'b0;
+            wait_cycles(2);
+          end else begin
+            while (accepted < 200 + $urandom_range(300)) @(posedge clk);
+            stop_source();
+          end
+          if (kind == 1) b_pct = 0;
+          wr(R_CTRL, C_MODE);
+          if (kind != 2) model_pad_to(16);
+          if (kind == 0) begin
+            int guard;
+            guard = 0;
+            while (acked_words(edge_no) != exp_stream.size()) begin
+              @(negedge clk);
+              guard++;
+              if (guard > 20000) fail("bursts not acknowledged before the CLEAR");
+            end
+          end
+          wait_cycles(40);
+
+          // who wins follows from the port alone
+          open_bursts = aw_count + int'(snk_awvalid) > b_handshakes;
+          if (kind == 2) expect_clear = !open_bursts || d >= 3;
+          else expect_clear = acked_words(edge_no) == exp_stream.size();
+          if (kind == 1 && expect_clear) fail("no burst left open for the CLEAR");
+
+          offset = $urandom_range(PERIOD - 1, 1);
+          mem_rst_delay = $urandom_range(2);
+          clear_at_reset_edge(d, offset, edge0);
+          hits[$sformatf("CLEAR at edge %0d", d)]++;
+          begin
+            longint edge_l;
+            wait_cycles($urandom_range(6, 1));
+            @(posedge clk);
+            #($urandom_range(PERIOD - 1, 1));
+            fn_rst_n = 1'b1;
+            edge_l = edge_no + 1;
+            while (edge_no < edge_l + 2) @(negedge clk);
+          end
+          if (expect_clear) model_clear();
+          $display("CLEAR at edge %0d, fall %0d into its cycle, %s, %s", d, offset,
+                   (kind == 0) ? "idle" : (kind == 1) ? "bursts open" : "error with bursts open",
+                   expect_clear ? "taken" : "ignored");
+          check_counts($sformatf("CLEAR at edge %0d", d));
+          rd(R_STATUS, data);
+          if (expect_clear && (data & 32'h7F) != 32'h0) fail($sformatf("STATUS %h after the CLEAR", data));
+
+          // the sink finishes what it had, then takes a CLEAR again
+          b_pct = 90;
+          mem_rst_delay = 0;
+          wait_status(S_IDLE, 4000, "idle after the CLEAR trial");
+          if (!expect_clear && kind == 1) begin
+            check_ring(exp_stream.size());
+            check_counts("bursts written again after the reset");
+          end
+          wr(R_CTRL, C_CLEAR | C_MODE);
+          model_clear();
+          check_counts("second CLEAR");
+        end
+
+        foreach (names[i]) $display("%s: %0d", names[i], hits[names[i]]);
+        foreach (names[i]) if (hits[names[i]] == 0) fail({"never hit: ", names[i]});
       end
 
       "mem_error": begin
@@ -904,6 +1314,46 @@ module tb_sink;
 
     $display("RESULT PASS %s seed=%0d", test_name, seed);
     $finish;
+  end
+
+endmodule
+
+// The three nets nd_rst_sync makes from one reset input, after the cycle
+// table of the interface specification: the reset-pin net is low from the
+// fall and high from cycle L+1, the gate net high from cycle L+2, and the
+// clocked net low in cycles 1 to L+1 and high from cycle L+2.
+module tb_sink_reset_nets (
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_n_sync,
+    output logic rst_n_gate,
+    output logic rst_n_clk
+);
+
+  logic rst_n_first = 1'b0;
+  logic rst_n_meta = 1'b0;
+
+  initial begin
+    rst_n_sync = 1'b0;
+    rst_n_gate = 1'b0;
+    rst_n_clk  = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_n_first <= 1'b0;
+      rst_n_sync  <= 1'b0;
+      rst_n_gate  <= 1'b0;
+    end else begin
+      rst_n_first <= 1'b1;
+      rst_n_sync  <= rst_n_first;
+      rst_n_gate  <= rst_n_sync;
+    end
+  end
+
+  always @(posedge clk) begin
+    rst_n_meta <= rst_n_first;
+    rst_n_clk  <= rst_n_meta;
   end
 
 endmodule
