@@ -211,6 +211,79 @@ sampling flops can then go metastable and settle differently, and for a cycle
 the run-control state would be a mix of reset and unreset bits. The TAP's own
 synchronizer on ``tck`` needs only the reset-pin net.
 
+Reset crossings
+~~~~~~~~~~~~~~~
+
+A crossing is a path from a flop in one reset, or from an input that can
+change at any time during a reset, into a flop outside that reset. We keep
+each one an ordinary clocked path that timing analysis covers, or give it a
+single sampling flop, or make the receiver ignore what arrives while the
+reset is asserted.
+
+.. list-table:: Trace sink
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Source
+     - Destination
+     - How it is made safe
+   * - Response take (``ax_b_take_q``, ``ax_b_resp_q``) and stale count
+       (``ax_stale_q``) of the AXI writer, through ``ax_b_ok`` and
+       ``ax_b_err``
+     - ``ack_idx_q``, ``snk_words_q``, ``st_error_q``, ``snk_err_addr_q``
+     - The writer takes the functional reset from ``fn_rst_n_clk`` as a
+       synchronous clear at edges 2 to L+2, so its flags change only just
+       after clock edges.
+   * - Fetch state of the writer (``ax_ahead_q``, ``ax_fetch_pos_q``,
+       ``ax_fetch_pend_q``, ``ax_queue_count_q``), through ``fetch_req`` and
+       ``fetch_idx``
+     - ``wr_idx_q``, ``wr_pad_done_q``, the queue pointers, ``sync_req_q``,
+       the status flags and ``snk_words_q`` (through the RAM arbitration),
+       the RAM enables and address
+     - As above.
+   * - Idle and ring-wait state of the writer (``ax_ahead_q``,
+       ``ax_wvalid_q``, ``ax_awvalid_q``, the beat queue), through
+       ``ax_idle`` and ``ax_ring_wait``
+     - Every flop a CLEAR resets, and ``rb_rdata_s2`` (STATUS)
+     - As above. A CLEAR at edges 0 to 2 sees the writer as it was before
+       the reset.
+   * - BVALID and BRESP of the memory port, which can fall at any time when
+       the memory side enters reset, and ``fn_rst_n_gate`` through
+       ``snk_bready``
+     - ``ax_b_take_q``, ``ax_b_resp_q``
+     - One sampling flop each. Every response count follows them a cycle
+       later.
+   * - AWREADY and WREADY of the memory port
+     - ``ax_awvalid_q``, ``ax_wvalid_q``, the beat queue, the W register, the
+       regulator
+     - All of them are in the writer and are cleared at edge 2. The port is
+       gated from the fall, and the debug domain sees only the writer's
+       flops.
+   * - Debug-domain state the writer reads (``act_mode_q``, ``act_stop_q``,
+       ``act_base_q``, ``act_wmask_q``, ``snk_rdptr_q``, ``snk_share_q``,
+       ``ack_idx_q``, ``wr_idx_q``, ``st_error_q``)
+     - Writer flops, the regulator, ``fetch_bank_q``
+     - The sink's debug-domain state takes the debug reset from
+       ``dbg_rst_n_clk`` at edge 2, and the writer samples that net only at
+       clock edges.
+   * - ``rb_valid``, ``rb_addr``, ``rb_write`` of the register block,
+       cleared at the fall of the debug reset, through ``fetch_gnt``
+     - ``ax_fetch_pend_q``
+     - One sampling flop. The fetch position follows it a cycle later.
+   * - The same register-bus signals, the funnel outputs, ``trace_trigger``
+       and ``sec_dbg_en``, cleared at the fall of the debug reset
+     - ``rb_req_s1`` and the rest of the register stage, the framer and
+       queue, ``wr_idx_q``
+     - All are cleared at edge 2. What they take at edges 0 and 1 can at most
+       start the one AW at edge 0 or 1 that the debug reset allows, and
+       every beat fetched from edge 0 goes out with WSTRB zero.
+   * - ``ram_open_q`` and ``rb_valid``, cleared at the fall of the debug
+       reset
+     - The trace buffer RAM macros (enables and address)
+     - Not timed at the fall. Nothing in the RAM is used after a debug reset
+       (the buffer starts again, and beats fetched from edge 0 go out with
+       WSTRB zero), so a disturbed access at edge 0 does no harm.
+
 Naming
 ------
 

@@ -225,9 +225,10 @@ table.
      - Run on at edges 0 and 1 and are cleared at edge 2 through
        ``dbg_rst_n_clk``, because the AXI writer samples them. The register
        answer (``rb_hit``, ``rb_rdata``) is low from the fall. The trace
-       buffer RAM takes no record write and no register read from the fall
-       until edge L+2, so words still queued are not stored. Beat fetches for
-       the AXI writer go on.
+       buffer RAM takes no access from the fall until edge L+2, so words
+       still queued are not stored. A beat fetch of the AXI writer still
+       takes its turn and loads the held RAM output, and such a beat goes
+       out with WSTRB zero.
      - loads from edge L+3
    * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``)
      - Low from cycle 0, because they load from flops cleared at the fall.
@@ -283,9 +284,14 @@ table.
        as lost records.
      - takes completions from cycle L+2
    * - Sink AXI writer
-     - Channel state cleared at the fall, so ``snk_awvalid``,
-       ``snk_wvalid`` and ``snk_bready`` are low.
-     - writes again from edge L+2, from the oldest burst without a response
+     - ``snk_awvalid``, ``snk_wvalid`` and ``snk_bready`` are gated low from
+       the fall by ``fn_rst_n_gate``, so no transfer and no response is
+       taken. Behind the gate the writer runs on at edges 0 and 1 and is
+       cleared at edge 2 through ``fn_rst_n_clk``. A response taken at edge
+       -1 is counted at edge 0. A CLEAR decided at edges 0 to 2 sees the
+       writer as it was before the reset.
+     - AWVALID from cycle L+3 at the earliest, for the oldest burst without a
+       response
    * - DBG_STATUS ``fn_rst_active``
      - High from cycle 3 (``fn_rst_n_clk`` through a two-flop synchronizer).
      - low from cycle L+4
@@ -1231,8 +1237,9 @@ beats of 8 bytes (128 bytes) to the ring, at most four bursts outstanding.
 The ring starts at SNK_RING_BASE and holds 2^SNK_RING_SIZE bytes, so bursts
 never cross 4 KiB. After a clear the first burst goes to offset 0. Every word
 stays in the RAM until the B response of its burst, and SNK_WRPTR is the byte
-offset up to which the ring holds acknowledged data. W beats of a burst may be
-raised as soon as its AW is raised.
+offset up to which the ring holds acknowledged data. SNK_WRPTR and SNK_WORDS
+take a response at the clock edge after its handshake. W beats of a burst may
+be raised as soon as its AW is raised.
 
 .. list-table::
    :header-rows: 1
@@ -1317,9 +1324,23 @@ pointers and the RAM bank select, the debug-domain state of the sink takes
 the reset at edge 2 through ``dbg_rst_n_clk`` and never changes between
 clock edges. Only the register answer is cleared at the fall.
 
+The debug-domain state in turn counts the writer's responses, follows its
+fetch requests and asks whether it is idle before a CLEAR. So the writer takes
+the functional reset at a clock edge too. It runs on at edges 0 and 1 and is
+cleared at edge 2 through ``fn_rst_n_clk``, and its VALID and READY on the
+memory port are gated low from the fall by ``fn_rst_n_gate``. Whatever the
+writer does behind the gate at edges 0 and 1 is dropped when it clears, and
+no response can be taken after the fall. BVALID can fall at any time when the
+memory side enters reset, so a single flop takes the response handshake and
+every count follows that flop.
+
 During a functional reset the sink issues nothing, and it keeps staging words
 in the RAM. After the reset it starts again with the oldest burst without a B
-response, so every abandoned burst is written again and nothing is lost.
+response, so every abandoned burst is written again and nothing is lost. For
+example, if the bursts at ring offsets 0x000 to 0x180 were raised and only the
+first one had its response before the fall, the first AW after the reset goes
+to offset 0x080 in cycle L+3, and the bursts at 0x080 to 0x180 are written
+again.
 
 During a debug reset alone, an AW or W beat already raised is held until its
 handshake. The AXI writer samples the debug reset on ``dbg_rst_n_clk``, and
@@ -1471,6 +1492,10 @@ Where two requests meet
      - Ignored.
    * - CLEAR while enabled or not idle
      - Ignored.
+   * - CLEAR during a functional reset
+     - Decided at edges 0 to 2 on the AXI writer as it was before the reset,
+       and from edge 3 on the cleared writer. It is applied whole or not at
+       all.
    * - FN_CTRL CLEAR and a counter increment in one cycle
      - The counter holds that cycle's increment.
    * - ``sec_dbg_en`` falls while a record streams to the sink

@@ -99,16 +99,28 @@ Unit testbenches
      - ``regs``, ``buf_basic``, ``buf_wrap``, ``buf_stop``, ``post_trig``,
        ``enable_no_clear``, ``secure_lock``, ``mem_basic``, ``mem_share``, ``mem_refill_stall``,
        ``mem_stop_full``, ``mem_fn_reset``, ``mem_dbg_reset``,
-       ``dbg_reset_issue``, ``mem_error``
+       ``dbg_reset_issue``, ``fn_reset_edge``, ``mem_error``
      - Every word in the buffer or in memory against the stream fed in,
        padding at block ends, the regulator in every sliding 1,024-cycle
        window (including a stall across a refill with a full bucket),
        post-trigger fill, wrap and stop-on-full, a functional reset during
        ring writes, a debug reset with WVALID raised, a debug reset falling
-       0 to 17 cycles after an AW decision (16 beats and a response for
-       every AW, no AW outside the ring or from edge 2, strobed beats equal
-       to the ring words of their offset, then idle and restarted), an error
-       response, secure lock of the buffer.
+       0 to 17 cycles after an AW decision and in three runs just before an
+       AW handshake with the next burst ready, so that AW is raised at edge 1
+       (16 beats and a response for every AW, no AW outside the ring or from
+       edge 2, strobed beats equal to the ring words of their offset, then
+       idle and restarted), an error response, secure lock of the buffer.
+       ``fn_reset_edge`` drops the functional reset just before or after the
+       edge of a B response or a beat fetch (24 times, with the memory side
+       reset at the fall or one or two edges later) and with a CLEAR decided
+       at edges -1 to 3 of the reset (idle, bursts open, error with bursts
+       open). It checks SNK_WORDS, SNK_WRPTR, SNK_ERR_ADDR and STATUS.ERROR
+       against the response handshakes on the port, a quiet port up to cycle
+       L+2, a register read raised in cycle L+3, the AW for the oldest
+       burst without a response in cycle L+3 and its handshake at edge L+4,
+       and the ring contents after the bursts are written again. The bench
+       drives the reset-pin, gate and clocked nets with the timing of the
+       interface tables.
    * - regs
      - ``apb_basic``, ``arb``, ``commit``, ``secure``, ``dbg_reset``,
        ``random``, ``port_map``, ``commit_all``
