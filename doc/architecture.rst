@@ -231,5 +231,11 @@ than one 32-bit compare and an AND-OR level, one WRAP beat-address
 computation or a 16-way arbitration. The register read mux across the
 slices is pipelined. The shell's only combinational path is the AND on VALID
 and READY, and the SDC gives each side of a port its own input and output
-delay. Measured figures are in the README with the make target that
-produced them.
+delay. A unit laid out alone gets 3.5 ns of input delay on its clocked
+inputs, as if logic outside the block drove them. An input that the port
+slice drives straight from a flop of the port registers or the monitor, with
+no gate in between, gets 1.5 ns instead (the flop's clock-to-output and a
+wire across the slice). These are the configuration buses such as
+``cfg_filter`` and the monitor's registered outputs such as ``mon_cplw``,
+listed in ``syn/constraint.sdc``. Measured figures are in the
+README with the make target that produced them.
