@@ -997,8 +997,10 @@ Running
 within 40 lines of it and reports line-gone if the text is not there. It
 copies ``rtl/``, replaces that line in the copy with the ``new`` text, writes
 a file list in which the ``rtl/`` entries point to the copy, builds the unit
-testbench with the same Verilator options as ``dv/run_tests.py`` and runs the
-named test.
+testbench and runs the named test. The build uses the Verilator options of
+``dv/run_tests.py`` without the coverage counters and compiles the C++ at
+``-O0``, because no verdict reads coverage and a unit test runs for a few
+seconds, while compiling at ``-Os`` took about twice as long.
 
 .. list-table::
    :header-rows: 1
@@ -1028,8 +1030,10 @@ only their rows. ``--record`` writes the outcomes into the status column.
 ``--sweep`` runs every test of the unit on a mutant and only prints the
 outcomes, which we use to see whether another test already catches a survivor.
 ``make mutants`` builds and runs ``JOBS``/2 mutants at a time (at least
-one), each build on two cores. A monitor mutant takes about three minutes,
-most of it in the build.
+one), each build on two cores. The mutants start in the order of the second
+column of ``ci_units.txt``, the seconds one mutant of the unit takes to build
+and run on two cores, longest first, so that the last to finish are short.
+Almost all of that time is the C++ build.
 
 Results
 ~~~~~~~
@@ -1184,8 +1188,16 @@ time step the stimulus differed from a build without coverage. For example,
 ``funnel/secure_withdraw`` seed 1 saw 3,392 secure drops without coverage and
 4,449 with counters in the bench. Without them, the logs of all 29 funnel
 and stop network runs and of eight monitor runs are identical to those of a
-build without coverage. ``dv/mutants/run.py`` builds with the same options
-as ``make test``.
+build without coverage.
+
+``dv/mutants/run.py`` builds without counters and compiles at ``-O0``. We
+ran the 26 tests named in the mutant table on the unchanged RTL in that build
+and in the build of ``make test``. All of them pass in both. The logs of the
+encoder, funnel, monitor, register, shell and stop network tests are
+identical, but the sink bench draws other stimulus when the RTL has counters.
+For example, ``sink/buf_basic`` seed 1 checks 3,047 buffer words with
+counters and 3,038 without. A sink build without counters at ``-Os`` gives
+the same logs as at ``-O0``, so the difference comes from the counters.
 
 Coverage results
 ~~~~~~~~~~~~~~~~

@@ -29,10 +29,22 @@ def read_units(items):
     for item in items:
         if os.path.isfile(item):
             for line in open(item):
-                units.update(line.split("#", 1)[0].split())
+                fields = line.split("#", 1)[0].split()
+                if fields:
+                    units.add(fields[0])
         else:
             units.update(item.replace(",", " ").split())
     return units
+
+
+def read_estimates(path):
+    """Seconds to build and run one mutant of each unit, from the second column of ci_units.txt."""
+    estimates = {}
+    for line in open(path):
+        fields = line.split("#", 1)[0].split()
+        if len(fields) >= 2:
+            estimates[fields[0]] = float(fields[1])
+    return estimates
 
 
 def find_line(lines, number, old):
@@ -80,7 +92,7 @@ def test_extras(unit, name, seed):
     return None
 
 
-def run_row(row, build_root, build_timeout, run_timeout, keep, sweep=False):
+def run_row(row, build_root, build_timeout, run_timeout, keep, build_jobs, sweep=False):
     start = time.time()
     work = os.path.join(build_root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -107,9 +119,13 @@ def run_row(row, build_root, build_timeout, run_timeout, keep, sweep=False):
     flist = os.path.join(work, "tb_%s.f" % unit)
     rewrite_flist(os.path.join("dv", "tb", "tb_%s.f" % unit), flist, copy_root)
     obj = os.path.join(work, "obj")
-    # same options as make test, so the test sees the stimulus it passed with
-    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS + run_tests.COVERAGE_FLAGS +
-           ["-j", "2", "--top-module", "tb_" + unit, "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit])
+    # Built as in make test, but without coverage counters, which no verdict reads, and with the C++
+    # at -O0, because a unit test runs for seconds while -Os doubled the compile time. Note that the
+    # sink bench draws other stimulus without the counters, so a sink run here is not a replay of
+    # its make test run.
+    cmd = (["verilator"] + run_tests.VERILATOR_FLAGS +
+           ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_GLOBAL=-O0",
+            "-j", str(build_jobs), "--top-module", "tb_" + unit, "-f", flist, "-Mdir", obj, "-o", "Vtb_" + unit])
     log.write(" ".join(cmd) + "\n")
     log.flush()
     # own process group, so a time-out also stops the compilers that make started
@@ -146,8 +162,7 @@ def run_test(binary, unit, name, seed, work, run_timeout):
         return "build-error", "test %s %s is not in %s.tests" % (name, seed, unit)
     run_dir = os.path.join(work, "run", "%s_%s" % (name, seed))
     os.makedirs(run_dir, exist_ok=True)
-    cmd = [binary, "+test=" + name, "+seed=" + seed, "+logdir=" + run_dir,
-           "+verilator+coverage+file+" + os.path.join(run_dir, "coverage.dat")]
+    cmd = [binary, "+test=" + name, "+seed=" + seed, "+logdir=" + run_dir]
     try:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=run_timeout)
     except subprocess.TimeoutExpired:
@@ -178,7 +193,8 @@ def main():
     parser.add_argument("--units", nargs="+", default=[],
                         help="unit names, or a file naming them such as dv/mutants/ci_units.txt")
     parser.add_argument("--ids", nargs="+", default=[])
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=4, help="mutants built and run at a time")
+    parser.add_argument("--build-jobs", type=int, default=2, help="compile jobs of one mutant build")
     parser.add_argument("--build-timeout", type=int, default=900)
     parser.add_argument("--run-timeout", type=int, default=600)
     parser.add_argument("--record", action="store_true", help="write each result into the status column")
@@ -201,12 +217,18 @@ def main():
             print("%s has no test named in the table" % row["id"])
             return 1
 
+    # Longest first, so that the last mutants to finish are short ones. A unit without an
+    # estimate goes to the front.
+    estimates = read_estimates(CI_UNITS)
+    todo.sort(key=lambda r: (-estimates.get(r["unit"], float("inf")), r["id"]))
+
+    start = time.time()
     build_root = os.path.abspath(args.build)
     os.makedirs(build_root, exist_ok=True)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_row, r, build_root, args.build_timeout, args.run_timeout, args.keep,
-                               args.sweep): r
+                               args.build_jobs, args.sweep): r
                    for r in todo}
         for fut in concurrent.futures.as_completed(futures):
             row = futures[fut]
@@ -243,6 +265,7 @@ def main():
     counts = {s: sum(1 for v in results.values() if v == s)
               for s in ("killed", "survived", "timeout", "build-error", "line-gone")}
     print(" ".join("%s=%d" % kv for kv in counts.items()) + " equivalent-or-waived=%d" % excused)
+    print("wall time %.0fs, %d at a time" % (time.time() - start, args.jobs))
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
 
