@@ -260,11 +260,15 @@ def main():
             passed += 1
         elif state == "survived" and row["status"] in EXCUSED:
             excused += 1
-        elif state in ("survived", "timeout"):
+        elif state == "line-gone" and row["status"] == "line-gone":
+            # the table already records that a review fix removed the line
+            excused += 1
+        else:
+            # survived, timed out, did not build or lost its line since the table was written
             failed += 1
     counts = {s: sum(1 for v in results.values() if v == s)
               for s in ("killed", "survived", "timeout", "build-error", "line-gone")}
-    print(" ".join("%s=%d" % kv for kv in counts.items()) + " equivalent-or-waived=%d" % excused)
+    print(" ".join("%s=%d" % kv for kv in counts.items()) + " excused=%d" % excused)
     print("wall time %.0fs, %d at a time" % (time.time() - start, args.jobs))
     print("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 else 1
