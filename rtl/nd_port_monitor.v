@@ -10,7 +10,6 @@ module nd_port_monitor #(
 ) (
     clk,
     dbg_rst_n,
-    fn_rst_n,
     fn_rst_n_clk,
     aw_valid,
     aw_ready,
@@ -93,7 +92,6 @@ module nd_port_monitor #(
 
   input wire clk;
   input wire dbg_rst_n;
-  input wire fn_rst_n;
   input wire fn_rst_n_clk;
 
   // port, after the shell
@@ -159,6 +157,7 @@ module nd_port_monitor #(
   reg r_valid_s1;
   reg dbg_en_s1;
   reg sec_en_s1;
+  reg track_live_q;
   reg [ND_ID_W-1:0] aw_id_s1;
   reg [ND_ADDR_W-1:0] aw_addr_s1;
   reg [ND_LEN_W-1:0] aw_len_s1;
@@ -181,27 +180,31 @@ module nd_port_monitor #(
   reg r_last_s1;
   reg [T-1:0] time_s1;
 
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
-      aw_valid_s1 <= 1'b0;
-      w_valid_s1  <= 1'b0;
-      b_valid_s1  <= 1'b0;
-      ar_valid_s1 <= 1'b0;
-      r_valid_s1  <= 1'b0;
-      dbg_en_s1   <= 1'b0;
-      sec_en_s1   <= 1'b0;
-      w_last_s1   <= 1'b0;
-      r_last_s1   <= 1'b0;
+  // Tracking resets on the clocked net, so its clear lands just after a clock
+  // edge and every debug-domain flop that samples the pipeline sees a timed path.
+  always @(posedge clk or negedge fn_rst_n_clk) begin
+    if (!fn_rst_n_clk) begin
+      aw_valid_s1  <= 1'b0;
+      w_valid_s1   <= 1'b0;
+      b_valid_s1   <= 1'b0;
+      ar_valid_s1  <= 1'b0;
+      r_valid_s1   <= 1'b0;
+      dbg_en_s1    <= 1'b0;
+      sec_en_s1    <= 1'b0;
+      w_last_s1    <= 1'b0;
+      r_last_s1    <= 1'b0;
+      track_live_q <= 1'b0;
     end else begin
-      aw_valid_s1 <= aw_valid & aw_ready;
-      w_valid_s1  <= w_valid & w_ready;
-      b_valid_s1  <= b_valid & b_ready;
-      ar_valid_s1 <= ar_valid & ar_ready;
-      r_valid_s1  <= r_valid & r_ready;
-      dbg_en_s1   <= dbg_en;
-      sec_en_s1   <= sec_dbg_en;
-      w_last_s1   <= w_last;
-      r_last_s1   <= r_last;
+      aw_valid_s1  <= aw_valid & aw_ready;
+      w_valid_s1   <= w_valid & w_ready;
+      b_valid_s1   <= b_valid & b_ready;
+      ar_valid_s1  <= ar_valid & ar_ready;
+      r_valid_s1   <= r_valid & r_ready;
+      dbg_en_s1    <= dbg_en;
+      sec_en_s1    <= sec_dbg_en;
+      w_last_s1    <= w_last;
+      r_last_s1    <= r_last;
+      track_live_q <= 1'b1;
     end
   end
 
@@ -278,115 +281,20 @@ module nd_port_monitor #(
   wire [T-1:0] r_ent_issue;
   wire table_idle;
 
-  // ---- per-filter beat ranges of both commands
-  wire [F-1:0] aw_range_any;
-  wire [F-1:0] aw_first_valid;
-  wire [F*ND_LEN_W-1:0] aw_first_lo;
-  wire [F*ND_LEN_W-1:0] aw_first_hi;
-  wire [F-1:0] aw_second_valid;
-  wire [F*ND_LEN_W-1:0] aw_second_lo;
-  wire [F*ND_LEN_W-1:0] aw_second_hi;
-  wire [F-1:0] ar_range_any;
-
-  genvar g;
-  generate
-    for (g = 0; g < F; g = g + 1) begin : g_range
-      /* verilator lint_off UNUSEDSIGNAL */
-      // a read needs only the summary, its intervals go unused
-      wire ar_first_valid;
-      wire [ND_LEN_W-1:0] ar_first_lo;
-      wire [ND_LEN_W-1:0] ar_first_hi;
-      wire ar_second_valid;
-      wire [ND_LEN_W-1:0] ar_second_lo;
-      wire [ND_LEN_W-1:0] ar_second_hi;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      nd_port_monitor_range u_aw_range (
-          .cmd_addr    (aw_addr_s1),
-          .cmd_len     (aw_len_s1),
-          .cmd_size    (aw_size_s1),
-          .cmd_burst   (aw_burst_s1),
-          .range_lo    (cfg_filter[g*ND_FLT_W+ND_FLT_ADDR_LO_LSB+:ND_ADDR_W]),
-          .range_hi    (cfg_filter[g*ND_FLT_W+ND_FLT_ADDR_HI_LSB+:ND_ADDR_W]),
-          .range_any   (aw_range_any[g]),
-          .first_valid (aw_first_valid[g]),
-          .first_lo    (aw_first_lo[g*ND_LEN_W+:ND_LEN_W]),
-          .first_hi    (aw_first_hi[g*ND_LEN_W+:ND_LEN_W]),
-          .second_valid(aw_second_valid[g]),
-          .second_lo   (aw_second_lo[g*ND_LEN_W+:ND_LEN_W]),
-          .second_hi   (aw_second_hi[g*ND_LEN_W+:ND_LEN_W])
-      );
-
-      nd_port_monitor_range u_ar_range (
-          .cmd_addr    (ar_addr_s1),
-          .cmd_len     (ar_len_s1),
-          .cmd_size    (ar_size_s1),
-          .cmd_burst   (ar_burst_s1),
-          .range_lo    (cfg_filter[g*ND_FLT_W+ND_FLT_ADDR_LO_LSB+:ND_ADDR_W]),
-          .range_hi    (cfg_filter[g*ND_FLT_W+ND_FLT_ADDR_HI_LSB+:ND_ADDR_W]),
-          .range_any   (ar_range_any[g]),
-          .first_valid (ar_first_valid),
-          .first_lo    (ar_first_lo),
-          .first_hi    (ar_first_hi),
-          .second_valid(ar_second_valid),
-          .second_lo   (ar_second_lo),
-          .second_hi   (ar_second_hi)
-      );
-    end
-  endgenerate
-
-  // early beats of a filter without an address condition are all in range
-  reg [F-1:0] aw_early_first_valid;
-  reg [F*ND_LEN_W-1:0] aw_early_first_lo;
-  reg [F*ND_LEN_W-1:0] aw_early_first_hi;
-  reg [F-1:0] aw_early_second_valid;
-
-  always @* begin : early_first_range
-    integer f;
-    aw_early_first_valid = aw_first_valid;
-    aw_early_first_lo = aw_first_lo;
-    aw_early_first_hi = aw_first_hi;
-    aw_early_second_valid = aw_second_valid;
-    for (f = 0; f < F; f = f + 1) begin
-      if (!cfg_filter[f*ND_FLT_W+ND_FLT_ADDR_EN]) begin
-        aw_early_first_valid[f] = 1'b1;
-        aw_early_first_lo[f*ND_LEN_W+:ND_LEN_W] = {ND_LEN_W{1'b0}};
-        aw_early_first_hi[f*ND_LEN_W+:ND_LEN_W] = aw_len_s1;
-        aw_early_second_valid[f] = 1'b0;
-      end
-    end
-  end
-
   // --------------------------------------------------------------------------
   // Cycle 1 to cycle 2
 
   reg aw_valid_s2;
   reg aw_tracked_s2;
   reg [IDX_W-1:0] aw_idx_s2;
-  reg [ND_ID_W-1:0] aw_id_s2;
-  reg [ND_PROT_W-1:0] aw_prot_s2;
-  reg [F-1:0] aw_range_any_s2;
   reg aw_early_s2;
   reg [POS_W-1:0] aw_early_start_s2;
   reg [CNT_W-1:0] aw_early_count_s2;
-  reg [F-1:0] aw_first_valid_s2;
-  reg [F*ND_LEN_W-1:0] aw_first_lo_s2;
-  reg [F*ND_LEN_W-1:0] aw_first_hi_s2;
-  reg [F-1:0] aw_second_valid_s2;
-  reg [F*ND_LEN_W-1:0] aw_second_lo_s2;
-  reg [F*ND_LEN_W-1:0] aw_second_hi_s2;
   reg ar_valid_s2;
   reg ar_tracked_s2;
   reg [IDX_W-1:0] ar_idx_s2;
-  reg [ND_ID_W-1:0] ar_id_s2;
-  reg [ND_PROT_W-1:0] ar_prot_s2;
-  reg [F-1:0] ar_range_any_s2;
   reg [1:0] w_owner_s2;
   reg [IDX_W-1:0] w_idx_s2;
-  reg [ND_ADDR_W-1:0] w_addr_s2;
-  reg [ND_DATA_W-1:0] w_data_s2;
-  reg [ND_ID_W-1:0] w_id_s2;
-  reg [ND_PROT_W-1:0] w_prot_s2;
   reg [POS_W-1:0] w_pos_s2;
   reg w_any_s2;
   reg b_valid_s2;
@@ -398,7 +306,6 @@ module nd_port_monitor #(
   reg r_entry_s2;
   reg r_done_s2;
   reg [IDX_W-1:0] r_idx_s2;
-  reg [ND_ADDR_W-1:0] r_addr_s2;
   reg [ND_DATA_W-1:0] r_data_s2;
   reg [ND_ID_W-1:0] r_id_s2;
   reg [ND_ADDR_W-1:0] r_cmd_addr_s2;
@@ -412,8 +319,8 @@ module nd_port_monitor #(
   reg sec_en_s2;
   reg [T-1:0] time_s2;
 
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always @(posedge clk or negedge fn_rst_n_clk) begin
+    if (!fn_rst_n_clk) begin
       aw_valid_s2 <= 1'b0;
       aw_tracked_s2 <= 1'b0;
       aw_early_s2 <= 1'b0;
@@ -448,32 +355,15 @@ module nd_port_monitor #(
 
   always @(posedge clk) begin
     aw_idx_s2 <= aw_idx;
-    aw_id_s2 <= aw_id_s1;
-    aw_prot_s2 <= aw_prot_s1;
-    aw_range_any_s2 <= aw_range_any;
     aw_early_start_s2 <= early_head_start;
     aw_early_count_s2 <= early_head_count;
-    aw_first_valid_s2 <= aw_early_first_valid;
-    aw_first_lo_s2 <= aw_early_first_lo;
-    aw_first_hi_s2 <= aw_early_first_hi;
-    aw_second_valid_s2 <= aw_early_second_valid;
-    aw_second_lo_s2 <= aw_second_lo;
-    aw_second_hi_s2 <= aw_second_hi;
     ar_idx_s2 <= ar_idx;
-    ar_id_s2 <= ar_id_s1;
-    ar_prot_s2 <= ar_prot_s1;
-    ar_range_any_s2 <= ar_range_any;
     w_idx_s2 <= w_idx;
-    w_addr_s2 <= w_beat_addr;
-    w_data_s2 <= w_data_s1;
-    w_id_s2 <= w_cmd_id;
-    w_prot_s2 <= w_cmd_prot;
     w_pos_s2 <= early_beat_pos;
     b_idx_s2 <= b_idx;
     b_id_s2 <= b_id_s1;
     b_resp_s2 <= b_resp_s1;
     r_idx_s2 <= r_idx;
-    r_addr_s2 <= r_beat_addr;
     r_data_s2 <= r_data_s1;
     r_id_s2 <= r_id_s1;
     r_cmd_addr_s2 <= r_cmd_addr;
@@ -496,7 +386,7 @@ module nd_port_monitor #(
       .WAHEAD_BEATS(WAHEAD_BEATS)
   ) u_table (
       .clk             (clk),
-      .fn_rst_n        (fn_rst_n),
+      .fn_rst_n_clk    (fn_rst_n_clk),
       .aw_valid_s1     (aw_valid_s1),
       .aw_id_s1        (aw_id_s1),
       .aw_addr_s1      (aw_addr_s1),
@@ -567,48 +457,79 @@ module nd_port_monitor #(
   );
 
   // --------------------------------------------------------------------------
-  // Cycle 2: filter compares
+  // Filters, cycles 1 and 2
 
   wire [F-1:0] early_hit;
-  wire [F-1:0] aw_match;
-  wire [F-1:0] ar_match;
-  wire [F-1:0] w_match_raw;
+  wire w_entry_s2 = (w_owner_s2 == W_ENTRY);
+  wire [F-1:0] aw_first_valid_s2;
+  wire [F*ND_LEN_W-1:0] aw_first_lo_s2;
+  wire [F*ND_LEN_W-1:0] aw_first_hi_s2;
+  wire [F-1:0] aw_second_valid_s2;
+  wire [F*ND_LEN_W-1:0] aw_second_lo_s2;
+  wire [F*ND_LEN_W-1:0] aw_second_hi_s2;
   wire [F-1:0] w_data_match;
-  wire [F-1:0] r_match_raw;
+  wire [F*COUNT_MATCH_W-1:0] match_count;
+  wire [F-1:0] b_flags;
+  wire [F-1:0] r_final;
+  wire [3:0] traced_open;
+  wire [1:0] traced_close;
+  wire [1:0] untracked_lost;
 
-  generate
-    for (g = 0; g < F; g = g + 1) begin : g_filter
-      nd_port_monitor_filter u_filter (
-          .cfg         (cfg_filter[g*ND_FLT_W+:ND_FLT_W]),
-          .dbg_en      (dbg_en_s2),
-          .sec_dbg_en  (sec_en_s2),
-          .aw_valid    (aw_valid_s2),
-          .aw_range_any(aw_range_any_s2[g]),
-          .aw_early_hit(early_hit[g] & aw_early_s2),
-          .aw_id       (aw_id_s2),
-          .aw_prot     (aw_prot_s2),
-          .aw_match    (aw_match[g]),
-          .ar_valid    (ar_valid_s2),
-          .ar_range_any(ar_range_any_s2[g]),
-          .ar_id       (ar_id_s2),
-          .ar_prot     (ar_prot_s2),
-          .ar_match    (ar_match[g]),
-          .w_valid     (w_owner_s2 == W_ENTRY),
-          .w_addr      (w_addr_s2),
-          .w_data      (w_data_s2),
-          .w_id        (w_id_s2),
-          .w_prot      (w_prot_s2),
-          .w_match     (w_match_raw[g]),
-          .w_data_match(w_data_match[g]),
-          .r_valid     (r_entry_s2),
-          .r_addr      (r_addr_s2),
-          .r_data      (r_data_s2),
-          .r_id        (r_id_s2),
-          .r_prot      (r_prot_s2),
-          .r_match     (r_match_raw[g])
-      );
-    end
-  endgenerate
+  nd_port_monitor_match #(
+      .ENTRIES(ENTRIES)
+  ) u_match (
+      .clk               (clk),
+      .cfg_filter        (cfg_filter),
+      .aw_addr_s1        (aw_addr_s1),
+      .aw_len_s1         (aw_len_s1),
+      .aw_size_s1        (aw_size_s1),
+      .aw_burst_s1       (aw_burst_s1),
+      .ar_addr_s1        (ar_addr_s1),
+      .ar_len_s1         (ar_len_s1),
+      .ar_size_s1        (ar_size_s1),
+      .ar_burst_s1       (ar_burst_s1),
+      .aw_id_s1          (aw_id_s1),
+      .aw_prot_s1        (aw_prot_s1),
+      .ar_id_s1          (ar_id_s1),
+      .ar_prot_s1        (ar_prot_s1),
+      .w_beat_addr       (w_beat_addr),
+      .w_data_s1         (w_data_s1),
+      .w_cmd_id          (w_cmd_id),
+      .w_cmd_prot        (w_cmd_prot),
+      .r_beat_addr       (r_beat_addr),
+      .aw_first_valid_s2 (aw_first_valid_s2),
+      .aw_first_lo_s2    (aw_first_lo_s2),
+      .aw_first_hi_s2    (aw_first_hi_s2),
+      .aw_second_valid_s2(aw_second_valid_s2),
+      .aw_second_lo_s2   (aw_second_lo_s2),
+      .aw_second_hi_s2   (aw_second_hi_s2),
+      .dbg_en_s2         (dbg_en_s2),
+      .sec_en_s2         (sec_en_s2),
+      .aw_valid_s2       (aw_valid_s2),
+      .aw_tracked_s2     (aw_tracked_s2),
+      .aw_idx_s2         (aw_idx_s2),
+      .aw_early_hit      (early_hit & {F{aw_early_s2}}),
+      .ar_valid_s2       (ar_valid_s2),
+      .ar_tracked_s2     (ar_tracked_s2),
+      .ar_idx_s2         (ar_idx_s2),
+      .w_entry_s2        (w_entry_s2),
+      .w_idx_s2          (w_idx_s2),
+      .r_entry_s2        (r_entry_s2),
+      .r_done_s2         (r_done_s2),
+      .r_idx_s2          (r_idx_s2),
+      .r_data_s2         (r_data_s2),
+      .r_id_s2           (r_id_s2),
+      .r_prot_s2         (r_prot_s2),
+      .b_tracked_s2      (b_tracked_s2),
+      .b_idx_s2          (b_idx_s2),
+      .w_data_match      (w_data_match),
+      .match_count       (match_count),
+      .b_flags           (b_flags),
+      .r_final           (r_final),
+      .traced_open       (traced_open),
+      .traced_close      (traced_close),
+      .untracked_lost    (untracked_lost)
+  );
 
   nd_port_monitor_early #(
       .WAHEAD_BEATS(WAHEAD_BEATS),
@@ -616,7 +537,7 @@ module nd_port_monitor #(
       .COUNT_W     (UNTR_W)
   ) u_early (
       .clk              (clk),
-      .fn_rst_n         (fn_rst_n),
+      .fn_rst_n_clk     (fn_rst_n_clk),
       .claim            (aw_claim),
       .beat_valid       (w_early),
       .beat_data        (w_data_s1),
@@ -643,65 +564,6 @@ module nd_port_monitor #(
       .eval_hit         (early_hit),
       .early_idle       (early_idle)
   );
-
-  // Match flags are read and written in this stage only, so back-to-back
-  // beats of one entry always see each other's result.
-  reg [F-1:0] ent_match_q[0:ENTRIES-1];
-
-  wire w_shares_aw = aw_tracked_s2 & (w_owner_s2 == W_ENTRY) & (w_idx_s2 == aw_idx_s2);
-  wire [F-1:0] w_flags = w_shares_aw ? {F{1'b0}} : ent_match_q[w_idx_s2];
-  wire [F-1:0] r_flags = ent_match_q[r_idx_s2];
-  wire [F-1:0] b_flags = ent_match_q[b_idx_s2];
-  wire [F-1:0] w_match = w_match_raw & ~(w_shares_aw ? aw_match : {F{1'b0}});
-  wire [F-1:0] w_new = w_match & ~w_flags;
-  wire [F-1:0] r_new = r_match_raw & ~r_flags;
-  wire [F-1:0] r_final = r_flags | r_match_raw;
-
-  always @(posedge clk) begin : match_flag_regs
-    integer i;
-    for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (r_entry_s2 && (r_idx_s2 == i[IDX_W-1:0])) begin
-        ent_match_q[i] <= r_final;
-      end else if (ar_tracked_s2 && (ar_idx_s2 == i[IDX_W-1:0])) begin
-        ent_match_q[i] <= ar_match;
-      end else if ((w_owner_s2 == W_ENTRY) && !w_shares_aw && (w_idx_s2 == i[IDX_W-1:0])) begin
-        ent_match_q[i] <= w_flags | w_match_raw;
-      end else if (aw_tracked_s2 && (aw_idx_s2 == i[IDX_W-1:0])) begin
-        ent_match_q[i] <= aw_match | (w_shares_aw ? w_match_raw : {F{1'b0}});
-      end
-    end
-  end
-
-  // new matches per filter
-  reg [F*COUNT_MATCH_W-1:0] match_count;
-
-  always @* begin : match_count_sum
-    integer f;
-    for (f = 0; f < F; f = f + 1) begin
-      match_count[f*COUNT_MATCH_W+:COUNT_MATCH_W] =
-          {{(COUNT_MATCH_W - 1) {1'b0}}, aw_match[f]} + {{(COUNT_MATCH_W - 1) {1'b0}}, ar_match[f]}
-          + {{(COUNT_MATCH_W - 1) {1'b0}}, w_new[f]} + {{(COUNT_MATCH_W - 1) {1'b0}}, r_new[f]};
-    end
-  end
-
-  // traced transactions: opened, closed and untracked
-  reg [F-1:0] trace_en;
-
-  always @* begin : trace_enables
-    integer f;
-    for (f = 0; f < F; f = f + 1) begin
-      trace_en[f] = cfg_filter[f*ND_FLT_W+ND_FLT_TRACE_EN];
-    end
-  end
-
-  wire aw_traced = aw_tracked_s2 & (|((aw_match | (w_shares_aw ? w_match_raw : {F{1'b0}})) & trace_en));
-  wire w_traced = (w_owner_s2 == W_ENTRY) & ~w_shares_aw & (|(w_match_raw & trace_en)) & ~(|(w_flags & trace_en));
-  wire ar_traced = ar_tracked_s2 & (|(ar_match & trace_en));
-  wire r_traced = r_entry_s2 & (|(r_match_raw & trace_en)) & ~(|(r_flags & trace_en));
-  wire b_closed = b_tracked_s2 & (|(b_flags & trace_en));
-  wire r_closed = r_entry_s2 & r_done_s2 & (|(r_final & trace_en));
-  wire aw_lost = aw_valid_s2 & ~aw_tracked_s2 & (|(aw_match & trace_en));
-  wire ar_lost = ar_valid_s2 & ~ar_tracked_s2 & (|(ar_match & trace_en));
 
   // completion bundles
   reg [ND_CPL_W-1:0] cplw;
@@ -786,15 +648,17 @@ module nd_port_monitor #(
       mon_cplw <= cplw;
       mon_cplr_valid <= dbg_en_s2 & r_any_s2 & r_done_s2;
       mon_cplr <= cplr;
-      mon_untracked_lost <= {1'b0, aw_lost} + {1'b0, ar_lost};
+      mon_untracked_lost <= {1'b0, untracked_lost[1]} + {1'b0, untracked_lost[0]};
       mon_untracked_count <= untracked_sum[32] ? 32'hFFFF_FFFF : untracked_sum[31:0];
 
       // A functional reset ends every open transaction without a completion,
       // so the traced ones are reported once as lost and the count restarts.
+      // The count watches a tracking flop rather than the reset net, so it is
+      // taken at the first edge after the clear and the net drives reset pins only.
       mon_fnrst_lost_valid <= 1'b0;
-      lost_opened_q <= {aw_traced, w_traced, ar_traced, r_traced};
-      lost_closed_q <= {b_closed, r_closed};
-      if (!fn_rst_n_clk) begin
+      lost_opened_q <= traced_open;
+      lost_closed_q <= traced_close;
+      if (!track_live_q) begin
         if (lost_now != {LOST_W{1'b0}}) begin
           mon_fnrst_lost_valid <= 1'b1;
           mon_fnrst_lost_count <= lost_now;

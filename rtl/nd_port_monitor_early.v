@@ -11,7 +11,7 @@ module nd_port_monitor_early #(
     parameter integer COUNT_W = 10
 ) (
     clk,
-    fn_rst_n,
+    fn_rst_n_clk,
     claim,
     beat_valid,
     beat_data,
@@ -55,7 +55,7 @@ module nd_port_monitor_early #(
   localparam integer BLOCKS = 1 << HIGH_W;
 
   input wire clk;
-  input wire fn_rst_n;
+  input wire fn_rst_n_clk;
 
   // stage 1
   input wire claim;
@@ -198,9 +198,9 @@ module nd_port_monitor_early #(
   end
 
   // control state
-  always @(posedge clk or negedge fn_rst_n) begin : control_regs
+  always @(posedge clk or negedge fn_rst_n_clk) begin : control_regs
     integer i;
-    if (!fn_rst_n) begin
+    if (!fn_rst_n_clk) begin
       desc_head_q <= {SLOT_W{1'b0}};
       desc_used_q <= {SLOTS_W{1'b0}};
       desc_dropped_q <= {NUM_BURSTS{1'b0}};

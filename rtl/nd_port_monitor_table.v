@@ -11,7 +11,7 @@ module nd_port_monitor_table #(
     parameter integer WAHEAD_BEATS = 256
 ) (
     clk,
-    fn_rst_n,
+    fn_rst_n_clk,
     aw_valid_s1,
     aw_id_s1,
     aw_addr_s1,
@@ -93,7 +93,7 @@ module nd_port_monitor_table #(
   localparam integer CNT_W = POS_W + 1;
 
   input wire clk;
-  input wire fn_rst_n;
+  input wire fn_rst_n_clk;
 
   // cycle 1 handshakes
   input wire aw_valid_s1;
@@ -358,9 +358,9 @@ module nd_port_monitor_table #(
   // Every element below takes the last write of the cycle from a per-element
   // priority chain. Indexed writes to these reset arrays would become one
   // bitwise mux per port on every bit.
-  always @(posedge clk or negedge fn_rst_n) begin : id_list_regs
+  always @(posedge clk or negedge fn_rst_n_clk) begin : id_list_regs
     integer i;
-    if (!fn_rst_n) begin
+    if (!fn_rst_n_clk) begin
       rd_busy_q <= {NUM_IDS{1'b0}};
       wr_busy_q <= {NUM_IDS{1'b0}};
       for (i = 0; i < NUM_IDS; i = i + 1) begin
@@ -414,9 +414,9 @@ module nd_port_monitor_table #(
   end
 
   // entry links and counts
-  always @(posedge clk or negedge fn_rst_n) begin : entry_link_regs
+  always @(posedge clk or negedge fn_rst_n_clk) begin : entry_link_regs
     integer i;
-    if (!fn_rst_n) begin
+    if (!fn_rst_n_clk) begin
       for (i = 0; i < ENTRIES; i = i + 1) begin
         ent_next_id_q[i] <= {IDX_W{1'b0}};
         ent_linked_q[i] <= 1'b0;
@@ -473,8 +473,8 @@ module nd_port_monitor_table #(
   end
 
   // W order and untracked transactions still open
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always @(posedge clk or negedge fn_rst_n_clk) begin
+    if (!fn_rst_n_clk) begin
       wo_busy_q   <= 1'b0;
       wo_head_q   <= {IDX_W{1'b0}};
       wo_tail_q   <= {IDX_W{1'b0}};
@@ -534,9 +534,9 @@ module nd_port_monitor_table #(
   end
 
   // an entry frees once its completion has left the compare stage
-  always @(posedge clk or negedge fn_rst_n) begin : busy_regs
+  always @(posedge clk or negedge fn_rst_n_clk) begin : busy_regs
     integer i;
-    if (!fn_rst_n) begin
+    if (!fn_rst_n_clk) begin
       busy_q <= {ENTRIES{1'b0}};
     end else begin
       for (i = 0; i < ENTRIES; i = i + 1) begin

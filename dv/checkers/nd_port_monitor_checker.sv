@@ -5,7 +5,7 @@ module nd_port_monitor_checker #(
     parameter integer F = 4
 ) (
     input wire clk,
-    input wire fn_rst_n,
+    input wire fn_rst_n_clk,
     input wire dbg_rst_n,
     input wire [ENTRIES-1:0] busy_q,
     input wire [F*3-1:0] mon_match_count,
@@ -44,7 +44,7 @@ module nd_port_monitor_checker #(
   a_cplr_data :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) (mon_cplr_valid && mon_cplr[0]) |-> mon_cplr[3]);
   a_idle_empty :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) mon_idle |-> (busy_q == {ENTRIES{1'b0}}));
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) mon_idle |-> (busy_q == {ENTRIES{1'b0}}));
 
   // cover points
   localparam logic [1:0] W_ENTRY = 2'd1;
@@ -55,8 +55,8 @@ module nd_port_monitor_checker #(
   assign w_hit = (w_owner_s2 == W_ENTRY) && (|w_match_raw);
   assign r_hit = r_entry_s2 && (|r_match_raw);
 
-  always_ff @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always_ff @(posedge clk or negedge fn_rst_n_clk) begin
+    if (!fn_rst_n_clk) begin
       w_hit_d1 <= 1'b0;
       r_hit_d1 <= 1'b0;
       w_idx_d1 <= '0;
@@ -70,27 +70,29 @@ module nd_port_monitor_checker #(
   end
 
   c_early_burst_match :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) aw_early_s2 && (|early_hit));
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk) aw_early_s2 && (|early_hit));
 
   c_b2b_match_beats :
-  cover property (@(posedge clk) disable iff (!fn_rst_n)
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk)
       (w_hit && w_hit_d1 && (w_idx_s2 == w_idx_d1)) || (r_hit && r_hit_d1 && (r_idx_s2 == r_idx_d1)));
 
   // last beat is beat 0, so the burst had one beat
   c_single_read_match :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) r_hit && r_done_s2 && r_beat_s2 == 8'd0);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk) r_hit && r_done_s2 && r_beat_s2 == 8'd0);
 
   c_fnrst_lost :
   cover property (@(posedge clk) disable iff (!dbg_rst_n) mon_fnrst_lost_valid);
 
 endmodule
 
-// entry busy flags come from the table instance
+// entry busy flags and raw beat matches come from the submodules
 bind nd_port_monitor nd_port_monitor_checker #(
     .ENTRIES(ENTRIES),
     .IDX_W  (IDX_W),
     .F      (F)
 ) u_checker (
     .*,
-    .busy_q(u_table.busy_q)
+    .busy_q     (u_table.busy_q),
+    .w_match_raw(u_match.w_match_raw),
+    .r_match_raw(u_match.r_match_raw)
 );

@@ -6,7 +6,7 @@ module nd_port_monitor_table_checker #(
     parameter integer OPEN_W = 12
 ) (
     input wire clk,
-    input wire fn_rst_n,
+    input wire fn_rst_n_clk,
     input wire [ENTRIES-1:0] busy_q,
     input wire aw_alloc,
     input wire [IDX_W-1:0] aw_idx,
@@ -29,39 +29,39 @@ module nd_port_monitor_table_checker #(
 
   // allocation
   a_aw_free :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) aw_alloc |-> !busy_q[aw_idx]);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) aw_alloc |-> !busy_q[aw_idx]);
   a_ar_free :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) ar_alloc |-> !busy_q[ar_idx]);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) ar_alloc |-> !busy_q[ar_idx]);
   a_two_entries :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) (aw_alloc && ar_alloc) |-> (aw_idx != ar_idx));
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) (aw_alloc && ar_alloc) |-> (aw_idx != ar_idx));
   a_aw_one_outcome :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) !(aw_alloc && aw_untracked));
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) !(aw_alloc && aw_untracked));
   a_ar_one_outcome :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) !(ar_alloc && ar_untracked));
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) !(ar_alloc && ar_untracked));
 
   // lookups land on live entries
   a_w_live :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) (w_entry && !w_from_aw) |-> busy_q[w_idx]);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) (w_entry && !w_from_aw) |-> busy_q[w_idx]);
   a_r_live :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) r_entry |-> busy_q[r_idx]);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) r_entry |-> busy_q[r_idx]);
   a_b_live :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) b_entry |-> busy_q[b_idx]);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) b_entry |-> busy_q[b_idx]);
 
   // the early first beat and a W first beat share one table write
   a_first_beat_port :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) !(aw_early && w_entry && (w_beat == 8'd0)));
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) !(aw_early && w_entry && (w_beat == 8'd0)));
 
   // untracked counters never wrap
   a_wo_untr_room :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) wo_untr_q != {UNTR_W{1'b1}});
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) wo_untr_q != {UNTR_W{1'b1}});
   a_open_room :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) untr_open_q != {OPEN_W{1'b1}});
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) untr_open_q != {OPEN_W{1'b1}});
 
   // cover points
   logic [ENTRIES-1:0] busy_d1, busy_d2;
 
-  always_ff @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always_ff @(posedge clk or negedge fn_rst_n_clk) begin
+    if (!fn_rst_n_clk) begin
       busy_d1 <= '0;
       busy_d2 <= '0;
     end else begin
@@ -71,10 +71,10 @@ module nd_port_monitor_table_checker #(
   end
 
   c_untracked_cmd :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) aw_untracked || ar_untracked);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk) aw_untracked || ar_untracked);
 
   c_entry_quick_reuse :
-  cover property (@(posedge clk) disable iff (!fn_rst_n)
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk)
       (aw_alloc && (busy_d1[aw_idx] || busy_d2[aw_idx]))
       || (ar_alloc && (busy_d1[ar_idx] || busy_d2[ar_idx])));
 

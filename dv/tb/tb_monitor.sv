@@ -65,7 +65,6 @@ module tb_monitor #(
   logic clk = 1'b0;
   logic dbg_rst_n = 1'b0;
   logic fn_rst_n = 1'b0;
-  logic fn_rst_n_meta = 1'b0;
   logic fn_rst_n_clk = 1'b0;
   logic aw_valid = 0, aw_ready = 0;
   logic [ 5:0] aw_id = 0;
@@ -111,7 +110,6 @@ module tb_monitor #(
   ) dut (
       .clk                 (clk),
       .dbg_rst_n           (dbg_rst_n),
-      .fn_rst_n            (fn_rst_n),
       .fn_rst_n_clk        (fn_rst_n_clk),
       .aw_valid            (aw_valid),
       .aw_ready            (aw_ready),
@@ -160,10 +158,32 @@ module tb_monitor #(
       .mon_idle            (mon_idle)
   );
 
-  // clocked copy of the functional reset, asserted two edges late as in nd_rst_sync
+  // Functional reset nets as nd_rst_sync makes them. The shell's gates close at
+  // the fall and open from cycle L+2, and the clocked net falls just after
+  // edge 1 and rises just after edge L+2. A fall within a setup time of edge 0
+  // can reach the gates or the clocked net one edge late, which gate_late and
+  // sync_late stand for.
+  logic fn_sync_q = 1'b0;
+  logic fn_pin_q = 1'b0;
+  logic fn_gate_q = 1'b0;
+  logic fn_clk_meta_q = 1'b0;
+  bit sync_late = 1'b0;
+
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
+      fn_sync_q <= 1'b0;
+      fn_pin_q  <= 1'b0;
+      fn_gate_q <= 1'b0;
+    end else begin
+      fn_sync_q <= 1'b1;
+      fn_pin_q  <= fn_sync_q;
+      fn_gate_q <= fn_pin_q;
+    end
+  end
+
   always @(posedge clk) begin
-    fn_rst_n_meta <= fn_rst_n;
-    fn_rst_n_clk  <= fn_rst_n_meta;
+    fn_clk_meta_q <= fn_sync_q | sync_late;
+    fn_rst_n_clk  <= fn_clk_meta_q;
   end
 
   always #5 clk = ~clk;
@@ -583,24 +603,27 @@ module tb_monitor #(
     end
   endfunction
 
-  // functional reset asserted in cycle c: handshakes from c-2 on never leave
-  // the pipeline, and traced open transactions are reported lost two cycles
-  // later, when the clocked copy of the reset reaches the lost count
-  function automatic void model_fn_reset(int c);
+  // Functional reset whose clocked net falls just after edge c+1 (c+2 when
+  // the synchronizer is late). Handshakes up to cycle c-1 (c when late) leave
+  // the pipeline, later ones never do, and the traced transactions still open
+  // after the last one that leaves are reported lost in the lost count of
+  // cycle c (c+1 when late).
+  function automatic void model_fn_reset(int c, bit late);
+    int last = c - 1 + int'(late);
     int lost = 0;
     int keys[$];
     foreach (all_txns[i]) begin
       Txn t = all_txns[i];
       if (t.cmd_cycle < 0 || !t.tracked) continue;
-      if (t.traced_cycle >= 0 && t.traced_cycle <= c - 3 && !(t.done_cycle >= 0 && t.done_cycle <= c - 3))
+      if (t.traced_cycle >= 0 && t.traced_cycle <= last && !(t.done_cycle >= 0 && t.done_cycle <= last))
         lost++;
     end
-    foreach (expect_q[k]) if (k >= c - 2) keys.push_back(k);
+    foreach (expect_q[k]) if (k > last) keys.push_back(k);
     foreach (keys[i]) expect_q.delete(keys[i]);
     if (lost != 0) begin
-      touch(c);
-      expect_q[c].fnrst_v = 1;
-      expect_q[c].fnrst   = lost;
+      touch(last + 1);
+      expect_q[last+1].fnrst_v = 1;
+      expect_q[last+1].fnrst   = lost;
     end
     held = {};
     early_q = {};
@@ -619,7 +642,6 @@ module tb_monitor #(
   // Checks of the outputs visible now, from handshakes three cycles back
 
   int fnrst_pulses = 0;
-  int fnrst_expected = 0;
   int fnrst_seen = 0;
 
   task automatic check_outputs();
@@ -806,7 +828,6 @@ module tb_monitor #(
   // Main loop
 
   bit run_on = 1'b0;
-  bit fn_low_now = 1'b0;
 
   always @(negedge clk) begin
     if (run_on) begin
@@ -820,7 +841,7 @@ module tb_monitor #(
       dbg_hist[c] = dbg_en;
       sec_hist[c] = sec_dbg_en;
       dbg_hist.delete(c - 400000);
-      if (fn_low_now) begin
+      if (!fn_gate_q) begin
         drive_idle();
         prune(c);
       end else begin
@@ -1136,8 +1157,56 @@ module tb_monitor #(
         ));
   endtask
 
+  // Functional reset pulse. The fall comes early in a cycle, so the gates are
+  // closed at the next edge, or with gate_late just after that edge's
+  // handshakes are driven, so they are still taken. The lost count the model
+  // expects for this reset is returned.
+  task automatic fn_reset_pulse(bit gate_late, bit late, output int model_lost);
+    int c;
+    if (gate_late) @(negedge clk);
+    else @(posedge clk);
+    #1;
+    c = cyc + 1;
+    sync_late = late;
+    fn_rst_n = 0;
+    model_fn_reset(c, late);
+    model_lost = expect_q.exists(c + int'(late)) ? expect_q[c+int'(late)].fnrst : 0;
+    @(posedge clk);
+    #1;
+    sync_late = 0;
+    wait_cycles(5);
+    @(negedge clk);
+    #1;
+    fn_rst_n = 1;
+  endtask
+
+  // one reset, with the lost count reported once exactly when the model has one
+  task automatic fn_reset_check(string round, bit gate_late, bit late, output int model_lost);
+    int pulses_before = fnrst_pulses;
+    fnrst_seen = -1;
+    fn_reset_pulse(gate_late, late, model_lost);
+    wait_cycles(8);
+    if (model_lost == 0 && fnrst_pulses != pulses_before)
+      fail($sformatf(
+           "%s: lost count expected no report seen %0d reports, last count %0d",
+           round,
+           fnrst_pulses - pulses_before,
+           fnrst_seen
+           ));
+    if (model_lost != 0 && (fnrst_pulses != pulses_before + 1 || fnrst_seen != model_lost))
+      fail($sformatf(
+           "%s: lost count expected one report of %0d seen %0d reports, last count %0d",
+           round,
+           model_lost,
+           fnrst_pulses - pulses_before,
+           fnrst_seen
+           ));
+  endtask
+
+  // resets in mid-traffic, one for each way the fall can resolve at edge 0
   task automatic test_fnrst();
-    int k;
+    int order[$] = '{0, 1, 2, 3};
+    int lost;
     p_cmd = 80;
     out_limit = 30;
     resp_delay_max = 40;
@@ -1152,28 +1221,20 @@ module tb_monitor #(
       f_prot_en[f] = 0;
     end
     pack_filters();
+    order.shuffle();
     gen_on = 1;
     gen_until = 1000000;
-    wait_cycles(400);
-    // functional reset in mid-traffic, as the shell would show it
-    // just after the negedge checks and drive, so the order is fixed
-    @(negedge clk);
-    #1;
-    k = cyc + 1;
-    fn_low_now = 1;
-    fn_rst_n = 0;
-    model_fn_reset(k);
-    fnrst_expected = expect_q.exists(k) ? expect_q[k].fnrst : 0;
-    wait_cycles(6);
-    @(negedge clk);
-    #1;
-    fn_rst_n   = 1;
-    fn_low_now = 0;
+    foreach (order[i]) begin
+      string round = $sformatf("gate %s, clocked net %s", order[i][0] ? "late" : "on time",
+                               order[i][1] ? "late" : "on time");
+      wait_cycles($urandom_range(300, 500));
+      fn_reset_check(round, order[i][0], order[i][1], lost);
+      expect_true(lost > 0, $sformatf("%s: no traced transaction was open at the reset", round));
+    end
     wait_cycles(400);
     gen_until = cyc;
     wait_drained();
-    expect_true(fnrst_expected > 0, "no traced transaction was open at the reset");
-    expect_true(fnrst_pulses == 1, $sformatf("lost count reported %0d times", fnrst_pulses));
+    expect_true(fnrst_pulses == 4, $sformatf("lost count reported %0d times", fnrst_pulses));
   endtask
 
   // Functional reset with open transactions of which only some matched a
@@ -1208,41 +1269,11 @@ module tb_monitor #(
   endtask
 
   task automatic ut_reset_check(string round, int want);
-    int k;
     int model_lost;
-    int pulses_before = fnrst_pulses;
-    fnrst_seen = -1;
-    @(negedge clk);
-    #1;
-    k = cyc + 1;
-    fn_low_now = 1;
-    fn_rst_n = 0;
-    model_fn_reset(k);
-    model_lost = expect_q.exists(k) ? expect_q[k].fnrst : 0;
-    wait_cycles(6);
-    @(negedge clk);
-    #1;
-    fn_rst_n   = 1;
-    fn_low_now = 0;
-    wait_cycles(6);
+    fn_reset_check(round, 1'($urandom), 1'($urandom), model_lost);
     if (model_lost != want)
       fail($sformatf(
            "%s: model counts %0d lost, traffic was built with %0d", round, model_lost, want));
-    if (want == 0 && fnrst_pulses != pulses_before)
-      fail($sformatf(
-           "%s: lost count expected no report seen %0d reports, last count %0d",
-           round,
-           fnrst_pulses - pulses_before,
-           fnrst_seen
-           ));
-    if (want != 0 && (fnrst_pulses != pulses_before + 1 || fnrst_seen != want))
-      fail($sformatf(
-           "%s: lost count expected one report of %0d seen %0d reports, last count %0d",
-           round,
-           want,
-           fnrst_pulses - pulses_before,
-           fnrst_seen
-           ));
   endtask
 
   task automatic test_fnrst_untraced();
