@@ -711,6 +711,8 @@ module tb_monitor #(
     return $urandom_range(0, 99) < pct;
   endfunction
 
+  int traced_done_cycle = -1;  // last cycle with a traced completion
+
   task automatic drive_cycle(int c);
     Txn aw_t = null, ar_t = null, w_t = null, b_t = null, r_t = null;
     int w_n = 0, r_n = 0;
@@ -804,6 +806,9 @@ module tb_monitor #(
     r_last = (r_t != null) ? (r_n == r_t.len) : 1'($urandom);
 
     model_cycle(c, aw_t, ar_t, w_t, w_n, b_t, r_t, r_n);
+    if ((b_t != null && b_t.tracked && b_t.traced_cycle >= 0) ||
+        (r_t != null && r_n == r_t.len && r_t.tracked && r_t.traced_cycle >= 0))
+      traced_done_cycle = c;
   endtask
 
   task automatic drive_idle();
@@ -1159,11 +1164,20 @@ module tb_monitor #(
 
   // Functional reset pulse. The fall comes early in a cycle, so the gates are
   // closed at the next edge, or with gate_late just after that edge's
-  // handshakes are driven, so they are still taken. The lost count the model
+  // handshakes are driven, so they are still taken. With at_done the fall
+  // waits for a traced completion, which is then the last handshake before
+  // edge 0, or with gate_late the one at edge 0. The lost count the model
   // expects for this reset is returned.
-  task automatic fn_reset_pulse(bit gate_late, bit late, output int model_lost);
+  task automatic fn_reset_pulse(bit gate_late, bit late, bit at_done, output int model_lost);
     int c;
-    if (gate_late) @(negedge clk);
+    if (at_done) begin
+      do begin
+        @(negedge clk);
+        #1;
+        if (cyc > WATCHDOG) fail("watchdog: no traced completion");
+      end while (traced_done_cycle != cyc + 1);
+      if (!gate_late) @(posedge clk);
+    end else if (gate_late) @(negedge clk);
     else @(posedge clk);
     #1;
     c = cyc + 1;
@@ -1181,10 +1195,11 @@ module tb_monitor #(
   endtask
 
   // one reset, with the lost count reported once exactly when the model has one
-  task automatic fn_reset_check(string round, bit gate_late, bit late, output int model_lost);
+  task automatic fn_reset_check(string round, bit gate_late, bit late, bit at_done,
+                                output int model_lost);
     int pulses_before = fnrst_pulses;
     fnrst_seen = -1;
-    fn_reset_pulse(gate_late, late, model_lost);
+    fn_reset_pulse(gate_late, late, at_done, model_lost);
     wait_cycles(8);
     if (model_lost == 0 && fnrst_pulses != pulses_before)
       fail($sformatf(
@@ -1203,9 +1218,10 @@ module tb_monitor #(
            ));
   endtask
 
-  // resets in mid-traffic, one for each way the fall can resolve at edge 0
+  // Resets in mid-traffic, twice for each way the fall can resolve at edge 0,
+  // once at a random cycle and once next to a traced completion.
   task automatic test_fnrst();
-    int order[$] = '{0, 1, 2, 3};
+    int order[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
     int lost;
     p_cmd = 80;
     out_limit = 30;
@@ -1225,16 +1241,16 @@ module tb_monitor #(
     gen_on = 1;
     gen_until = 1000000;
     foreach (order[i]) begin
-      string round = $sformatf("gate %s, clocked net %s", order[i][0] ? "late" : "on time",
-                               order[i][1] ? "late" : "on time");
+      string round = $sformatf("gate %s, clocked net %s%s", order[i][0] ? "late" : "on time",
+                               order[i][1] ? "late" : "on time", order[i][2] ? ", at a completion" : "");
       wait_cycles($urandom_range(300, 500));
-      fn_reset_check(round, order[i][0], order[i][1], lost);
+      fn_reset_check(round, order[i][0], order[i][1], order[i][2], lost);
       expect_true(lost > 0, $sformatf("%s: no traced transaction was open at the reset", round));
     end
     wait_cycles(400);
     gen_until = cyc;
     wait_drained();
-    expect_true(fnrst_pulses == 4, $sformatf("lost count reported %0d times", fnrst_pulses));
+    expect_true(fnrst_pulses == 8, $sformatf("lost count reported %0d times", fnrst_pulses));
   endtask
 
   // Functional reset with open transactions of which only some matched a
@@ -1270,7 +1286,7 @@ module tb_monitor #(
 
   task automatic ut_reset_check(string round, int want);
     int model_lost;
-    fn_reset_check(round, 1'($urandom), 1'($urandom), model_lost);
+    fn_reset_check(round, 1'($urandom), 1'($urandom), 1'b0, model_lost);
     if (model_lost != want)
       fail($sformatf(
            "%s: model counts %0d lost, traffic was built with %0d", round, model_lost, want));
