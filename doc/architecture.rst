@@ -85,6 +85,11 @@ data-compare results (not the data) and the first data beat of each early
 burst. When the AW arrives, the early beats are
 judged in the AW's pipeline slot, so they match at the AW handshake.
 
+The filter side (``nd_port_monitor_match``) turns each filter's address range
+into beat intervals of the AW and AR bursts in cycle 1 and runs the compares
+in cycle 2. It also holds one match flag per entry and filter, which is what
+makes a transaction match a filter once however many of its beats hit.
+
 A command that finds the table full is left untracked. It is still counted
 and still matches filters that have no data condition. The monitor keeps,
 per ID, how many untracked commands there are, and each new entry records how
@@ -210,6 +215,60 @@ and is sampled as data by others can change just before a clock edge. The
 sampling flops can then go metastable and settle differently, and for a cycle
 the run-control state would be a mix of reset and unreset bits. The TAP's own
 synchronizer on ``tck`` needs only the reset-pin net.
+
+Reset crossings
+---------------
+
+Every path from a flop in one reset into a flop outside it is listed here
+with the reason it cannot leave the sampling flops in disagreement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Source
+     - Destination
+     - Why it is safe
+   * - Monitor tracking on ``fn_rst_n_clk``: input stage, pipeline,
+       outstanding table, early-write buffer, ``track_live_q``
+     - Monitor outputs and lost count (``mon_*``, ``lost_open_q``,
+       ``lost_opened_q``, ``lost_closed_q``), debug reset
+     - The clocked net changes only just after a clock edge, so the clear
+       arrives through a path that timing analysis covers. The lost count
+       reads ``track_live_q`` and never the net.
+   * - Monitor tracking, through ``mon_idle``
+     - Commit flops of the port registers (``pr_pending_q``,
+       ``pr_act_*_q``), debug reset
+     - The tracking part of ``mon_idle`` changes only after clock edges, as
+       above. Its output-valid part is cleared by the receivers' own reset.
+   * - Shell channel gates (``fn_rst_n_gate``), through VALID and READY
+     - ``aw_valid_s1``, ``w_valid_s1``, ``b_valid_s1``, ``ar_valid_s1``,
+       ``r_valid_s1``
+     - One flop per channel. A handshake it takes at edge 0 is flushed with
+       the pipeline, or leaves and is counted at edge 3 when the clocked net
+       is late, so matches, completions and the lost count agree either way.
+   * - ``dbg_en``, ``sec_dbg_en`` (``nd_config_regs``), debug reset
+     - ``dbg_en_s1``, ``sec_en_s1``
+     - One flop each, and the handshake is judged with that value to the
+       end. Outputs that would leave from edge 0 on are held in the debug
+       reset.
+   * - ``cfg_filter`` (``pr_act_filter_q``), debug reset
+     - Range and attribute flops of ``nd_port_monitor_match``, match flags
+       ``ent_match_q``, early compare bits ``match_q``
+     - The range flops are only used with the next cycle's filter enables,
+       which are already cleared. Each match flag and compare bit is the
+       only flop for its entry or beat and filter, so a transaction open
+       through the reset keeps the match of that edge or not, as if the fall
+       had come an edge later or earlier.
+   * - Monitor outputs (``mon_*``), debug reset
+     - Event unit, encoder queue and loss count, port registers
+     - Receivers are cleared by the same debug reset net.
+   * - Time base copy (``ts_port_q`` in ``nd_timestamp``), debug reset
+     - ``time_s1`` (48 flops), then the entry's ISSUE time
+     - Not safe. A command taken in the cycle before a debug reset can store
+       an ISSUE time that mixes old and cleared bits. No count depends on it,
+       only that transaction's latency and signature input. Clearing the
+       time base at a clock edge would remove it.
 
 Naming
 ------

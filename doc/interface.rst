@@ -273,11 +273,12 @@ table.
        is dropped, with ``sh_step_pending`` high in its own cycle only.
      - a step taken in cycle L+2 admits from cycle L+3
    * - Monitor tracking
-     - Table and pipeline cleared at the fall.
-     - tracks handshakes from cycle L+1
+     - Runs on to edge 1 and is cleared just after it (``fn_rst_n_clk``).
+       A handshake in cycle -1 never leaves the pipeline.
+     - tracks handshakes from cycle L+2
    * - Monitor lost count
      - Reported in cycle 2, then held at zero.
-     - counts from edge L+3
+     - counts from edge L+4
    * - Encoder queue
      - Flushed, and its entries and the traced completions presented count
        as lost records.
@@ -572,7 +573,7 @@ Each port has one monitor (``nd_port_monitor``). It watches the five channels
 after the shell and follows every transaction from its command to its last
 response in an outstanding table. It computes the address of every data beat
 and compares commands and beats against the port's four filters. Tracking
-belongs to the functional domain. It runs whenever ``fn_rst_n`` is high,
+belongs to the functional domain. It runs outside a functional reset,
 whether debug is enabled or not and through a debug reset, so a response is
 never matched to the wrong command after an enable or a debug reset. The
 debug enables and the filter configuration only gate matching and the outputs.
@@ -736,17 +737,32 @@ response with no open command of its ID is also reported as untracked.
 Functional reset
 ~~~~~~~~~~~~~~~~
 
-A functional reset clears the table and the pipeline, so open transactions
-end without a completion. The monitor keeps a debug-domain count of open,
-tracked transactions that have matched a filter with ``TRACE_EN`` set. The
-count samples ``fn_rst_n_clk``, so it is taken at edge 2 and a nonzero count
-is reported once on ``mon_fnrst_lost_valid`` and ``mon_fnrst_lost_count`` in
-cycle 2. Tracking is already in reset from the fall of the input, so nothing
-opens or closes in between and the count equals the traced, tracked
-transactions open at the reset. The count is held at zero until edge L+2. A
-match counts when it has left the compare stage, and a transaction stops
-counting when its completion has. A handshake in the last two cycles before
-the reset edge never leaves the pipeline.
+The monitor's tracking (input stage, pipeline, outstanding table and
+early-write buffer) takes ``fn_rst_n_clk`` on its reset pins, so it is
+cleared just after edge 1. The shells close the channels at the fall, and a
+handshake that was still registered at edge 0 is flushed before it reaches
+the outputs, so it counts neither as a match nor as a loss. Handshakes up to
+cycle -2 leave as usual, the last of them in cycle 1. Tracking starts again
+with the handshakes of cycle L+2, the first cycle in which the channels are
+open.
+
+Open transactions end without a completion. The monitor keeps a debug-domain
+count of open, tracked transactions that have matched a filter with
+``TRACE_EN`` set. A match counts once it has left the compare stage, and a
+transaction stops counting once its completion has. The count is taken at
+edge 2, the first edge after the clear, and a nonzero count is reported once
+on ``mon_fnrst_lost_valid`` and ``mon_fnrst_lost_count`` in cycle 2. Nothing
+leaves the pipeline after cycle 1, so every traced transaction that was open
+is either a completion in cycles 0 and 1 or part of this count, never both.
+The count is held at zero through edge L+3 and counts again from edge L+4,
+before the first match of cycle L+2 reaches it.
+
+For example, with L = 4 a traced read whose last R beat is taken in cycle -2
+completes in cycle 1 and is not counted, a traced write still waiting for its
+B is counted in cycle 2, and the next command is tracked if its handshake is
+in cycle 6 or later. When the clocked net acts one edge late, the tracking is
+cleared just after edge 2, a handshake still taken at edge 0 leaves in cycle
+2, and the count is reported in cycle 3.
 
 Idle
 ~~~~

@@ -68,7 +68,12 @@ Unit testbenches
        immediate reuse of a freed entry, exactly 32 outstanding with reissue
        in the next cycle, overflow and resumption, ID reuse around an
        overflow, a 256-beat write whose data leads its address, functional
-       and debug resets.
+       and debug resets. The bench makes the reset nets as ``nd_rst_sync``
+       does, with the gates closed from the fall to cycle L+1. ``fnrst``
+       places eight resets per seed, half of them next to a traced
+       completion, and covers each of the four ways a fall near edge 0 can
+       resolve (gates or clocked net one edge late), checking the lost count
+       and every output around the reset against the model.
    * - monitor_small
      - ``random_lead``, ``random_overflow``
      - The monitor bench with ``WAHEAD_BEATS`` at 16, where early bursts
@@ -1225,7 +1230,7 @@ reached. They can be reached by design, so none is excluded.
      - A write of ``SNK_RING_SIZE`` with byte 0 not strobed.
    * - ``nd_trace_sink_axi.v`` 167-168
      - The B response of a burst issued before a debug reset.
-   * - ``nd_port_monitor.v`` 792, ``nd_trace_encoder.v`` 267,
+   * - ``nd_port_monitor.v`` 652, ``nd_trace_encoder.v`` 267,
        ``nd_trace_funnel.v`` 462, ``nd_trace_sink.v`` 437
      - Saturation of the untracked, loss, funnel and sink word counters,
        which needs a very long run or a counter forced close to its limit.
@@ -1321,11 +1326,15 @@ seed 12. These are the open points, each with its reason.
        flops (four flops remain of five), so in the netlist the gates hang
        on the reset-pin net again. Function and timing are the same. A
        ``keep`` attribute did not stop the merge.
-   * - The monitor file is still past the house limit
-     - After the outstanding table moved to ``nd_port_monitor_table.v``
-       (474 lines of logic), ``nd_port_monitor.v`` has 711 lines of logic,
-       against about 600. About 110 of them are the table's instance and its
-       wires. The next split would take the completion records out.
+   * - The monitor's ISSUE time can mix bits at a debug reset
+     - The time base (``ts_port_q`` in ``nd_timestamp``) is cleared at the
+       fall of the debug reset, and the monitor samples it into 48 flops
+       without that reset (``time_s1``). When the fall comes within a setup
+       time of edge 0, a command taken in cycle -1 can store an ISSUE time
+       that is neither the old nor the cleared value. No count depends on
+       it, only the latency and signature input of that one transaction if
+       it completes after debug is enabled again. Simulation cannot show it.
+       Clearing the time base at a clock edge would remove it.
    * - Pre-placement timing rests on the flow's buffering
      - The synthesized netlist is timed after ``remove_buffers`` and
        ``repair_design -pre_placement``, which add 367,966 buffers to the
