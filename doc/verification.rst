@@ -1080,7 +1080,9 @@ M23 lost its line when the encoder's loss count was restructured for timing,
 and a third draw (``draw.py --add 0 1``) added M33 (a redacted record's
 address delta of all ones), which ``encoder/secure`` kills. The other
 encoder rows (M15, M30, M32) were run again on the new encoder and are still
-killed.
+killed. M21 and M26 moved with the monitor's filter evaluation to
+``nd_port_monitor_match.v`` and were run again there, and both are still
+killed (by ``monitor/random`` seed 3 and ``monitor/fnrst_untraced``).
 
 The draws placed no row in tap, event_unit or the top level, and one in
 the funnel (M34).
