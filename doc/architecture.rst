@@ -219,8 +219,9 @@ synchronizer on ``tck`` needs only the reset-pin net.
 Reset crossings
 ---------------
 
-Every path from a flop in one reset into a flop outside it is listed here
-with the reason it cannot leave the sampling flops in disagreement.
+Each path from a flop in one reset into a flop outside it is listed here,
+with what keeps its sampling flops from disagreeing or, where nothing does
+yet, why the path is still open.
 
 .. list-table::
    :header-rows: 1
