@@ -13,13 +13,21 @@ module nd_rst_sync (
   output rst_n_gate_out;
   output rst_n_clk_out;
 
+  // The pin flop is sampled only by the gate flop, which is in the same
+  // asynchronous reset, and the clocked net changes only just after clock
+  // edges, so both may drive reset pins and data inputs.
   reg rst_meta_q;
+  /* verilator lint_off SYNCASYNCNET */
   reg rst_out_q;
+  reg rst_clk_q;
+  /* verilator lint_on SYNCASYNCNET */
   reg rst_gate_q;
   reg rst_clk_meta_q;
-  reg rst_clk_q;
 
-  // asynchronous assertion, release at the second edge
+  // Asynchronous assertion. The pin net is released at the second edge and
+  // the gate one edge later, with the clocked net. The gate flop loads from
+  // the pin flop rather than from the first stage, so synthesis cannot merge
+  // the two and the gates keep a net of their own.
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
       rst_meta_q <= 1'b0;
@@ -28,7 +36,7 @@ module nd_rst_sync (
     end else begin
       rst_meta_q <= 1'b1;
       rst_out_q  <= rst_meta_q;
-      rst_gate_q <= rst_meta_q;
+      rst_gate_q <= rst_out_q;
     end
   end
 
