@@ -319,7 +319,6 @@ module nd_port_slice #(
       .MAX_OPEN(SH_MAX_OPEN)
   ) u_shell (
       .clk            (clk),
-      .fn_rst_n       (fn_rst_n),
       .fn_rst_n_gate  (fn_rst_n_gate),
       .fn_rst_n_clk   (fn_rst_n_clk),
       .dbg_rst_n_clk  (dbg_rst_n_clk),

@@ -10,7 +10,6 @@ module nd_shell #(
     parameter integer COUNT_W  = $clog2(MAX_OPEN + 1)
 ) (
     clk,
-    fn_rst_n,
     fn_rst_n_gate,
     fn_rst_n_clk,
     dbg_rst_n_clk,
@@ -55,9 +54,12 @@ module nd_shell #(
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
-  input fn_rst_n;
   input fn_rst_n_gate;
+  // The clocked net changes only just after clock edges, so it may clear
+  // tracking on its reset pins and be sampled by run control as well.
+  /* verilator lint_off SYNCASYNCNET */
   input fn_rst_n_clk;
+  /* verilator lint_on SYNCASYNCNET */
   input dbg_rst_n_clk;
 
   // upstream side
@@ -127,14 +129,6 @@ module nd_shell #(
   reg sh_need_ar_q;
   reg sh_read_turn_q;
 
-  // handshakes
-  wire sh_aw_hs = m_awvalid & m_awready;
-  wire sh_w_hs = m_wvalid & m_wready;
-  wire sh_wl_hs = sh_w_hs & s_wlast;
-  wire sh_b_hs = m_bvalid & m_bready;
-  wire sh_ar_hs = m_arvalid & m_arready;
-  wire sh_rl_hs = m_rvalid & m_rready & m_rlast;
-
   // pairing view
   wire sh_w_owed = |sh_aw_owed_q;
   wire sh_w_ahead = (|sh_wl_ahead_q) | (~sh_w_owed & sh_wb_open_q);
@@ -150,7 +144,8 @@ module nd_shell #(
   wire sh_step_cmd = sh_active_q & sh_stop_q & rc_step & ~rc_stop & ~rc_continue & ~sh_step_q;
 
   // granularity in force this cycle
-  wire [ND_GRAN_W-1:0] sh_gran_rule = sh_new_stop ? sh_gran_cfg_q : sh_gran_q;
+  wire [ND_GRAN_W-1:0] sh_gran_cfg = sh_gran_cfg_q[1] ? ND_GRAN_TXN : sh_gran_cfg_q;
+  wire [ND_GRAN_W-1:0] sh_gran_rule = sh_new_stop ? sh_gran_cfg : sh_gran_q;
   wire sh_rule_beat = sh_gran_rule == ND_GRAN_BEAT;
 
   // what must still pass while stopped
@@ -169,16 +164,31 @@ module nd_shell #(
   wire sh_block_ar = sh_stop_now & ~sh_ar_pass;
 
   // channel gates
-  assign m_awvalid = s_awvalid & ~sh_block_aw & fn_rst_n_gate;
+  wire sh_aw_offer = s_awvalid & ~sh_block_aw;
+  wire sh_w_offer = s_wvalid & ~sh_block_w;
+  wire sh_ar_offer = s_arvalid & ~sh_block_ar;
+
+  assign m_awvalid = sh_aw_offer & fn_rst_n_gate;
   assign s_awready = m_awready & ~sh_block_aw & fn_rst_n_gate;
-  assign m_wvalid  = s_wvalid & ~sh_block_w & fn_rst_n_gate;
+  assign m_wvalid  = sh_w_offer & fn_rst_n_gate;
   assign s_wready  = m_wready & ~sh_block_w & fn_rst_n_gate;
-  assign m_arvalid = s_arvalid & ~sh_block_ar & fn_rst_n_gate;
+  assign m_arvalid = sh_ar_offer & fn_rst_n_gate;
   assign s_arready = m_arready & ~sh_block_ar & fn_rst_n_gate;
   assign s_bvalid  = m_bvalid & fn_rst_n_gate;
   assign m_bready  = s_bready & fn_rst_n_gate;
   assign s_rvalid  = m_rvalid & fn_rst_n_gate;
   assign m_rready  = s_rready & fn_rst_n_gate;
+
+  // The gate falls at an arbitrary point in the cycle, so tracking and run
+  // control count handshakes without it and no flop here samples the fall.
+  // What they count while the gate is closed goes with the tracking just
+  // after edge 1 and with the step at edge 2.
+  wire sh_aw_hs = sh_aw_offer & m_awready;
+  wire sh_w_hs = sh_w_offer & m_wready;
+  wire sh_wl_hs = sh_w_hs & s_wlast;
+  wire sh_b_hs = m_bvalid & s_bready;
+  wire sh_ar_hs = sh_ar_offer & m_arready;
+  wire sh_rl_hs = m_rvalid & s_rready & m_rlast;
 
   // settled test per granularity
   wire sh_settle_beat = ~sh_pend_any;
@@ -191,7 +201,7 @@ module nd_shell #(
 
   // A step after a granularity change, or on a port that is not settled,
   // only closes what is open and admits no new unit.
-  wire sh_step_close = (sh_gran_cfg_q != sh_gran_q) | ~sh_settle_step;
+  wire sh_step_close = (sh_gran_cfg != sh_gran_q) | ~sh_settle_step;
 
   // Step pick. A withheld VALID is still raised next cycle, and the read
   // and write sides take turns so that neither starves the other.
@@ -214,12 +224,13 @@ module nd_shell #(
   wire sh_set_w = sh_pick_w | (sh_pick_aw & sh_rule_beat & ~sh_w_ahead);
   wire sh_need_any = sh_need_aw_q | sh_need_w_q | sh_need_ar_q;
   wire sh_step_done = sh_step_q & ~sh_armed_q & ~sh_need_any & sh_settle_step;
-  wire [ND_GRAN_W-1:0] sh_gran_wide = (sh_gran_cfg_q > sh_gran_q) ? sh_gran_cfg_q : sh_gran_q;
-  wire [ND_GRAN_W-1:0] sh_gran_norm = cfg_gran[1] ? ND_GRAN_TXN : cfg_gran;
+  wire [ND_GRAN_W-1:0] sh_gran_wide = (sh_gran_cfg > sh_gran_q) ? sh_gran_cfg : sh_gran_q;
 
-  // transfer tracking
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  // Tracking takes the clocked net on its reset pins, so it clears just after
+  // edge 1 and the flops of run control, the port registers and the stop
+  // network that read it see an ordinary clocked path.
+  always @(posedge clk or negedge fn_rst_n_clk) begin
+    if (!fn_rst_n_clk) begin
       sh_aw_pend_q  <= 1'b0;
       sh_w_pend_q   <= 1'b0;
       sh_ar_pend_q  <= 1'b0;
@@ -229,9 +240,9 @@ module nd_shell #(
       sh_wl_ahead_q <= {COUNT_W{1'b0}};
       sh_wb_open_q  <= 1'b0;
     end else begin
-      sh_aw_pend_q <= m_awvalid & ~m_awready;
-      sh_w_pend_q  <= m_wvalid & ~m_wready;
-      sh_ar_pend_q <= m_arvalid & ~m_arready;
+      sh_aw_pend_q <= sh_aw_offer & ~m_awready;
+      sh_w_pend_q  <= sh_w_offer & ~m_wready;
+      sh_ar_pend_q <= sh_ar_offer & ~m_arready;
 
       if (sh_aw_hs & ~sh_b_hs) begin
         sh_wr_count_q <= sh_wr_count_q + COUNT_ONE;
@@ -284,7 +295,11 @@ module nd_shell #(
       sh_read_turn_q <= 1'b0;
     end else begin
       sh_active_q   <= dbg_en & cfg_stop_en;
-      sh_gran_cfg_q <= sh_gran_norm;
+
+      // Every register bit has one flop here and is normalized behind it.
+      // The register clears at the fall of the debug reset, and a mix of
+      // old and new bits is still a legal granularity.
+      sh_gran_cfg_q <= cfg_gran;
 
       if (~sh_stop_now) begin
         sh_stop_q    <= 1'b0;
@@ -296,7 +311,7 @@ module nd_shell #(
         sh_need_ar_q <= 1'b0;
       end else if (sh_new_stop) begin
         sh_stop_q      <= 1'b1;
-        sh_gran_q      <= sh_gran_cfg_q;
+        sh_gran_q      <= sh_gran_cfg;
         sh_read_turn_q <= 1'b0;
       end else if (~fn_rst_n_clk | sh_step_done) begin
         // functional reset ends a step in progress
@@ -314,7 +329,7 @@ module nd_shell #(
         sh_step_q      <= 1'b1;
         sh_close_q     <= 1'b1;
         sh_gran_q      <= sh_gran_wide;
-        sh_gran_next_q <= sh_gran_cfg_q;
+        sh_gran_next_q <= sh_gran_cfg;
       end else begin
         if (sh_step_cmd) begin
           sh_step_q <= 1'b1;

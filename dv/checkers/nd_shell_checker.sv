@@ -5,7 +5,6 @@ module nd_shell_checker #(
 ) (
     input logic clk,
     input logic dbg_rst_n_clk,
-    input logic fn_rst_n,
     input logic fn_rst_n_gate,
     input logic s_awvalid,
     input logic s_awready,
@@ -71,8 +70,8 @@ module nd_shell_checker #(
   int   pair;
   logic burst_open;
 
-  always_ff @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always_ff @(posedge clk or negedge fn_rst_n_gate) begin
+    if (!fn_rst_n_gate) begin
       up_aw_pend <= 1'b0;
       up_w_pend  <= 1'b0;
       up_ar_pend <= 1'b0;
@@ -106,27 +105,27 @@ module nd_shell_checker #(
 
   // environment: both neighbours keep a raised VALID
   am_up_aw_held :
-  assume property (@(posedge clk) disable iff (!fn_rst_n) up_aw_pend |-> s_awvalid);
+  assume property (@(posedge clk) disable iff (!fn_rst_n_gate) up_aw_pend |-> s_awvalid);
   am_up_w_held :
-  assume property (@(posedge clk) disable iff (!fn_rst_n) up_w_pend |-> s_wvalid);
+  assume property (@(posedge clk) disable iff (!fn_rst_n_gate) up_w_pend |-> s_wvalid);
   am_up_ar_held :
-  assume property (@(posedge clk) disable iff (!fn_rst_n) up_ar_pend |-> s_arvalid);
+  assume property (@(posedge clk) disable iff (!fn_rst_n_gate) up_ar_pend |-> s_arvalid);
   am_dn_b_held :
-  assume property (@(posedge clk) disable iff (!fn_rst_n) dn_b_pend |-> m_bvalid);
+  assume property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_b_pend |-> m_bvalid);
   am_dn_r_held :
-  assume property (@(posedge clk) disable iff (!fn_rst_n) dn_r_pend |-> m_rvalid);
+  assume property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_r_pend |-> m_rvalid);
 
   // raised VALID is never dropped downstream
   as_aw_held :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_aw_pend |-> m_awvalid);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_aw_pend |-> m_awvalid);
   as_w_held :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_w_pend |-> m_wvalid);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_w_pend |-> m_wvalid);
   as_ar_held :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_ar_pend |-> m_arvalid);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_ar_pend |-> m_arvalid);
   as_b_held :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_b_pend |-> s_bvalid);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_b_pend |-> s_bvalid);
   as_r_held :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_r_pend |-> s_rvalid);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_r_pend |-> s_rvalid);
 
   // a handshake on one side is a handshake on the other
   as_aw_hs_equal :
@@ -142,20 +141,20 @@ module nd_shell_checker #(
 
   // no block on a pending channel
   as_aw_pend_open :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_aw_pend |-> !block_aw);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_aw_pend |-> !block_aw);
   as_w_pend_open :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_w_pend |-> !block_w);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_w_pend |-> !block_w);
   as_ar_pend_open :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_ar_pend |-> !block_ar);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_ar_pend |-> !block_ar);
 
   // A waiting AW keeps W open until its own first beat has passed, owed beats
   // of earlier commands included. A waiting first W beat whose command has
   // not passed keeps AW open, commands of data that went ahead included.
   as_aw_couples_w :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       (dn_aw_pend && (pair > 0 || (pair == 0 && !burst_open))) |-> !block_w);
   as_w_couples_aw :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       (dn_w_pend && pair <= 0 && !burst_open) |-> !block_aw);
 
   // disabled shell blocks nothing
@@ -170,20 +169,20 @@ module nd_shell_checker #(
 
   // counters
   as_wr_no_underflow :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) b_hs |-> wr_count != '0);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) b_hs |-> wr_count != '0);
   as_rd_no_underflow :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) rl_hs |-> rd_count != '0);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) rl_hs |-> rd_count != '0);
   as_wr_no_overflow :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) (aw_hs && !b_hs) |-> wr_count != COUNT_MAX);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) (aw_hs && !b_hs) |-> wr_count != COUNT_MAX);
   as_rd_no_overflow :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) (ar_hs && !rl_hs) |-> rd_count != COUNT_MAX);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) (ar_hs && !rl_hs) |-> rd_count != COUNT_MAX);
   as_pair_no_overflow :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       (aw_owed != COUNT_MAX) && (wl_ahead != COUNT_MAX));
   as_pair_one_sided :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) (aw_owed == '0) || (wl_ahead == '0));
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) (aw_owed == '0) || (wl_ahead == '0));
   as_pair_matches :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) pair == (int'(aw_owed) - int'(wl_ahead)));
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) pair == (int'(aw_owed) - int'(wl_ahead)));
 
   // cover points
   localparam logic [1:0] GRAN_BEAT = 2'd0;
@@ -194,31 +193,31 @@ module nd_shell_checker #(
   assign held_back = (s_awvalid && block_aw) || (s_wvalid && block_w) || (s_arvalid && block_ar);
 
   c_stop_beat_holds :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) stop_q && gran == GRAN_BEAT && held_back);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) stop_q && gran == GRAN_BEAT && held_back);
   c_stop_burst_holds :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) stop_q && gran == GRAN_BURST && held_back);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) stop_q && gran == GRAN_BURST && held_back);
   c_stop_txn_holds :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) stop_q && gran == GRAN_TXN && held_back);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) stop_q && gran == GRAN_TXN && held_back);
 
   // AW already passed by the step, its first W beat not yet raised
   c_beat_step_aw_waits_w :
-  cover property (@(posedge clk) disable iff (!fn_rst_n)
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
       step_q && gran == GRAN_BEAT && aw_pend && need_w && !s_wvalid);
 
   c_burst_stop_data_ahead :
-  cover property (@(posedge clk) disable iff (!fn_rst_n)
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
       stop_q && gran == GRAN_BURST && w_ahead && m_awvalid);
 
   // unit passed, step still open for the responses
   c_txn_step_waits_idle :
-  cover property (@(posedge clk) disable iff (!fn_rst_n)
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
       step_q && gran == GRAN_TXN && !armed && !need_any && !quiescent);
 
   c_gran_change_close_step :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) step_cmd && gran_cfg != gran);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) step_cmd && gran_cfg != gran);
 
   c_stop_continue_same_cycle :
-  cover property (@(posedge clk) disable iff (!fn_rst_n) active && rc_stop && rc_continue);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) active && rc_stop && rc_continue);
 
 endmodule
 
@@ -227,7 +226,6 @@ bind nd_shell nd_shell_checker #(
 ) u_nd_shell_checker (
     .clk(clk),
     .dbg_rst_n_clk(dbg_rst_n_clk),
-    .fn_rst_n(fn_rst_n),
     .fn_rst_n_gate(fn_rst_n_gate),
     .s_awvalid(s_awvalid),
     .s_awready(s_awready),
@@ -264,7 +262,7 @@ bind nd_shell nd_shell_checker #(
     .rc_continue(rc_continue),
     .active(sh_active_q),
     .stop_q(sh_stop_q),
-    .gran_cfg(sh_gran_cfg_q),
+    .gran_cfg(sh_gran_cfg),
     .gran(sh_gran_q),
     .step_q(sh_step_q),
     .step_cmd(sh_step_cmd),

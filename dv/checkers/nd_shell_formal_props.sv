@@ -3,7 +3,7 @@
 module nd_shell_formal_props (
     input logic clk,
     input logic dbg_rst_n_clk,
-    input logic fn_rst_n,
+    input logic fn_rst_n_gate,
     input logic fn_rst_n_clk,
     input logic s_awvalid,
     input logic s_awready,
@@ -67,8 +67,8 @@ module nd_shell_formal_props (
   logic up_open, dn_open;
   logic dn_aw_wait, dn_w_wait, dn_ar_wait;
 
-  always_ff @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
+  always_ff @(posedge clk or negedge fn_rst_n_gate) begin
+    if (!fn_rst_n_gate) begin
       up_wr <= 0;
       up_rd <= 0;
       up_pair <= 0;
@@ -99,64 +99,64 @@ module nd_shell_formal_props (
 
   // 1. handshakes and VALIDs through the shell
   ap_aw_hs :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) aw_hs_s == aw_hs_m);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) aw_hs_s == aw_hs_m);
   ap_w_hs :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) w_hs_s == w_hs_m);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) w_hs_s == w_hs_m);
   ap_ar_hs :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) ar_hs_s == ar_hs_m);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) ar_hs_s == ar_hs_m);
   ap_b_hs :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) b_hs_s == b_hs_m);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) b_hs_s == b_hs_m);
   ap_r_hs :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) r_hs_s == r_hs_m);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) r_hs_s == r_hs_m);
   ap_aw_no_new :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       (!m_awvalid || s_awvalid) && (!s_awready || m_awready));
   ap_w_no_new :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       (!m_wvalid || s_wvalid) && (!s_wready || m_wready));
   ap_ar_no_new :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       (!m_arvalid || s_arvalid) && (!s_arready || m_arready));
   ap_aw_held :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_aw_wait |-> m_awvalid);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_aw_wait |-> m_awvalid);
   ap_w_held :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_w_wait |-> m_wvalid);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_w_wait |-> m_wvalid);
   ap_ar_held :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) dn_ar_wait |-> m_arvalid);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) dn_ar_wait |-> m_arvalid);
   ap_b_open :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       s_bvalid == m_bvalid && m_bready == s_bready);
   ap_r_open :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       s_rvalid == m_rvalid && m_rready == s_rready);
 
   // 2. every accepted transaction completes once
   ap_same_counts :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       up_wr == dn_wr && up_rd == dn_rd && up_pair == dn_pair && up_open == dn_open);
   ap_b_accepted :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) b_hs_s |-> dn_wr > 0 && dn_wl_nob > 0);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) b_hs_s |-> dn_wr > 0 && dn_wl_nob > 0);
   ap_r_accepted :
-  assert property (@(posedge clk) disable iff (!fn_rst_n) r_hs_s |-> dn_rd > 0);
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) r_hs_s |-> dn_rd > 0);
   ap_wait_bits :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       sh_wait[WAIT_WRITES] == (dn_wr != 0) && sh_wait[WAIT_READS] == (dn_rd != 0)
       && sh_wait[WAIT_BURST] == (dn_pair != 0 || dn_open) && sh_wait[WAIT_AW] == dn_aw_wait
       && sh_wait[WAIT_W] == dn_w_wait && sh_wait[WAIT_AR] == dn_ar_wait);
   ap_quiescent :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       sh_quiescent == (dn_wr == 0 && dn_rd == 0 && dn_pair == 0 && !dn_open));
 
   // AW and W wait for each other, as a slave may hold any beat of a write
   // whose AW it has not seen
   ap_couple_aw_first_w :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       (dn_aw_wait && dn_pair >= 0 && s_wvalid) |-> m_wvalid);
   ap_couple_first_w_aw :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       (dn_w_wait && !dn_open && dn_pair <= 0 && s_awvalid) |-> m_awvalid);
   ap_couple_later_w_aw :
-  assert property (@(posedge clk) disable iff (!fn_rst_n)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
       (dn_w_wait && dn_open && dn_pair < 0 && s_awvalid) |-> m_awvalid);
 
   // 3. stop and step
@@ -197,7 +197,7 @@ module nd_shell_formal_props (
   // such a window is not judged. Run control sees that reset two edges late
   // and drops a step command while it is low, without taking the new
   // granularity of a closing step, so such a step is not judged either.
-  assign unsure = (unsure_q && sh_step_pending) || (rc_step && pending_q) || !fn_rst_n || !fn_rst_n_clk;
+  assign unsure = (unsure_q && sh_step_pending) || (rc_step && pending_q) || !fn_rst_n_gate || !fn_rst_n_clk;
   assign win_close = step_rise ? (closing && fn_rst_n_clk) : win_close_q;
   assign win_check = step_rise ? (!closing && settled_at(gran_q) && fn_rst_n_clk) : (win_check_q && !unsure);
   assign win_new = step_rise ? gran_now : win_new_q;
@@ -264,32 +264,32 @@ module nd_shell_formal_props (
   assign in_step = sh_step_pending && (!win_close || unsure);
 
   ap_stop_only_closes :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
       (sh_stopped && !in_step) |->
       (!aw_hs_m || aw_allowed) && (!w_hs_m || w_allowed) && (!ar_hs_m || dn_ar_wait));
   ap_settled_status :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk || unsure)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk || unsure)
       sh_settled == (sh_stopped && !sh_step_pending && settled_at(
       gran_rule
   )));
   ap_step_one_unit :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
       (sh_step_pending && win_check) |-> units_now <= 2'd1);
   ap_step_done_unit :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
       (step_end && win_check_q) |-> win_units_q == 2'd1);
   ap_step_done_settled :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
       (step_end && !win_close_q) |-> settled_at(
       gran_q
   ));
   ap_close_done_settled :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
       (step_end && win_close_q && !unsure_q) |-> settled_at(
       (win_new_q > gran_q) ? win_new_q : gran_q
   ));
   ap_step_needs_command :
-  assert property (@(posedge clk) disable iff (!fn_rst_n || !dbg_rst_n_clk)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
       step_rise |-> rc_step && sh_stopped);
 
 endmodule
@@ -297,7 +297,7 @@ endmodule
 bind nd_shell nd_shell_formal_props u_nd_shell_formal_props (
     .clk(clk),
     .dbg_rst_n_clk(dbg_rst_n_clk),
-    .fn_rst_n(fn_rst_n),
+    .fn_rst_n_gate(fn_rst_n_gate),
     .fn_rst_n_clk(fn_rst_n_clk),
     .s_awvalid(s_awvalid),
     .s_awready(s_awready),

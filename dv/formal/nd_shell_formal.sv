@@ -58,7 +58,6 @@ module nd_shell_formal (
       .COUNT_W(COUNT_W)
   ) dut (
       .clk(clk),
-      .fn_rst_n(fn_rst_n_sync),
       .fn_rst_n_gate(fn_rst_n_gate),
       .fn_rst_n_clk(fn_rst_n_clk),
       .dbg_rst_n_clk(dbg_rst_n_clk),
@@ -98,12 +97,12 @@ module nd_shell_formal (
   );
 
   // Both resets are applied in the first cycle only. The port stays closed
-  // for three cycles and run control is reset at the end of the third, so
-  // checking starts in the fourth.
-  logic [1:0] start_q = 2'd0;
+  // for four cycles, and tracking and run control leave the reset with it,
+  // so checking starts in the fifth.
+  logic [2:0] start_q = 3'd0;
   logic init;
-  assign init = start_q != 2'd3;
-  always_ff @(posedge clk) if (init) start_q <= start_q + 2'd1;
+  assign init = start_q != 3'd4;
+  always_ff @(posedge clk) if (init) start_q <= start_q + 3'd1;
 
   // handshakes on both sides
   logic aw_hs_s, w_hs_s, wl_hs_s, b_hs_s, ar_hs_s, r_hs_s, rl_hs_s;
@@ -181,7 +180,7 @@ module nd_shell_formal (
 
   // environment
   always_comb begin
-    if (start_q == 2'd0) begin
+    if (start_q == 3'd0) begin
       am_reset : assume (!fn_rst_n && !dbg_rst_n);
     end else begin
       // functional reset only at the start, a debug reset at any time
