@@ -60,7 +60,6 @@ module tb_shell;
 
   nd_shell u_dut (
       .clk(clk),
-      .fn_rst_n(fn_rst_n),
       .fn_rst_n_gate(fn_rst_n_gate),
       .fn_rst_n_clk(fn_rst_n_clk),
       .dbg_rst_n_clk(dbg_rst_n_clk),
@@ -103,22 +102,25 @@ module tb_shell;
   // holds the input at the last rising edge, bits 1 and 2 at the two before.
   logic [2:0] dbg_rst_seen = 3'b000;
   logic [2:0] fn_rst_seen = 3'b000;
-  logic ref_dbg_rst_n, ref_dbg_rst_n_clk, ref_fn_rst_n, ref_fn_rst_n_gate, ref_fn_rst_n_clk;
+  logic ref_dbg_rst_n, ref_dbg_rst_n_gate, ref_dbg_rst_n_clk;
+  logic ref_fn_rst_n, ref_fn_rst_n_gate, ref_fn_rst_n_clk;
 
   always @(posedge clk) begin
     dbg_rst_seen <= {dbg_rst_seen[1:0], dbg_rst_n_in};
     fn_rst_seen <= {fn_rst_seen[1:0], fn_rst_n_in};
   end
 
-  // pins and gates low from the fall until cycle L+1, clocked copy low in cycles 1 to L+1
+  // pins low from the fall until cycle L, gates until cycle L+1, clocked copy in cycles 1 to L+1
   assign ref_dbg_rst_n = dbg_rst_n_in && dbg_rst_seen[0] && dbg_rst_seen[1];
+  assign ref_dbg_rst_n_gate = ref_dbg_rst_n && dbg_rst_seen[2];
   assign ref_dbg_rst_n_clk = dbg_rst_seen[1] && dbg_rst_seen[2];
   assign ref_fn_rst_n = fn_rst_n_in && fn_rst_seen[0] && fn_rst_seen[1];
-  assign ref_fn_rst_n_gate = ref_fn_rst_n;
+  assign ref_fn_rst_n_gate = ref_fn_rst_n && fn_rst_seen[2];
   assign ref_fn_rst_n_clk = fn_rst_seen[1] && fn_rst_seen[2];
 
   // ---------------------------------------------------------------------
   // test knobs
+  bit port_noise = 0;  // every VALID and READY into the shell high, while both neighbours are in reset
   string test_name;
   int unsigned seed;
   longint cycle = 0;
@@ -179,7 +181,7 @@ module tb_shell;
   always @(negedge clk) begin
     logic [5:0] nets, expected;
     nets = {dbg_rst_n_sync, dbg_rst_n_gate, dbg_rst_n_clk, fn_rst_n, fn_rst_n_gate, fn_rst_n_clk};
-    expected = {ref_dbg_rst_n, ref_dbg_rst_n, ref_dbg_rst_n_clk, ref_fn_rst_n, ref_fn_rst_n_gate,
+    expected = {ref_dbg_rst_n, ref_dbg_rst_n_gate, ref_dbg_rst_n_clk, ref_fn_rst_n, ref_fn_rst_n_gate,
                 ref_fn_rst_n_clk};
     if (cycle > 3 && nets !== expected) begin
       fail($sformatf("reset nets (debug pin, gate, clocked, functional pin, gate, clocked) expected %b seen %b",
@@ -189,6 +191,13 @@ module tb_shell;
 
   // ---------------------------------------------------------------------
   // master model, drives at the clock edge
+  logic mst_awvalid, mst_wvalid, mst_arvalid, mst_bready, mst_rready;
+  assign s_awvalid = mst_awvalid | port_noise;
+  assign s_wvalid = mst_wvalid | port_noise;
+  assign s_arvalid = mst_arvalid | port_noise;
+  assign s_bready = mst_bready | port_noise;
+  assign s_rready = mst_rready | port_noise;
+
   int wr_len[MAX_TXN];
   int wr_id[MAX_TXN];
   int rd_len[MAX_TXN];
@@ -210,11 +219,11 @@ module tb_shell;
   always @(posedge clk) begin
     int aw_next, w_next, w_beat, ar_next, aw_raised, w_beats;
     if (!ref_fn_rst_n) begin
-      s_awvalid <= 1'b0;
-      s_wvalid <= 1'b0;
-      s_arvalid <= 1'b0;
-      s_bready <= 1'b0;
-      s_rready <= 1'b0;
+      mst_awvalid <= 1'b0;
+      mst_wvalid <= 1'b0;
+      mst_arvalid <= 1'b0;
+      mst_bready <= 1'b0;
+      mst_rready <= 1'b0;
       mst_aw_next <= 0;
       mst_w_next <= 0;
       mst_w_beat <= 0;
@@ -230,7 +239,7 @@ module tb_shell;
       // AW
       if (s_awvalid && s_awready) aw_next++;
       if (!(s_awvalid && !s_awready)) begin
-        s_awvalid <= traffic_on && aw_next < n_writes && aw_next < aw_limit && chance_m(p_aw);
+        mst_awvalid <= traffic_on && aw_next < n_writes && aw_next < aw_limit && chance_m(p_aw);
       end
       aw_raised = aw_next + ((s_awvalid && !s_awready) ? 1 : 0);
 
@@ -245,18 +254,18 @@ module tb_shell;
         end
       end
       if (!(s_wvalid && !s_wready)) begin
-        s_wvalid <= traffic_on && w_next < n_writes && w_next < aw_raised + w_lead
+        mst_wvalid <= traffic_on && w_next < n_writes && w_next < aw_raised + w_lead
             && w_beats < w_limit && chance_m(p_w);
       end
 
       // AR
       if (s_arvalid && s_arready) ar_next++;
       if (!(s_arvalid && !s_arready)) begin
-        s_arvalid <= traffic_on && ar_next < n_reads && ar_next < ar_limit && chance_m(p_ar);
+        mst_arvalid <= traffic_on && ar_next < n_reads && ar_next < ar_limit && chance_m(p_ar);
       end
 
-      s_bready <= chance_m(p_bready);
-      s_rready <= chance_m(p_rready);
+      mst_bready <= chance_m(p_bready);
+      mst_rready <= chance_m(p_rready);
       mst_aw_next <= aw_next;
       mst_w_next <= w_next;
       mst_w_beat <= w_beat;
@@ -333,7 +342,9 @@ module tb_shell;
 
   // ---------------------------------------------------------------------
   // slave model, drives at the clock edge
-  logic slv_awready_q, slv_wready_q, slv_arready_q;
+  logic slv_awready_q, slv_wready_q, slv_arready_q, slv_bvalid_q, slv_rvalid_q;
+  assign m_bvalid = slv_bvalid_q | port_noise;
+  assign m_rvalid = slv_rvalid_q | port_noise;
   int slv_aw_count, slv_wl_count, slv_w_beat, slv_b_next, slv_b_tag, slv_r_index, slv_r_id;
   typedef struct {
     int id;
@@ -355,10 +366,10 @@ module tb_shell;
   assign dir_wready = dir_w_ready && (slv_w_beat < slv_w_hold[slv_wl_count]
       || slv_aw_count > slv_wl_count || dir_together);
 
-  assign m_awready = directed ? dir_awready : slv_awready_q && (!joint || m_wvalid);
-  assign m_wready = directed ? dir_wready : slv_wready_q && (!joint || slv_wl_count < slv_aw_count
-      || (slv_wl_count == slv_aw_count && m_awvalid && m_awready));
-  assign m_arready = directed ? dir_ar_ready : slv_arready_q;
+  assign m_awready = port_noise || (directed ? dir_awready : slv_awready_q && (!joint || m_wvalid));
+  assign m_wready = port_noise || (directed ? dir_wready : slv_wready_q && (!joint
+      || slv_wl_count < slv_aw_count || (slv_wl_count == slv_aw_count && m_awvalid && m_awready)));
+  assign m_arready = port_noise || (directed ? dir_ar_ready : slv_arready_q);
   assign b_id = wr_id[slv_b_tag];
   assign r_id = slv_r_id;
 
@@ -368,8 +379,8 @@ module tb_shell;
       slv_awready_q <= 1'b0;
       slv_wready_q <= 1'b0;
       slv_arready_q <= 1'b0;
-      m_bvalid <= 1'b0;
-      m_rvalid <= 1'b0;
+      slv_bvalid_q <= 1'b0;
+      slv_rvalid_q <= 1'b0;
       m_rlast <= 1'b0;
       slv_aw_count <= 0;
       slv_wl_count <= 0;
@@ -409,10 +420,10 @@ module tb_shell;
       if (m_bvalid && m_bready) b_next++;
       if (!(m_bvalid && !m_bready)) begin
         if (slv_write_seen[b_next] == 2'b11 && !slv_hold_resp && chance_s(p_bvalid)) begin
-          m_bvalid <= 1'b1;
+          slv_bvalid_q <= 1'b1;
           slv_b_tag <= b_next;
         end else begin
-          m_bvalid <= 1'b0;
+          slv_bvalid_q <= 1'b0;
         end
       end
 
@@ -433,12 +444,12 @@ module tb_shell;
         end
         if (choice.size() > 0 && !slv_hold_resp && chance_s(p_rvalid)) begin
           r_index = choice[next_rand(rng_slave) % choice.size()];
-          m_rvalid <= 1'b1;
+          slv_rvalid_q <= 1'b1;
           m_rlast <= (slv_reads[r_index].sent == slv_reads[r_index].len);
           slv_r_id <= slv_reads[r_index].id;
         end else begin
           r_index = -1;
-          m_rvalid <= 1'b0;
+          slv_rvalid_q <= 1'b0;
           m_rlast <= 1'b0;
         end
       end
@@ -465,8 +476,6 @@ module tb_shell;
   int ref_pend_aw, ref_pend_w, ref_pend_ar;
   int ref_aw_count, ref_w_write, ref_w_beat, ref_wr_out, ref_rd_out;
   bit ref_blk_aw, ref_blk_w, ref_blk_ar;
-  bit ref_gate_mid, ref_stop_mid, ref_beat_mid, ref_pick_tried, ref_pick_turn;
-  bit [2:0] ref_adm_passed;  // AR W AW admissions the mid-cycle sample saw pass
   bit ref_check_on = 1;
 
   function automatic int norm_gran(logic [1:0] g);
@@ -538,19 +547,20 @@ module tb_shell;
     if (seen !== expected) fail($sformatf("%s expected %0d seen %0d", name, expected, seen));
   endtask
 
+  // Tracking follows the clocked copy of the functional reset. Tracking and
+  // run control count handshakes as if the gates were open, because the
+  // shell never samples the gate, so a reset that falls between this sample
+  // and the edge changes nothing they decide.
   always @(negedge clk) begin
     bit stop_now, new_stop, step_acc, beat, owed, ahead, open_write, quiet;
-    bit pass_aw, pass_w, pass_ar, fn, gate, step_pend, settled_now;
+    bit pass_aw, pass_w, pass_ar, track, gate, step_pend, settled_now;
     bit aw_hs, w_hs, ar_hs, b_hs, rl_hs, done;
     int g_now;
     logic [5:0] wait_exp;
 
-    fn = ref_fn_rst_n;
+    track = ref_fn_rst_n_clk;
     gate = ref_fn_rst_n_gate;
-    ref_gate_mid = gate;
-    ref_adm_passed = 3'b000;
-    ref_pick_tried = 0;
-    if (!fn) ref_reset_fn();
+    if (!track) ref_reset_fn();
     owed = ref_w_write < ref_aw_count;
     ahead = ref_w_write > ref_aw_count || (ref_w_write == ref_aw_count && ref_w_beat > 0);
     open_write = (ref_w_write != ref_aw_count) || ref_w_beat > 0;
@@ -568,8 +578,6 @@ module tb_shell;
     ref_blk_aw = stop_now && !pass_aw;
     ref_blk_w = stop_now && !pass_w;
     ref_blk_ar = stop_now && !pass_ar;
-    ref_stop_mid = stop_now;
-    ref_beat_mid = beat;
 
     if (ref_check_on) begin
       expect_bit("m_awvalid", m_awvalid, s_awvalid && !ref_blk_aw && gate);
@@ -600,11 +608,11 @@ module tb_shell;
                ref_gran, ref_gran_cfg, ref_close, s_awvalid, s_wvalid, s_arvalid, m_awvalid, m_wvalid, m_arvalid,
                m_awready, m_wready, m_arready, s_wlast, ref_aw_count, ref_w_write, ref_w_beat, ref_pend_aw, ref_pend_w, ref_pend_ar);
     end
-    aw_hs = m_awvalid && m_awready;
-    w_hs = m_wvalid && m_wready;
-    ar_hs = m_arvalid && m_arready;
-    b_hs = m_bvalid && m_bready;
-    rl_hs = m_rvalid && m_rready && m_rlast;
+    aw_hs = s_awvalid && !ref_blk_aw && m_awready;
+    w_hs = s_wvalid && !ref_blk_w && m_wready;
+    ar_hs = s_arvalid && !ref_blk_ar && m_arready;
+    b_hs = m_bvalid && s_bready;
+    rl_hs = m_rvalid && s_rready && m_rlast;
 
     // run-control update
     if (!ref_dbg_rst_n_clk) begin
@@ -643,13 +651,10 @@ module tb_shell;
           if (ref_gran_cfg > ref_gran) ref_gran = ref_gran_cfg;
         end else begin
           if (step_acc) ref_step = 1;
-          ref_adm_passed = {ref_adm_ar && ar_hs, ref_adm_w && w_hs, ref_adm_aw && aw_hs};
           if (ref_adm_aw && aw_hs) ref_adm_aw = 0;
           if (ref_adm_w && w_hs) ref_adm_w = 0;
           if (ref_adm_ar && ar_hs) ref_adm_ar = 0;
           if (ref_armed || step_acc) begin
-            ref_pick_tried = 1;
-            ref_pick_turn = ref_read_turn;
             ref_pick(s_awvalid && ref_blk_aw, s_wvalid && ref_blk_w, s_arvalid && ref_blk_ar, beat, owed, ahead,
                      open_write);
           end
@@ -660,12 +665,12 @@ module tb_shell;
     end
 
     // transfer tracking
-    if (!fn) begin
+    if (!track) begin
       ref_reset_fn();
     end else begin
-      ref_pend_aw = m_awvalid && !m_awready;
-      ref_pend_w = m_wvalid && !m_wready;
-      ref_pend_ar = m_arvalid && !m_arready;
+      ref_pend_aw = s_awvalid && !ref_blk_aw && !m_awready;
+      ref_pend_w = s_wvalid && !ref_blk_w && !m_wready;
+      ref_pend_ar = s_arvalid && !ref_blk_ar && !m_arready;
       if (aw_hs) begin
         ref_aw_count++;
         ref_wr_out++;
@@ -1730,51 +1735,10 @@ module tb_shell;
   // ---------------------------------------------------------------------
   // Resets asserted and released between clock edges
 
-  // The model samples the port in mid-cycle. A functional reset that falls
-  // after that sample still closes the channels before the edge, so the
-  // handshakes the model saw never happened, and the shell's tracking is
-  // already clear when its run control picks a step unit or ends a step at
-  // the edge. We redo those decisions here before the edge's own resets.
-  task automatic ref_end_step();
-    ref_step = 0;
-    ref_armed = 0;
-    ref_adm_aw = 0;
-    ref_adm_w = 0;
-    ref_adm_ar = 0;
-    if (ref_close) ref_gran = ref_gran_after;
-    ref_close = 0;
-  endtask
-
-  always @(posedge clk) begin
-    if (ref_gate_mid && !ref_fn_rst_n_gate) begin
-      if (ref_adm_passed[0]) ref_adm_aw = 1;
-      if (ref_adm_passed[1]) ref_adm_w = 1;
-      if (ref_adm_passed[2]) ref_adm_ar = 1;
-      ref_adm_passed = 3'b000;
-      ref_reset_fn();
-      if (ref_pick_tried) begin
-        ref_armed = 1;
-        ref_adm_aw = 0;
-        ref_adm_w = 0;
-        ref_adm_ar = 0;
-        ref_read_turn = ref_pick_turn;
-        ref_pick(s_awvalid && ref_stop_mid, s_wvalid && ref_stop_mid, s_arvalid && ref_stop_mid, ref_beat_mid, 0,
-                 0, 0);
-        ref_pick_tried = 0;
-      end
-      if (ref_step && !ref_armed && !ref_adm_aw && !ref_adm_w && !ref_adm_ar && ref_settled(ref_gran)) begin
-        ref_end_step();
-      end
-    end
-
-    // reset pins at edges 0 to L+1, clocked copies at edges 2 to L+2
-    if (!ref_fn_rst_n) ref_reset_fn();
-    if (!ref_fn_rst_n_clk && ref_step) ref_end_step();
-    if (!ref_dbg_rst_n_clk) ref_reset_run();
-  end
-
-  // Offsets from the rising edge. The falling edge at 5 is left out because
-  // the model and the counters sample there.
+  // Offsets from the rising edge, from just after one edge (1) to just before
+  // the next (8). The falling edge at 5 is left out because the model and the
+  // counters sample there, and 9 because a check one unit after the reset
+  // would meet the edge.
   function automatic int reset_offset(int index);
     case (index % 7)
       0: return 1;
@@ -2128,10 +2092,18 @@ module tb_shell;
     end
   end
 
+  // handshakes that the shell counts at edge 0 although the gate closed first
+  int stopped_by_gate = 0;
+
   always @(posedge clk) begin
     if (quiet_watch && !ref_fn_rst_n_gate) begin
       check_quiet("at the edge");
       quiet_edge_samples++;
+      if (fn_rst_seen[0] && ((s_awvalid && !ref_blk_aw && m_awready) || (s_wvalid && !ref_blk_w && m_wready)
+                             || (s_arvalid && !ref_blk_ar && m_arready) || (m_bvalid && s_bready)
+                             || (m_rvalid && s_rready))) begin
+        stopped_by_gate++;
+      end
     end
   end
 
@@ -2142,95 +2114,138 @@ module tb_shell;
     end
   endtask
 
-  // Functional reset between edges on a stopped port under random traffic
+  // Functional reset between edges on a stopped port under random traffic.
+  // A step command comes in the cycle before the fall (-2), in the cycle of
+  // the fall (-1) or in cycles 0 to 2, and the fall lands just after or just
+  // before a clock edge. Both neighbours drive every VALID and READY high
+  // from cycle 1 to the end of cycle L+1, so the gates alone keep the port
+  // quiet.
   task automatic test_fn_reset_edge();
-    int steps_pending, steps_cut, changes;
-    steps_pending = 0;
-    steps_cut = 0;
+    int taken, cut, dropped, changes, opened;
+    taken = 0;
+    cut = 0;
+    dropped = 0;
     changes = 0;
+    opened = 0;
     n_writes = 2000;
     n_reads = 2000;
-    for (int round = 0; round < 24; round++) begin
-      int gran, new_gran, on_offset, off_offset, hold;
-      bit step_now, change_now, pending, cut;
+    for (int round = 0; round < 30; round++) begin
+      int gran, new_gran, step_at, on_offset, off_offset, hold, at;
+      bit change_now, unit_open;
+      string what;
       gran = round % 3;
-      new_gran = gran;
-      step_now = (round / 3) % 2;
-      change_now = (round / 6) % 2;
-      on_offset = reset_offset(round + seed);
+      step_at = (round / 3) % 5 - 2;
+      change_now = (round / 15) % 2;
+      case ((round / 3 + seed) % 3)
+        0: on_offset = 1;
+        1: on_offset = 8;
+        default: on_offset = reset_offset(round + seed);
+      endcase
       off_offset = reset_offset(3 * round + 2 * seed + 1);
-      hold = 2 + next_rand(rng_ctrl) % 4;
+      hold = 3 + next_rand(rng_ctrl) % 3;
+      new_gran = gran;
+      what = $sformatf("granularity %0d, step in cycle %0d, reset at +%0d", gran, step_at, on_offset);
       cfg_gran = gran;
       tick(20 + next_rand(rng_ctrl) % 60);
       pulse(1, 0, 0);
       tick(1 + next_rand(rng_ctrl) % 6);
 
-      // A step taken in the cycle before the reset is still pending in its
-      // cycle. One whose unit has not passed can only end by the reset, so
-      // every other step waits for a settled port to avoid a closing step.
-      if (step_now && round % 2 == 1) wait_settled(500);
+      // Half the steps start on a settled port, the others close open units
+      if (step_at < 0 && (round / 6) % 2 == 1) wait_settled(500);
       clear_counts();
-      rc_step = step_now;
-      sync();
-      rc_step = 1'b0;
-      cut = step_now && (ref_armed || ref_adm_aw || ref_adm_w || ref_adm_ar);
+      if (step_at == -2) begin
+        rc_step = 1'b1;
+        sync();
+        rc_step = 1'b0;
+      end
+      if (step_at == -1) rc_step = 1'b1;
       if (on_offset > 1) #(on_offset - 1);
-      pending = sh_step_pending;
-      if (step_now && pending !== 1'b1) fail("step not pending in the cycle after it was taken");
-      steps_pending += int'(pending);
-      steps_cut += int'(cut);
 
       // VALID and READY fall at the assertion, run control waits for the edge
       fn_rst_n_in = 1'b0;
       #1;
       quiet_watch = 1;
       check_quiet("at the assertion");
-      expect_run_state(pending, "between the assertion and the first edge");
-
-      // the clocked copy ends the step at edge 2, the release comes in cycle hold - 1
+      if (sh_stopped !== 1'b1) fail({what, ": stop lost at the assertion"});
       @(posedge clk);
       #1;
-      for (int reset_cycle = 0; reset_cycle < hold; reset_cycle++) begin
-        if (reset_cycle < 2 && cut) expect_run_state(1'b1, $sformatf("in cycle %0d of the reset", reset_cycle));
-        if (reset_cycle < 2) begin
-          if (sh_stopped !== 1'b1) fail($sformatf("stop lost in cycle %0d of the functional reset", reset_cycle));
-        end else begin
-          expect_run_state(1'b0, $sformatf("in cycle %0d of the reset", reset_cycle));
+      rc_step = 1'b0;
+
+      // Cycle 0 and on, released in cycle L-1. A step taken before cycle 1 is
+      // over by edge 2, one sent later is dropped with pending high in its
+      // own cycle only. Checks run at +2, after the last command has gone.
+      for (int reset_cycle = 0; reset_cycle <= hold; reset_cycle++) begin
+        if (reset_cycle == hold - 1 && off_offset == 1) fn_rst_n_in = 1'b1;
+        #1;
+        at = 2;
+        if (reset_cycle == hold - 1 && off_offset == 2) fn_rst_n_in = 1'b1;
+        if (sh_stopped !== 1'b1) fail($sformatf("%s: stop lost in cycle %0d", what, reset_cycle));
+        if (reset_cycle == 0 && step_at < 0) begin
+          taken += int'(sh_step_pending);
+          unit_open = ref_step && (ref_armed || ref_adm_aw || ref_adm_w || ref_adm_ar);
+          cut += int'(unit_open);
+        end else if (reset_cycle == 1 && step_at < 0) begin
+          if (unit_open && sh_step_pending !== 1'b1) begin
+            fail($sformatf("%s: step with its unit open at edge 0 not pending in cycle 1", what));
+          end
+        end else if (sh_step_pending !== (step_at == 0 && reset_cycle == 1)) begin
+          fail($sformatf("%s: step pending %b in cycle %0d before any command", what, sh_step_pending,
+                         reset_cycle));
         end
+        if (reset_cycle == 1) port_noise = 1'b1;
         if (reset_cycle == 0 && change_now) begin
           new_gran = (gran + 1 + next_rand(rng_ctrl) % 2) % 3;
           cfg_gran = new_gran;
           changes++;
         end
-        if (reset_cycle < hold - 1) sync();
+        if (reset_cycle == step_at) begin
+          rc_step = 1'b1;
+          #1;
+          at = 3;
+          if (sh_step_pending !== 1'b1) fail($sformatf("%s: step pending low in the cycle of its command", what));
+          if (step_at > 0) dropped++;
+        end
+        if (reset_cycle == hold - 1 && off_offset > 2) begin
+          if (off_offset > at) #(off_offset - at);
+          fn_rst_n_in = 1'b1;
+        end
+        sync();
+        rc_step = 1'b0;
       end
-      if (off_offset > 1) #(off_offset - 1);
-      fn_rst_n_in = 1'b1;
 
-      // gates closed through cycle L, run control in reset through L+1
-      sync();
-      expect_run_state(1'b0, "in cycle L of the reset");
-      sync();
-      expect_run_state(1'b0, "in cycle L+1 of the reset");
+      // Cycle L+1 is the last one with the gates closed, and the neighbours
+      // stop driving just before edge L+2.
+      #1;
+      if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) begin
+        fail($sformatf("%s: stopped, step pending in cycle L+1 seen %b%b, expected 10", what, sh_stopped,
+                       sh_step_pending));
+      end
+      #6;
+      port_noise = 1'b0;
+      @(posedge clk);
+      #1;
+      if (port_bits() != 10'b0) opened++;
       quiet_watch = 0;
 
       // the stopped port withholds the new commands
       clear_counts();
       tick(30);
       if (cnt_aw + cnt_w + cnt_ar != 0) begin
-        fail($sformatf("stopped port after functional reset passed AW %0d W %0d AR %0d, expected none", cnt_aw,
-                       cnt_w, cnt_ar));
+        fail($sformatf("%s: stopped port after functional reset passed AW %0d W %0d AR %0d, expected none",
+                       what, cnt_aw, cnt_w, cnt_ar));
       end
-      if (!(s_awvalid || s_arvalid)) fail("no command raised after the functional reset");
-      if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) fail("stop lost after functional reset");
+      if (!(s_awvalid || s_arvalid)) fail({what, ": no command raised after the functional reset"});
+      if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) fail({what, ": stop lost after functional reset"});
 
-      // a granularity changed in reset first takes a closing step
+      // A granularity changed in reset first takes a closing step, which
+      // also shows that no step in reset took the new granularity.
       wait_settled(500);
       if (change_now) begin
         pulse(0, 0, 1);
         wait_step_done(500);
         if (cnt_aw + cnt_w + cnt_ar != 0) begin
-          fail($sformatf("closing step passed AW %0d W %0d AR %0d, expected none", cnt_aw, cnt_w, cnt_ar));
+          fail($sformatf("%s: closing step passed AW %0d W %0d AR %0d, expected none", what, cnt_aw, cnt_w,
+                         cnt_ar));
         end
         wait_settled(500);
       end
@@ -2239,11 +2254,13 @@ module tb_shell;
       check_unit(new_gran);
       pulse(0, 1, 0);
     end
-    $display("fn_reset_edge: %0d steps pending at the reset, %0d cut at edge 2", steps_pending, steps_cut);
-    if (steps_pending < 12) fail($sformatf("only %0d steps pending at a functional reset", steps_pending));
-    if (steps_cut < 8) fail($sformatf("only %0d steps cut by a functional reset", steps_cut));
-    if (changes < 12) fail($sformatf("only %0d granularity changes in functional reset", changes));
-    if (quiet_samples < 24 * 20 || quiet_edge_samples < 24 * 2) begin
+    $display("fn_reset_edge: %0d steps pending at edge 0, %0d of them with the unit open, %0d dropped, %0d granularity changes, %0d handshakes stopped by the gate, %0d ports open in cycle L+2",
+             taken, cut, dropped, changes, stopped_by_gate, opened);
+    if (taken < 6) fail($sformatf("only %0d steps pending at edge 0", taken));
+    if (cut < 2) fail($sformatf("only %0d steps cut by a functional reset", cut));
+    if (stopped_by_gate < 3) fail($sformatf("only %0d handshakes stopped by the gate at edge 0", stopped_by_gate));
+    if (opened < 10) fail($sformatf("only %0d ports with VALID or READY in cycle L+2", opened));
+    if (quiet_samples < 30 * 30 || quiet_edge_samples < 30 * 4) begin
       fail($sformatf("only %0d samples between edges and %0d at edges in functional reset", quiet_samples,
                      quiet_edge_samples));
     end
