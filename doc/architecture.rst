@@ -50,8 +50,9 @@ commands and W bursts pair up (W may come first). From them it reports
 overflow on a busy target port. The run-control flops take the debug reset at
 a clock edge rather than asynchronously, because an asynchronous clear would
 change READY and VALID in the middle of a cycle on live traffic. The channel
-gates follow the functional reset at once, so no port accepts a transfer
-while the counters behind it are in reset.
+gates close at the fall of the functional reset and open in the same cycle
+as the counters leave it, so no port accepts a transfer while the counters
+behind it are in reset.
 
 Monitor
 ~~~~~~~
@@ -195,21 +196,85 @@ transaction after it.
 
 Each reset input goes through its own ``nd_rst_sync``, which drives three
 nets. ``dbg_rst_n_sync`` and ``fn_rst_n_sync`` assert asynchronously, release
-at the second clock edge and go only to reset pins. ``fn_rst_n_gate`` has the
-same timing from a flop of its own and only gates VALID and READY in the
-shells. ``dbg_rst_n_clk`` and ``fn_rst_n_clk`` are taken from the first
-synchronizer stage through two flops without reset, so they change only at
-clock edges. They assert one edge after the others and release one edge
-later. Everything that samples a reset at a clock edge uses them: the
-shell's run control, the stop network's command flops, the sink's AXI
-writer and the debug-domain state of the sink that the writer reads, the
-monitor's lost count and the ``fn_rst_active`` status bit.
+at the second clock edge and go only to reset pins. ``fn_rst_n_gate`` comes
+from a flop that is cleared with them and loads from the pin flop, so it
+closes the shells' channels at the fall and opens them one edge after the pin
+net. Because its data input differs from the pin flop's, synthesis keeps it
+as a flop of its own. ``dbg_rst_n_clk`` and ``fn_rst_n_clk`` are taken from
+the first synchronizer stage through two flops without reset, so they change
+only just after clock edges. They assert one edge after the others and
+release together with the gate. Everything that samples a reset at a clock
+edge uses them: the shell's run control, the stop network's command flops,
+the sink's AXI writer and the debug-domain state of the sink that the writer
+reads, the monitor's lost count and the ``fn_rst_active`` status bit. Flops
+that other flops read across the reset boundary take the clocked net on
+their reset pins, for example the shell's tracking.
 
-We keep these uses apart because a net that clears some flops asynchronously
-and is sampled as data by others can change just before a clock edge. The
-sampling flops can then go metastable and settle differently, and for a cycle
-the run-control state would be a mix of reset and unreset bits. The TAP's own
-synchronizer on ``tck`` needs only the reset-pin net.
+We keep these uses apart because a flop cleared at the fall of a reset can
+change just before a clock edge. A flop outside that reset that samples it
+can go metastable, and two such flops can settle differently, so a count or
+a state would be a mix of old and new bits for a cycle. The rule is that
+every path from a flop in one reset into a flop outside it is an ordinary
+clocked path, or has exactly one sampling flop that may take either value.
+The TAP's own synchronizer on ``tck`` needs only the reset-pin net.
+
+Reset crossings
+---------------
+
+Each row is a path from flops in one reset into flops outside it, with the
+way it is made safe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Source
+     - Destination
+     - How it is made safe
+   * - ``nd_rst_sync`` first stage (``rst_meta_q``), cleared at the fall of
+       the input
+     - ``rst_clk_meta_q``
+     - One sampling flop, the first of two without reset. The clocked net
+       comes from the second.
+   * - ``nd_rst_sync`` pin flop (``rst_out_q``)
+     - gate flop (``rst_gate_q``)
+     - The gate flop is in the same asynchronous reset, so it samples the
+       pin flop only at the release, where both change at clock edges.
+   * - ``fn_rst_n_gate``, falling at any point of the cycle
+     - no flop of the shell
+     - The shell's tracking and run control count handshakes from VALID and
+       READY before the gate. The gate reaches flops only through the port's
+       VALID and READY, which the monitor samples (see its rows).
+   * - Shell tracking (``sh_*_pend_q``, ``sh_wr_count_q``,
+       ``sh_rd_count_q``, ``sh_aw_owed_q``, ``sh_wl_ahead_q``,
+       ``sh_wb_open_q``)
+     - shell run control, ``pr_rdata_s2_q`` of the port registers through
+       ``sh_wait``, ``sh_quiescent`` and ``sh_settled``, the stop network's
+       read data through ``sh_settled`` and ``sh_quiescent``
+     - Tracking takes ``fn_rst_n_clk`` on its reset pins and never samples
+       the gate, so it changes only at clock edges (ordinary clocked path).
+   * - ``fn_rst_n_clk``
+     - shell run control (step end, step pick), reset pins of the shell's
+       tracking
+     - Changes only just after clock edges (ordinary clocked path, and
+       recovery and removal at the reset pins).
+   * - Shell run control (``sh_*_q`` on ``dbg_rst_n_clk``)
+     - shell tracking
+     - Clocked flops, ordinary clocked path.
+   * - ``cfg_gran`` (``pr_rc_q[1:0]`` of the port registers), cleared at the
+       fall of the debug reset
+     - ``sh_gran_cfg_q``
+     - One shell flop per register bit, normalized behind the flop. Every
+       mix of old and new bits is a legal granularity, and run control is
+       reset at edge 2.
+   * - ``dbg_en`` (``cfg_dbg_en_q``) and ``cfg_stop_en``
+       (``rc_port_en_q``), changed at the fall of the debug reset
+     - ``sh_active_q`` of every shell
+     - Open. Each shell has one sampling flop, but the same source is
+       sampled by all sixteen shells and by the stop network's command
+       flops, which can take the change at edge 0 or at edge 1, so ports can
+       leave a stop one cycle apart. The fix belongs at the source, which
+       must change only at clock edges.
 
 Naming
 ------

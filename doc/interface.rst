@@ -159,19 +159,27 @@ The input falls during cycle -1.
      - asynchronous reset pins only
    * - ``fn_rst_n_gate``
      - from the fall of the input
-     - cycle L+1
+     - cycle L+2
      - the VALID and READY gates of every shell
    * - ``dbg_rst_n_clk``, ``fn_rst_n_clk``
      - cycles 1 to L+1
      - cycle L+2
-     - logic that samples the reset at a clock edge
+     - logic that samples the reset at a clock edge, and the reset pins of
+       flops read by flops outside the reset
 
-A flop on a reset pin is cleared when the input falls and loads again from
-edge L+2. Logic on the clocked net acts on the reset at edges 2 to L+2, so a
-flop with a synchronous reset is cleared at edge 2 and loads again from edge
-L+3. The clocked net comes from two flops without reset behind the first
-synchronizer stage, because that stage falls at an arbitrary time. No net
-drives both a reset pin and logic. In the rules below "the cycle after
+A flop with the pin net on its reset pin is cleared when the input falls and
+loads again from edge L+2. The clocked net comes from two flops without
+reset behind the first synchronizer stage, because that stage falls at an
+arbitrary time, so it changes only just after clock edges. A flop with the
+clocked net on its reset pin is cleared just after edge 1 and loads again
+from edge L+3. Logic that samples the clocked net acts on the reset at edges
+2 to L+2, so a flop with a synchronous reset is cleared at edge 2 and loads
+again from edge L+3. The gate flop loads from the pin flop, so the gates
+close at the fall and open one cycle after the pin net, in the cycle the
+clocked net goes high. Only the gate flop samples the pin net, and it is in
+the same reset. The gate net reaches flops only through the ports' VALID and
+READY, which the shells' own flops never use and which the monitors sample
+(see the monitor's "Functional reset"). In the rules below "the cycle after
 release" is cycle L+1. When the input falls within a setup time of edge 0,
 each effect given below for edges 0 to 2 can come one edge later.
 
@@ -262,15 +270,19 @@ table.
      - From the fall of the input
      - Leaves the reset
    * - Shell channels
-     - VALID and READY low on both sides of all five channels.
-     - open from cycle L+1
+     - VALID and READY low on both sides of all five channels through
+       cycle L+1.
+     - open from cycle L+2
    * - Shell tracking
-     - Waiting flags and counters cleared at the fall.
-     - counts from edge L+2
+     - Waiting flags and counters cleared just after edge 1
+       (``fn_rst_n_clk``). In cycle 0 they still show the handshakes of
+       cycle -1 as if the gates had been open.
+     - counts the handshakes of cycle L+2 at edge L+3
    * - Shell run control
      - Stop state and granularity are kept, so a stopped port stays stopped.
-       A step in progress ends at edge 2. A step command in cycles 1 to L+1
-       is dropped, with ``sh_step_pending`` high in its own cycle only.
+       A step still in progress at edge 2 ends there. A step command in
+       cycles 1 to L+1 is dropped, with ``sh_step_pending`` high in its own
+       cycle only.
      - a step taken in cycle L+2 admits from cycle L+3
    * - Monitor tracking
      - Table and pipeline cleared at the fall.
@@ -530,22 +542,36 @@ from ``dbg_rst_n_clk``, like the shell's own run-control flops.
 Resets
 ~~~~~~
 
-From the fall of ``fn_rst_n`` until cycle L+1, VALID and READY are low on
-both sides of all five channels (``fn_rst_n_gate``). The waiting flags and all
-counters clear, while the stop state and the latched granularity are kept.
-Run control sees this reset on ``fn_rst_n_clk``, so a step in progress ends
-at edge 2 and admits nothing after the fall, because the channels are closed.
-A step that was closing open units still takes the new granularity when it
-ends. A step command in cycles 1 to L+1 is dropped without a change of
-granularity. A stopped port is still stopped after the reset and withholds
-the first new command.
+From the fall of ``fn_rst_n`` to the end of cycle L+1, VALID and READY are
+low on both sides of all five channels (``fn_rst_n_gate``). The waiting flags
+and all counters take ``fn_rst_n_clk`` on their reset pins, so they clear just
+after edge 1 and count again from the handshakes of cycle L+2, the first
+cycle with the channels open. The stop state and the latched granularity are
+kept. Run control sees the reset on ``fn_rst_n_clk`` as well, so a step still
+in progress at edge 2 ends there. A step that was closing open units still
+takes the new granularity when it ends. A step command in cycles 1 to L+1 is
+dropped without a change of granularity. A stopped port is still stopped
+after the reset and withholds the first new command.
+
+No flop of the shell samples the gate. Tracking and run control count a
+handshake from the VALID and READY before the gate, so one that is offered
+and accepted in cycle -1 is counted at edge 0 even when the gate closed
+before the edge. For example, a beat step picks an AR, the slave raises
+ARREADY in cycle -1 and the input falls in the same cycle. The shell counts
+the read at edge 0, ``sh_wait`` shows it outstanding in cycle 0, and the
+step ends at edge 1 if no other request is waiting. From cycle 1 the
+counters read zero. Whether the slave took that AR does not matter, because
+it is in the same reset.
 
 The run-control flops take the debug reset from ``dbg_rst_n_clk``, never
 asynchronously, so the block bits never change in mid-cycle. They load the
 cleared ``dbg_en`` at edge 0, so nothing is blocked from cycle 0, and a
 downstream VALID raised before the reset stays raised until its handshake.
-The shell leaves the reset with beat granularity latched. Counters and
-waiting flags keep tracking through a debug reset.
+Each bit of ``cfg_gran`` goes to one flop and is normalized behind it, so a
+register that clears just before the edge gives a legal granularity whatever
+mix of old and new bits the flops take. The shell leaves the reset with beat
+granularity latched. Counters and waiting flags keep tracking through a
+debug reset.
 
 Counter limits
 ~~~~~~~~~~~~~~
