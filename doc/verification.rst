@@ -46,17 +46,26 @@ Unit testbenches
        bench drives the raw reset inputs through two ``nd_rst_sync``
        instances, as the top level does, checks their six nets against the
        reset tables of the interface specification, and takes every reset
-       cycle of its model from those tables. The ``*_reset_edge`` tests
-       assert and release the resets between clock edges on a stopped port.
-       The enables stay high through the debug reset, so the port must stay
-       unchanged until edge 0, stay stopped in cycles 0 and 1 and block
-       nothing from cycle 2, when the run-control reset arrives. This is
-       checked with a VALID waiting downstream on AW, W, AR or AW and W
-       together, and a transfer offered in cycle L+1 must pass. A functional
-       reset must drop every VALID and READY at once and keep them low until
-       cycle L+1, end a step whose unit has not passed at edge 2, and keep
-       the stop and its granularity. The ``mc_*`` tests replay the protocol
-       model's counterexamples.
+       cycle of its model from those tables. The model counts handshakes
+       before the reset gate, as the shell does, so a reset that falls
+       between its mid-cycle sample and the edge changes none of its
+       decisions. The ``*_reset_edge`` tests assert and release the resets
+       between clock edges on a stopped port, from just after an edge (+1)
+       to just before the next (+8 of 10). The enables stay high through the
+       debug reset, so the port must stay unchanged until edge 0, stay
+       stopped in cycles 0 and 1 and block nothing from cycle 2, when the
+       run-control reset arrives. This is checked with a VALID waiting
+       downstream on AW, W, AR or AW and W together, and a transfer offered
+       in cycle L+1 must pass. A functional reset must drop every VALID and
+       READY at once and keep them low to the end of cycle L+1 while both
+       neighbours drive every VALID and READY high from cycle 1, open the
+       port in cycle L+2, and keep the stop and its granularity. In
+       ``fn_reset_edge`` a step command comes in the cycle before the fall,
+       in the cycle of the fall (with the fall before or after the model's
+       sample) or in cycles 0 to 2. A step taken up to cycle 0 must be over
+       by edge 2, and a later one is dropped with ``sh_step_pending`` high
+       in its own cycle only and without taking a new granularity. The
+       ``mc_*`` tests replay the protocol model's counterexamples.
    * - monitor
      - ``b2b_beats``, ``single_read``, ``reuse``, ``full32``, ``overflow``,
        ``id_reuse``, ``wlead256``, ``fnrst``, ``fnrst_untraced``, ``dbgrst``,
@@ -742,6 +751,12 @@ nd_trace_funnel/count      prove   1      smtbmc yices  pass    6 s
 nd_trace_funnel/cover      cover   20     smtbmc yices  pass    4 s
 =========================  ======  =====  ============  ======  ======
 
+After the shell's tracking moved to the clocked functional reset, every task
+was run again with ``taskset -c 0-3 make formal`` on four cores shared with
+other builds, and all ten passed. The shell tasks took 5 s, 177 s, 217 s,
+676 s, 131 s, 87 s and 6 s in the order of the table, so ``coupling`` came
+within 224 s of the limit on that loaded machine.
+
 Every task is a full proof except ``cover``. The depth of a k-induction
 proof is the induction length, and the depth of a cover task is the bound
 within which every cover statement must be reached. abc pdr takes no depth.
@@ -757,10 +772,9 @@ reads, and READY on both sides is arbitrary. ``rc_stop``, ``rc_continue``,
 ``rc_step``, ``dbg_en``, ``cfg_stop_en``, ``cfg_gran`` and the debug reset are
 free. Both resets reach the shell through ``nd_rst_sync`` as at the top
 level. The functional reset is applied only in the first cycle, and the
-properties hold from the fourth, when the port is open and run control has
-been reset. The granularity register does not change in the cycle of a stop
-or a step. The
-step tasks also assume that a step is not sent in the cycle after one in
+properties hold from the fifth, when the port is open and tracking and run
+control have left the reset. The granularity register does not change in the
+cycle of a stop or a step. The step tasks also assume that a step is not sent in the cycle after one in
 which a step was pending, because a step in that cycle cannot be told from
 an ignored one at the ports. The harness sets the shell's counter width
 (``COUNT_W``) to 3, enough for four outstanding transactions.
@@ -1049,11 +1063,11 @@ M26 by ``monitor/fnrst_untraced``).
    * - Status
      - Rows
    * - killed
-     - 27
+     - 26
    * - equivalent (eqy)
      - 1 (M27)
    * - line-gone
-     - 4 (M08, M23, M29, M31)
+     - 5 (M08, M16, M23, M29, M31)
    * - waived
      - 2 (M24, M34)
    * - survived
@@ -1070,6 +1084,12 @@ M31 lost its line when the stop network's command flops moved to the clocked
 copy of the debug reset. A fourth draw (``draw.py --add 1 0``) added M34, the
 reset value of the funnel's start-of-record flag, which no test kills (see
 below).
+
+M16 lost its line when the shell's handshakes moved ahead of the reset gate.
+No replacement has been drawn yet, because a draw takes its line from all of
+``rtl/`` and other units are changing. M06 and M28, the other shell rows,
+were run again on the new shell and are still killed by the tests named for
+them.
 
 M23 lost its line when the encoder's loss count was restructured for timing,
 and a third draw (``draw.py --add 0 1``) added M33 (a redacted record's
@@ -1314,13 +1334,16 @@ seed 12. These are the open points, each with its reason.
        crossings into the sink's writer were fixed (the state the writer
        reads takes the debug reset at a clock edge), and those into the
        shell and the stop network resolve to legal values either way.
-   * - Synthesis merges the gate copy of the reset
-     - ``nd_rst_sync`` drives the shells' channel gates from its own flop,
-       with the timing of the reset-pin flop, so that no net drives both a
-       reset pin and logic. The flow's synthesis merges the two identical
-       flops (four flops remain of five), so in the netlist the gates hang
-       on the reset-pin net again. Function and timing are the same. A
-       ``keep`` attribute did not stop the merge.
+   * - The shells take the debug reset's change of ``dbg_en`` and
+       ``cfg_stop_en`` in one flop each
+     - ``dbg_en`` and ``RC_PORT_EN`` change at the fall of the debug reset,
+       and every shell samples them in ``sh_active_q``, as do the stop
+       network's command flops. When the fall is within a setup time of edge
+       0, one shell can leave a stop in cycle 0 and another in cycle 1, and a
+       port whose enable was off can withhold a handshake in cycle 0. No
+       count or pointer is affected, and from cycle 1 no port blocks. The fix
+       belongs at the sources, which must change only at clock edges.
+       Simulation cannot show it.
    * - The monitor file is still past the house limit
      - After the outstanding table moved to ``nd_port_monitor_table.v``
        (474 lines of logic), ``nd_port_monitor.v`` has 711 lines of logic,
@@ -1371,11 +1394,12 @@ seed 12. These are the open points, each with its reason.
        response on the sink's memory port, need stimulus that only the unit
        benches apply.
    * - Mutant rows added after lines were removed
-     - M08, M23, M29 and M31 lost their lines to the review fixes, the
-       smaller monitor, the encoder's timing change and the clocked debug
-       reset of the stop network's command flops. Later draws added M31,
-       M32, M33 and M34. M32 and M33 are killed by the test named for them,
-       and M34 survives and is waived (see "Mutants").
+     - M08, M16, M23, M29 and M31 lost their lines to the review fixes,
+       the shell's handshakes ahead of the reset gate, the smaller monitor,
+       the encoder's timing change and the clocked debug reset of the stop
+       network's command flops. Later draws added M31, M32, M33 and M34. M32
+       and M33 are killed by the test named for them, and M34 survives and
+       is waived (see "Mutants"). M16 has no replacement yet.
    * - Buffer-mode fairness windows rest on a probe inside the block
      - The buffer holds half a window, so ``fairness_equal`` and
        ``fairness_weights`` place each record by the cycle the sink took its
