@@ -753,9 +753,14 @@ nd_trace_funnel/cover      cover   20     smtbmc yices  pass    4 s
 
 After the shell's tracking moved to the clocked functional reset, every task
 was run again with ``taskset -c 0-3 make formal`` on four cores shared with
-other builds, and all ten passed. The shell tasks took 5 s, 177 s, 217 s,
-676 s, 131 s, 87 s and 6 s in the order of the table, so ``coupling`` came
-within 224 s of the limit on that loaded machine.
+other builds, and all ten passed. The shell tasks took 1 s, 38 s, 17 s, 33 s,
+27 s, 337 s and 4 s in the order of the table. ``step`` took 39 s when run
+again beside the previous version's ``step`` (30 s), so we read the 337 s as
+load on the shared cores. The harness compares the shell's own counters
+with the observer's only in ``coupling_later``. Tracking now counts the
+handshakes before the reset gate and the observer after it, and with that
+comparison ``coupling`` took 697 s against 51 s for the previous version on
+the same cores.
 
 Every task is a full proof except ``cover``. The depth of a k-induction
 proof is the induction length, and the depth of a cover task is the bound

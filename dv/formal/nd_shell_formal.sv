@@ -377,12 +377,10 @@ module nd_shell_formal (
   end
 `endif
 
-  // The shell's own counters agree with the observer. Proven with every
-  // task that reads the pairing state, because it makes those proofs close
-  // much faster.
-`ifdef CHECK_COUPLING
-  `define COUNTERS_AGREE
-`endif
+  // The shell's own counters agree with the observer. Proven with
+  // coupling_later, which closes much faster with it. The coupling task
+  // closes faster without it, because tracking counts the handshakes before
+  // the reset gate and the observer counts them after it.
 `ifdef CHECK_COUPLING_LATER
   `define COUNTERS_AGREE
 `endif
