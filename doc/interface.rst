@@ -153,14 +153,15 @@ The input falls during cycle -1.
      - Low
      - High again
      - Drives
-   * - ``dbg_rst_n_sync``, ``fn_rst_n_sync``
+   * - ``dbg_rst_n_sync``
      - from the fall of the input
      - cycle L+1
      - asynchronous reset pins only
    * - ``fn_rst_n_gate``
      - from the fall of the input
      - cycle L+2
-     - the VALID and READY gates of every shell
+     - the VALID and READY gates of every shell and of the sink's memory
+       port
    * - ``dbg_rst_n_clk``, ``fn_rst_n_clk``
      - cycles 1 to L+1
      - cycle L+2
@@ -174,7 +175,9 @@ arbitrary time, so it changes only just after clock edges. A flop with the
 clocked net on its reset pin is cleared just after edge 1 and loads again
 from edge L+3. Logic that samples the clocked net acts on the reset at edges
 2 to L+2, so a flop with a synchronous reset is cleared at edge 2 and loads
-again from edge L+3. The gate flop loads from the pin flop, so the gates
+again from edge L+3. The functional reset has no pin net of its own
+outside ``nd_rst_sync``, because every functional-domain flop is read by
+flops outside that reset and so takes the clocked net. The gate flop loads from the pin flop, so the gates
 close at the fall and open one cycle after the pin net, in the cycle the
 clocked net goes high. Only the gate flop samples the pin net, and it is in
 the same reset. The gate net reaches flops only through the ports' VALID and

@@ -269,13 +269,14 @@ module nd_fabric_debug #(
 
   // reset synchronizers
   wire dbg_rst_n_sync;
-  wire fn_rst_n_sync;
   wire fn_rst_n_gate;
   wire dbg_rst_n_clk;
   wire fn_rst_n_clk;
   // nothing follows the debug reset combinationally
   /* verilator lint_off UNUSEDSIGNAL */
   wire dbg_rst_n_gate;
+  // every functional-domain flop takes the clocked net or the gates
+  wire fn_rst_n_sync;
   /* verilator lint_on UNUSEDSIGNAL */
 
   nd_rst_sync u_dbg_rst_sync (
@@ -379,7 +380,6 @@ module nd_fabric_debug #(
       ) u_slice (
           .clk              (clk),
           .dbg_rst_n        (dbg_rst_n_sync),
-          .fn_rst_n         (fn_rst_n_sync),
           .fn_rst_n_gate    (fn_rst_n_gate),
           .dbg_rst_n_clk    (dbg_rst_n_clk),
           .fn_rst_n_clk     (fn_rst_n_clk),

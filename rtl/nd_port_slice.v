@@ -8,7 +8,6 @@ module nd_port_slice #(
 ) (
     clk,
     dbg_rst_n,
-    fn_rst_n,
     fn_rst_n_gate,
     dbg_rst_n_clk,
     fn_rst_n_clk,
@@ -126,7 +125,6 @@ module nd_port_slice #(
 
   input clk;
   input dbg_rst_n;
-  input fn_rst_n;
   input fn_rst_n_gate;
   input dbg_rst_n_clk;
   input fn_rst_n_clk;
