@@ -176,8 +176,8 @@ clocked net on its reset pin is cleared just after edge 1 and loads again
 from edge L+3. Logic that samples the clocked net acts on the reset at edges
 2 to L+2, so a flop with a synchronous reset is cleared at edge 2 and loads
 again from edge L+3. The functional reset has no pin net of its own
-outside ``nd_rst_sync``, because every functional-domain flop is read by
-flops outside that reset and so takes the clocked net. The gate flop loads from the pin flop, so the gates
+outside ``nd_rst_sync``, because every functional-domain flop now takes the
+clocked net. The gate flop loads from the pin flop, so the gates
 close at the fall and open one cycle after the pin net, in the cycle the
 clocked net goes high. Only the gate flop samples the pin net, and it is in
 the same reset. The gate net reaches flops only through the ports' VALID and
