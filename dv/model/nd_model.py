@@ -13,6 +13,7 @@ WAHEAD_BURSTS = 4
 FREE_DELAY = 2
 STOP_LATENCY = 6
 MATCH_TO_EVENT = 3  # cycles from handshake to the event unit's input
+RESET_PIPE_KEEP = 2  # a handshake this many cycles before the first reset edge still leaves the monitor
 SYNC_PERIOD = 256
 TIME_MASK = (1 << 48) - 1
 MASK32 = (1 << 32) - 1
@@ -465,15 +466,17 @@ class PortModel:
         return late
 
     def on_fn_reset(self, cycle):
-        """A functional reset asserted before edge cycle ends every open transaction.
+        """A functional reset whose input fell before edge cycle ends every open transaction.
 
-        Handshakes of the last two cycles never leave the monitor pipeline: their
-        matches are not counted and their completions are not presented, so a
-        transaction completing there ends like an open one. A transaction counts
-        as lost when it is tracked and matched a traced filter at least three
-        cycles before the reset.
+        The tracking clears just after the following edge, so only a handshake of the
+        cycle before the fall (logged at cycle - 1) stays in the pipeline: its match
+        is not counted and its completion is not presented, and a transaction
+        completing there ends like an open one. A completion logged at cycle - 2 or
+        earlier leaves and becomes a record or an encoder loss. A transaction counts
+        as lost when it is tracked and matched a traced filter at cycle - 2 or
+        earlier.
         """
-        last = cycle - 3
+        last = cycle - RESET_PIPE_KEEP
         late = [t for t in self.completions if t.done > last]
         self.completions = [t for t in self.completions if t.done <= last]
         for match in self.matches:

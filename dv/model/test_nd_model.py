@@ -252,12 +252,15 @@ class Pairing(unittest.TestCase):
         port = m.PortModel(0, Env([cmd]))
         port.on_ar(1, 1, 0, 0, 3, 1, 2)
         port.on_aw(1, 2, 0, 0, 3, 1, 2)
-        port.on_ar(8, 3, 0x40, 0, 3, 1, 2)    # two cycles before the reset edge
+        port.on_w(2, 0, 0xFF, 1)
+        port.on_ar(8, 3, 0x40, 0, 3, 1, 2)    # leaves at the first reset edge
+        port.on_b(8, 2, 0)                      # presented in cycle 0, a record or an encoder loss
+        port.on_ar(9, 4, 0x80, 0, 3, 1, 2)    # the cycle before the fall, neither match nor loss
         port.on_r(9, 1, 0, 0, 1)                # completion that never leaves the pipeline
         port.on_fn_reset(10)
-        self.assertEqual(sorted(t.ident for _, t in port.reset_lost), [1, 2])
-        self.assertEqual(port.completions, [])
-        self.assertEqual([x.txn.ident for x in port.matches], [1, 2])
+        self.assertEqual(sorted(t.ident for _, t in port.reset_lost), [1, 3])
+        self.assertEqual([t.ident for t in port.completions], [2])
+        self.assertEqual([x.txn.ident for x in port.matches], [1, 2, 3])
         self.assertTrue(port.idle())
 
     def test_dbg_reset_drops_matches_in_flight(self):
@@ -852,6 +855,136 @@ class ShellStatusCheck(unittest.TestCase):
         status, out = self.run_status(cmds, self.PORTS)
         self.assertNotEqual(status, 0, out)
         self.assertIn("0140 = feff", out)
+def run_logs(cmds, ports, test="hand"):
+    """nd_check on hand-written logs without a trace, verbose."""
+    with tempfile.TemporaryDirectory() as logdir:
+        for name, lines in (("cmds.log", cmds), ("ports.log", ports), ("trace.log", [])):
+            with open(os.path.join(logdir, name), "w") as handle:
+                handle.write("".join(line + "\n" for line in lines))
+        sys.argv = ["nd_check.py", "--logdir", logdir, "--test", test, "--verbose"]
+        out = io.StringIO()
+        with redirect_stdout(out):
+            status = c.main()
+    return status, out.getvalue()
+
+
+def by_cycle(lines):
+    return sorted(lines, key=lambda line: int(line.split()[0]))
+
+
+class PortEnable(unittest.TestCase):
+    """Port 0 left out of a first stop and taken into a second, RC_PORT_EN ending at ffff."""
+
+    CMDS = [
+        "0 TEST hand 1",
+        "1 DBGEN 1",
+        "1 SPIDEN 0",
+        "3 RST DBG 1",
+        "16 APBW 0008 00000001 f 2 0",
+        "20 APBW 0104 0000fffe f 2 0",
+        "30 APBW 0100 00000001 f 2 0",
+        "60 APBW 0100 00000002 f 2 0",
+        "70 APBW 0104 0000ffff f 2 0",
+        "80 APBW 0100 00000001 f 2 0",
+        "120 APBW 0100 00000002 f 2 0",
+        "300 END",
+    ]
+    RUNNING = ["35 0 AR 01 00001000 00 3 1 2", "40 0 AR 02 00001040 00 3 1 2", "45 0 AR 03 00001080 00 3 1 2",
+               "36 1 BLOCK AR"]
+
+    def test_port_left_out_of_a_stop_runs(self):
+        status, out = run_logs(self.CMDS, by_cycle(self.RUNNING))
+        self.assertEqual(status, 0, out)
+
+    def test_port_taken_into_the_next_stop(self):
+        ports = self.RUNNING + ["85 0 AR 04 000010c0 00 3 1 2", "90 0 AR 05 00001100 00 3 1 2"]
+        status, out = run_logs(self.CMDS, by_cycle(ports))
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("port 0 at most one pending AW and AR after stop at 80", out)
+        status, out = run_logs(self.CMDS, by_cycle(self.RUNNING + ["37 0 BLOCK AR"]))
+        self.assertNotEqual(status, 0, out)
+
+    def test_enable_cleared_while_stopped_releases(self):
+        cmds = by_cycle(self.CMDS + ["100 APBW 0104 0000fffe f 2 0", "130 APBW 0104 0000ffff f 2 0"])
+        ports = self.RUNNING + ["85 0 BLOCK AR", "105 0 AR 04 000010c0 00 3 1 2", "110 0 AR 05 00001100 00 3 1 2",
+                                "112 1 BLOCK AR"]
+        status, out = run_logs(cmds, by_cycle(ports))
+        self.assertEqual(status, 0, out)
+        status, out = run_logs(cmds, by_cycle(ports + ["106 0 BLOCK AW"]))
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("port 0 no BLOCK outside a stop", out)
+
+
+class ResetQuiet(unittest.TestCase):
+    """The ports stay closed up to cycle L+1, logged two cycles after the release."""
+
+    CMDS = ["0 TEST fn_reset_edge_clear 1", "1 DBGEN 1", "1 SPIDEN 0", "3 RST DBG 1", "40 RST FN 0", "50 RST FN 1",
+            "200 END"]
+
+    def test_first_open_cycle(self):
+        status, out = run_logs(self.CMDS, ["53 0 AR 01 00001000 00 3 1 2"], "fn_reset_edge_clear")
+        self.assertEqual(status, 0, out)
+        status, out = run_logs(self.CMDS, ["52 0 AR 01 00001000 00 3 1 2"], "fn_reset_edge_clear")
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("no handshake from cycle 40 to 52", out)
+
+
+class SinkRing(unittest.TestCase):
+    """Three bursts of a ring, one written again after a functional reset, the last one failing."""
+
+    CMDS = [
+        "0 TEST hand 1",
+        "1 DBGEN 1",
+        "1 SPIDEN 0",
+        "3 RST DBG 1",
+        "10 APBW 0410 20000000 f 2 0",
+        "12 APBW 0414 0000000c f 2 0",
+        "14 APBW 0400 0000000a f 2 0",
+        "16 APBW 0400 00000003 f 2 0",
+        "70 RST FN 0",
+        "80 RST FN 1",
+        "150 APBR 040c 00000100 2 0",
+        "152 APBR 0430 00000020 2 0",
+        "154 APBR 0420 20000100 2 0",
+        "300 END",
+    ]
+
+    @staticmethod
+    def burst(aw, addr, seed, resp=None, beats=16):
+        lines = ["%d snk AW 00 %08x 0f 3 1 3 2" % (aw, addr)]
+        for k in range(beats):
+            lines.append("%d snk W %016x ff %d" % (aw + 1 + k, seed * 0x100 + k, k == 15))
+        if resp is not None:
+            lines.append("%d snk B 00 %d" % (aw + 20, resp))
+        return lines
+
+    def ports(self, again=0x20000080, again_seed=2, after_error=False):
+        lines = self.burst(30, 0x20000000, 1, 0) + self.burst(50, 0x20000080, 2, beats=10)
+        lines += self.burst(90, again, again_seed, 0) + self.burst(112, 0x20000100, 3, 2)
+        if after_error:
+            lines += self.burst(134, 0x20000180, 4)
+        return by_cycle(lines)
+
+    def test_pass(self):
+        status, out = run_logs(self.CMDS, self.ports())
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked sink pointer reads: 3", out)
+        self.assertIn("checked sink bursts written again: 1", out)
+
+    def test_faults(self):
+        for name, ports, cmds, text in (
+                ("wrong address", self.ports(again=0x20000100), self.CMDS, "sink AW at 20000080"),
+                ("other data", self.ports(again_seed=5), self.CMDS, "written again with beat 0"),
+                ("burst after error", self.ports(after_error=True), self.CMDS, "no sink burst after an error"),
+                ("pointer", self.ports(), [x.replace("040c 00000100", "040c 00000080") for x in self.CMDS],
+                 "APBR 040c = 00000100"),
+                ("error address", self.ports(), [x.replace("0420 20000100", "0420 00000000") for x in self.CMDS],
+                 "APBR 0420 = 20000100")):
+            status, out = run_logs(cmds, ports)
+            self.assertNotEqual(status, 0, "%s accepted: %s" % (name, out))
+            self.assertIn(text, out, name)
+
+
 class ShareWindows(unittest.TestCase):
     """Sliding-window share of the sink port and the weight registers."""
 
