@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import nd_model as m  # noqa: E402
 import nd_records as r  # noqa: E402
+import nd_ring  # noqa: E402
 import nd_share  # noqa: E402
 
 NUM_PORTS = 16
@@ -202,6 +203,7 @@ class Checker:
         self.last_cycle = 0
         self.seen_matches = [0] * NUM_PORTS
         self.port_en_changes = [(0, 0xFFFF)]
+        self.gran_changes = [[(0, 0)] for _ in range(NUM_PORTS)]
         self.busy_cycle = [-1] * NUM_PORTS
         self.enable_changes = {}
         self.settle_queue = []
@@ -425,6 +427,8 @@ class Checker:
         self.dbg_resets.append(reset)
         self.env.reset_regs()
         self.port_en_changes.append((reset, 0xFFFF))
+        for changes in self.gran_changes:
+            changes.append((reset, 0))
         for port in self.ports:
             port.on_dbg_reset(reset)
 
@@ -480,6 +484,8 @@ class Checker:
             elif offset < EV_CTRL:
                 env.write_port_reg(port, offset, data, mask)
                 env.cache.pop(port, None)
+                if offset == PORT_RC:
+                    self.gran_changes[port].append((cycle, env.ports[port].gran))
 
     def _clear(self, cycle, port):
         self.events[port].clear()
@@ -1003,22 +1009,34 @@ def check_funnel_counts(chk, trace, failures):
                     port, trace.records[port], lo, hi, trace.loss_total[port]), "%x" % data))
 
 
-def check_reset_edges(chk, trace, failures):
-    """Functional resets moved between clock edges: quiet ports, traced first commands, exact accounting.
+# Log cycles from a functional reset's release (logged at c, edge L) to the first handshake the shells
+# let through: the gates open in cycle L+2, whose handshakes are logged at c + 3.
+FN_OPEN_AFTER = 3
+SNK_OPEN_AFTER = 3
 
-    A reset logged at cycle a is first seen by the edge of cycle a, and one released at cycle c lets
-    handshakes through from cycle c + 2, the first cycle after release.
+
+def check_reset_quiet(chk, failures):
+    """No handshake on any port or on the sink port from the fall of the functional reset to cycle L+1.
+
+    A reset logged at cycle a is first seen by the edge of cycle a. The ports open in cycle L+2 and the
+    sink's writer raises nothing before edge L+2.
     """
     for start, release in chk.fn_releases:
         for fields in chk.port_lines:
             cycle = int(fields[0])
-            if fields[1] in ("snk", "top") or fields[2] == "BLOCK" or not start <= cycle <= release + 1:
+            if fields[1] == "top" or fields[2] == "BLOCK":
                 continue
-            failures.append((cycle, "no handshake from cycle %d to %d (functional reset)" % (start, release + 1),
+            last = release + (SNK_OPEN_AFTER if fields[1] == "snk" else FN_OPEN_AFTER) - 1
+            if not start <= cycle <= last:
+                continue
+            failures.append((cycle, "no handshake from cycle %d to %d (functional reset)" % (start, last),
                              " ".join(fields[1:4])))
             return
         chk.count("quiet functional resets")
 
+
+def check_reset_edges(chk, trace, failures):
+    """Functional resets moved between clock edges: traced first commands and exact accounting."""
     lost = sum(len(port.reset_lost) for port in chk.ports)
     if lost == 0:
         failures.append((0, "a traced transaction open at some functional reset", "none"))
@@ -1031,7 +1049,7 @@ def check_reset_edges(chk, trace, failures):
     for _, release in chk.fn_releases:
         for port in chk.ports:
             for txn in port.all_txns:
-                if txn.issue != release + 2 or not txn.traced or txn.lost:
+                if txn.issue != release + FN_OPEN_AFTER or not txn.traced or txn.lost:
                     continue
                 first += 1
                 if txn.seq not in trace.delivered[port.port]:
@@ -1134,6 +1152,42 @@ def check_outputs(chk, failures):
             return
 
 
+def port_intervals(chk, decisions):
+    """Cycles [start, end) in which each shell is stopped.
+
+    A port takes a stop or continue when its RC_PORT_EN bit was set in the fan-out
+    cycle, the one before the block cycle. Clearing the bit releases a stopped
+    port from the cycle after the register changes, and a fall of dbg_en releases
+    every port.
+    """
+    releases = {}
+    for index, (when, mask) in enumerate(chk.port_en_changes):
+        before = chk.port_en_changes[index - 1][1] if index else 0xFFFF
+        for port in range(NUM_PORTS):
+            if (before >> port) & 1 and not (mask >> port) & 1:
+                releases.setdefault(port, set()).add(when + 1)
+    dbg_releases = {when + 1 for when, enabled in chk.dbg_changes if not enabled}
+    out = []
+    for port in range(NUM_PORTS):
+        cycles = sorted(set(decisions) | releases.get(port, set()) | dbg_releases)
+        intervals = []
+        stopped_at = None
+        for cycle in cycles:
+            kind = decisions.get(cycle)
+            enabled = chk.port_enabled(port, cycle - 1)
+            released = cycle in dbg_releases or cycle in releases.get(port, set())
+            if kind == "stop" and enabled and cycle not in dbg_releases:
+                if stopped_at is None:
+                    stopped_at = cycle
+            elif stopped_at is not None and (released or (kind == "continue" and enabled)):
+                intervals.append((stopped_at, cycle))
+                stopped_at = None
+        if stopped_at is not None:
+            intervals.append((stopped_at, 1 << 62))
+        out.append(intervals)
+    return out
+
+
 def check_stops(chk, failures):
     """Shell blocking against the predicted stop and continue points."""
     # a fall of dbg_en releases every shell and clears the stop
@@ -1143,12 +1197,17 @@ def check_stops(chk, failures):
     for cycle, bit, kind, src in requests:
         by_cycle.setdefault(cycle, []).append((bit, kind, src))
     intervals = []
+    decisions = {}
     stopped_at = None
     for cycle in sorted(by_cycle):
         items = by_cycle[cycle]
         enabled = [(b, k) for b, k, s in items if s is None or (chk.env.rc_src_en >> s) & 1]
         stops = [b for b, k in enabled if k == "stop"]
         conts = [b for b, k in enabled if k == "continue"]
+        if stops:
+            decisions[cycle] = "stop"
+        elif conts:
+            decisions[cycle] = "continue"
         if stops and stopped_at is None:
             stopped_at = cycle
         elif conts and not stops and stopped_at is not None:
@@ -1157,6 +1216,7 @@ def check_stops(chk, failures):
     if stopped_at is not None:
         intervals.append((stopped_at, 1 << 62))
     chk.stop_intervals = intervals
+    chk.port_stop_intervals = port_intervals(chk, decisions)
     lines = [f for f in chk.port_lines if f[1] not in ("snk", "top")]
     for fields in lines:
         if fields[2] != "BLOCK":
@@ -1166,21 +1226,22 @@ def check_stops(chk, failures):
         chk.count("block events")
         if any(start <= cycle <= end for start, end in chk.fn_windows):
             continue
-        legal = any(start <= cycle < end for start, end in intervals)
-        # Nothing is withheld from the cycle after dbg_en falls, so the fall cycle itself may still block.
+        legal = any(start <= cycle < end for start, end in chk.port_stop_intervals[port])
+        # Nothing is withheld from the cycle after dbg_en or the port's enable falls, so the fall cycle
+        # itself may still block.
         enabled = chk.debug_enabled(cycle) or chk.debug_enabled(cycle - 1)
-        legal = legal and chk.port_enabled(port, cycle) and enabled
+        port_on = chk.port_enabled(port, cycle) or chk.port_enabled(port, cycle - 1)
+        legal = legal and port_on and enabled
         if not legal:
             failures.append((cycle, "port %d no BLOCK outside a stop (stops %s)" % (
-                port, ", ".join("%d-%d" % iv for iv in intervals[:4]) or "none"), "BLOCK %s" % fields[3]))
+                port, ", ".join("%d-%d" % iv for iv in chk.port_stop_intervals[port][:4]) or "none"),
+                "BLOCK %s" % fields[3]))
             return
     steps = [c for c, b, k, s in requests if k == "step"]
-    for start, end in intervals:
-        if any(start <= c < end for c in steps):
-            chk.notes.append("stop at %d has steps, handshake counts not checked" % start)
-            continue
-        for port in range(NUM_PORTS):
-            if not (chk.env.rc_port_en >> port) & 1:
+    for port in range(NUM_PORTS):
+        for start, end in chk.port_stop_intervals[port]:
+            if any(start <= c < end for c in steps):
+                chk.notes.append("stop of port %d at %d has steps, handshake counts not checked" % (port, start))
                 continue
             seen = {"AW": 0, "AR": 0}
             first_block = None
@@ -1194,7 +1255,7 @@ def check_stops(chk, failures):
                 if fields[2] == "BLOCK" and first_block is None:
                     first_block = cycle
             chk.count("stopped ports")
-            gran = chk.env.ports[port].gran
+            gran = value_at(chk.gran_changes[port], start - 1)
             if seen["AR"] > 1 or (gran == 0 and seen["AW"] > 1):
                 failures.append((start, "port %d at most one pending AW and AR after stop at %d" % (port, start),
                                  "AW %d AR %d" % (seen["AW"], seen["AR"])))
@@ -1220,6 +1281,7 @@ def main():
         compare_reads(chk, failures)
         check_stops(chk, failures)
         check_outputs(chk, failures)
+        nd_ring.check(chk, failures)
         if os.path.exists(os.path.join(args.logdir, "shell.log")):
             import nd_shell_status
             nd_shell_status.check(chk, failures)
@@ -1228,7 +1290,9 @@ def main():
             trace.run()
             failures.extend(trace.failures)
             check_funnel_counts(chk, trace, failures)
-        if args.test == "fn_reset_edge":
+        if args.test.startswith("fn_reset_edge"):
+            check_reset_quiet(chk, failures)
+        if args.test in ("fn_reset_edge", "fn_reset_edge_dir"):
             check_reset_edges(chk, trace if chk.trace_present else None, failures)
         if args.test.startswith(("fairness_", "sink_share_")):
             failures.extend(nd_share.check(chk, trace if chk.trace_present else None, args.test))

@@ -143,11 +143,7 @@ class ShellStatus:
 
     def stop_windows(self, port):
         """Cycles [start, end) in which the port is stopped."""
-        out = []
-        for start, end in self.chk.stop_intervals:
-            if self.chk.port_enabled(port, start - 1):
-                out.append((start, end))
-        return out
+        return list(self.chk.port_stop_intervals[port])
 
     def run_port(self, port):
         chk = self.chk
