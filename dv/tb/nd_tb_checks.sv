@@ -1,18 +1,5 @@
 // Port monitors, logs and cycle checks of tb_top (included in the module body)
 
-  // replica of the two-flop release of the functional reset inside the block
-  logic fn_sync1;
-  logic fn_sync2;
-  always @(posedge clk or negedge fn_rst_n) begin
-    if (!fn_rst_n) begin
-      fn_sync1 <= 1'b0;
-      fn_sync2 <= 1'b0;
-    end else begin
-      fn_sync1 <= 1'b1;
-      fn_sync2 <= fn_sync1;
-    end
-  end
-
   // channel view of one port of copy A: bit 0 AW, 1 W, 2 B, 3 AR, 4 R.
   // Source is where VALID comes from, destination where it goes.
   function automatic void view_a(input int p, output logic [4:0] sv, output logic [4:0] sr, output logic [4:0] dv,
@@ -119,6 +106,8 @@
   // statistics
   longint unsigned fn_quiet_checks = 0;
   longint unsigned fn_held_offers = 0;
+  longint unsigned fn_mid_checks = 0;
+  longint unsigned fn_mid_offers = 0;
   longint unsigned handshakes_a[P];
   longint unsigned compared_handshakes = 0;
   longint unsigned compared_cycles = 0;
@@ -142,7 +131,7 @@
     logic [4:0] hs;
     logic [4:0] withhold;
     bit stable_ok;
-    stable_ok = fn_rst_n && model_rst_n && fn_sync2;
+    stable_ok = fn_rst_n && model_rst_n && fn_sync3;
 
     for (int p = 0; p < P; p++) begin
       view_a(p, sv, sr, dv, dr);
@@ -179,7 +168,7 @@
           fail($sformatf("port %0d: handshake on one side only, source %b destination %b", p, sv & sr, hs));
 
         // B and R pass as wires outside the functional reset
-        if (fn_sync2 && fn_rst_n && (withhold[CH_B] || withhold[CH_R]))
+        if (fn_sync3 && fn_rst_n && (withhold[CH_B] || withhold[CH_R]))
           fail($sformatf("port %0d: response channel withheld (B %0d R %0d)", p, withhold[CH_B], withhold[CH_R]));
 
         // a raised VALID stays, with its payload, until accepted
@@ -253,14 +242,18 @@
           end
         end
 
-        // functional reset: nothing raised on either side of any channel
-        if (!fn_rst_n || !fn_sync2) begin
+        // functional reset: nothing raised on either side of any channel up to cycle L+1
+        if (!fn_rst_n || !fn_sync3) begin
           fn_quiet_checks++;
           fn_held_offers += $countones(sv | dr);
-          if ((dv | sr) != 5'b0 || (!model_rst_skew && (sv | dr) != 5'b0))
+          if ((dv | sr) != 5'b0)
             fail($sformatf("port %0d: VALID or READY high during the functional reset (valid/ready src %b%b dst %b%b)",
                            p, sv, sr, dv, dr));
         end
+
+        // unskewed models are in reset with the block's own reset pins
+        if ((!fn_rst_n || !fn_sync2) && !model_rst_skew && (sv | dr) != 5'b0)
+          fail($sformatf("port %0d: a model drove VALID or READY in reset (valid/ready src %b%b)", p, sv, dr));
 
         if (stop_match_cycle != 0 && stop_first_withhold == 0 && now() > stop_match_cycle &&
             (withhold[CH_AW] || withhold[CH_W] || withhold[CH_AR]))
@@ -303,6 +296,32 @@
     end
     stable_ok_prev = stable_ok;
   end
+
+  // The gates are combinational, so the ports and the sink port are also checked in the middle of
+  // every reset cycle. The check waits 1 ps because some tests move the reset pin on the falling edge.
+  always @(negedge clk) begin
+    #1;
+    if (checks_on && (!fn_rst_n || !fn_sync3)) begin
+      logic [P-1:0] driven;
+      driven = a_m_awvalid | a_m_wvalid | a_m_arvalid | a_s_bvalid | a_s_rvalid | a_s_awready | a_s_wready |
+          a_s_arready | a_m_bready | a_m_rready;
+      fn_mid_checks += P;
+      fn_mid_offers += $countones(a_s_awvalid | a_s_wvalid | a_s_arvalid | a_m_bvalid | a_m_rvalid) +
+          $countones(a_m_awready | a_m_wready | a_m_arready | a_s_bready | a_s_rready);
+      if (driven != '0)
+        fail($sformatf("ports %04h drive VALID or READY in the middle of a functional reset cycle", driven));
+      snk_quiet_check();
+    end
+  end
+
+  // the sink's writer raises nothing up to cycle L+1 either
+  function automatic void snk_quiet_check();
+    if (snk_awvalid || snk_wvalid || snk_bready)
+      fail($sformatf("sink port AWVALID %0d WVALID %0d BREADY %0d during the functional reset", snk_awvalid, snk_wvalid,
+                     snk_bready));
+  endfunction
+
+  always @(posedge clk) if (checks_on && (!fn_rst_n || !fn_sync3)) snk_quiet_check();
 
   // the stop rule starts in the predicted cycle on every port
   always @(negedge clk) begin

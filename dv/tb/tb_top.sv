@@ -35,8 +35,25 @@ module tb_top
   wire irq;
   wire fn_rst_req;
 
-  // The models leave reset one cycle ahead of the shells' synchronized functional reset, so
-  // their first VALID falls in the first cycle after the shells release.
+  // Replica of the functional reset inside the block. The reset pins release at edge L+1 (fn_sync2)
+  // and the shells' gates open in cycle L+2 (fn_sync3).
+  logic fn_sync1;
+  logic fn_sync2;
+  logic fn_sync3;
+  always @(posedge clk or negedge fn_rst_n) begin
+    if (!fn_rst_n) begin
+      fn_sync1 <= 1'b0;
+      fn_sync2 <= 1'b0;
+      fn_sync3 <= 1'b0;
+    end else begin
+      fn_sync1 <= 1'b1;
+      fn_sync2 <= fn_sync1;
+      fn_sync3 <= fn_sync2;
+    end
+  end
+
+  // The models leave reset with the block's reset pins, so their first VALID falls in cycle L+1
+  // and the shells hold it for one cycle.
   logic model_rst_n;
   logic copy_b_on;
   always @(posedge clk or negedge fn_rst_n) begin
@@ -55,6 +72,32 @@ module tb_top
   end
   wire models_rst_n = model_rst_skew ? model_rst_late_n : model_rst_n;
   wire model_rst_b_n = models_rst_n && copy_b_on;
+
+  // The models are quiet in the middle of a skewed reset, so with fn_offer_on the bench raises every
+  // VALID the block takes on copy A from edge 0 to edge L, and every READY up to edge L+2. VALID has
+  // to fall back to the models' value before the block's reset pins release, or it would be a VALID
+  // dropped without a handshake. READY may be withdrawn at any time.
+  bit fn_offer_on = 1'b0;
+  logic offer_valid_q = 1'b0;
+  logic offer_ready_q = 1'b0;
+  always @(posedge clk) begin
+    offer_valid_q <= fn_offer_on && !fn_rst_n;
+    offer_ready_q <= fn_offer_on && !fn_sync2;
+  end
+  wire [P-1:0] offer_valid = {P{offer_valid_q}};
+  wire [P-1:0] offer_ready = {P{offer_ready_q}};
+
+  // copy A's VALID and READY into the block, before the override
+  wire [P-1:0] sys_s_awvalid;
+  wire [P-1:0] sys_s_wvalid;
+  wire [P-1:0] sys_s_bready;
+  wire [P-1:0] sys_s_arvalid;
+  wire [P-1:0] sys_s_rready;
+  wire [P-1:0] sys_m_awready;
+  wire [P-1:0] sys_m_wready;
+  wire [P-1:0] sys_m_bvalid;
+  wire [P-1:0] sys_m_arready;
+  wire [P-1:0] sys_m_rvalid;
 
   // system copy A around the subsystem, copy B joined by wires
   wire [P-1:0] a_s_awvalid;
@@ -205,6 +248,17 @@ module tb_top
   wire [P*64-1:0] b_m_rdata;
   wire [P*2-1:0] b_m_rresp;
   wire [P-1:0] b_m_rlast;
+  assign a_s_awvalid = sys_s_awvalid | offer_valid;
+  assign a_s_wvalid = sys_s_wvalid | offer_valid;
+  assign a_s_arvalid = sys_s_arvalid | offer_valid;
+  assign a_m_bvalid = sys_m_bvalid | offer_valid;
+  assign a_m_rvalid = sys_m_rvalid | offer_valid;
+  assign a_s_bready = sys_s_bready | offer_ready;
+  assign a_s_rready = sys_s_rready | offer_ready;
+  assign a_m_awready = sys_m_awready | offer_ready;
+  assign a_m_wready = sys_m_wready | offer_ready;
+  assign a_m_arready = sys_m_arready | offer_ready;
+
   assign b_m_awvalid = b_s_awvalid;
   assign b_s_awready = b_m_awready;
   assign b_m_awid = b_s_awid;
@@ -248,7 +302,7 @@ module tb_top
   ) u_sys_a (
       .clk(clk),
       .rst_n(models_rst_n),
-      .s_awvalid(a_s_awvalid),
+      .s_awvalid(sys_s_awvalid),
       .s_awready(a_s_awready),
       .s_awid(a_s_awid),
       .s_awaddr(a_s_awaddr),
@@ -259,16 +313,16 @@ module tb_top
       .s_awcache(a_s_awcache),
       .s_awprot(a_s_awprot),
       .s_awqos(a_s_awqos),
-      .s_wvalid(a_s_wvalid),
+      .s_wvalid(sys_s_wvalid),
       .s_wready(a_s_wready),
       .s_wdata(a_s_wdata),
       .s_wstrb(a_s_wstrb),
       .s_wlast(a_s_wlast),
       .s_bvalid(a_s_bvalid),
-      .s_bready(a_s_bready),
+      .s_bready(sys_s_bready),
       .s_bid(a_s_bid),
       .s_bresp(a_s_bresp),
-      .s_arvalid(a_s_arvalid),
+      .s_arvalid(sys_s_arvalid),
       .s_arready(a_s_arready),
       .s_arid(a_s_arid),
       .s_araddr(a_s_araddr),
@@ -280,13 +334,13 @@ module tb_top
       .s_arprot(a_s_arprot),
       .s_arqos(a_s_arqos),
       .s_rvalid(a_s_rvalid),
-      .s_rready(a_s_rready),
+      .s_rready(sys_s_rready),
       .s_rid(a_s_rid),
       .s_rdata(a_s_rdata),
       .s_rresp(a_s_rresp),
       .s_rlast(a_s_rlast),
       .m_awvalid(a_m_awvalid),
-      .m_awready(a_m_awready),
+      .m_awready(sys_m_awready),
       .m_awid(a_m_awid),
       .m_awaddr(a_m_awaddr),
       .m_awlen(a_m_awlen),
@@ -297,16 +351,16 @@ module tb_top
       .m_awprot(a_m_awprot),
       .m_awqos(a_m_awqos),
       .m_wvalid(a_m_wvalid),
-      .m_wready(a_m_wready),
+      .m_wready(sys_m_wready),
       .m_wdata(a_m_wdata),
       .m_wstrb(a_m_wstrb),
       .m_wlast(a_m_wlast),
-      .m_bvalid(a_m_bvalid),
+      .m_bvalid(sys_m_bvalid),
       .m_bready(a_m_bready),
       .m_bid(a_m_bid),
       .m_bresp(a_m_bresp),
       .m_arvalid(a_m_arvalid),
-      .m_arready(a_m_arready),
+      .m_arready(sys_m_arready),
       .m_arid(a_m_arid),
       .m_araddr(a_m_araddr),
       .m_arlen(a_m_arlen),
@@ -316,7 +370,7 @@ module tb_top
       .m_arcache(a_m_arcache),
       .m_arprot(a_m_arprot),
       .m_arqos(a_m_arqos),
-      .m_rvalid(a_m_rvalid),
+      .m_rvalid(sys_m_rvalid),
       .m_rready(a_m_rready),
       .m_rid(a_m_rid),
       .m_rdata(a_m_rdata),
