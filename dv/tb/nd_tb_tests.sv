@@ -1178,6 +1178,88 @@
   endtask
 
   // ------------------------------------------------------------------
+  // port_en_change: RC_PORT_EN changed between two stops and during one
+
+  longint unsigned cmds_at[P];
+  initial foreach (cmds_at[p]) cmds_at[p] = 0;
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) cmds_at[p] += int'(a_m_awvalid[p] && a_m_awready[p]) + int'(a_m_arvalid[p] && a_m_arready[p]);
+  end
+
+  // Stops by RC_CMD with the given enables; returns the commands the port passed while stopped.
+  task automatic port_en_stop(input logic [31:0] mask, input int port, input string phase,
+                              output longint unsigned passed);
+    logic [31:0] value;
+    longint unsigned count_from;
+    log_cmd($sformatf("MARK %s", phase));
+    run_state = RUN_ANY;
+    reg_write(ND_REG_RC_CMD, 32'h1);
+    wait_cycles(20);
+    count_from = cmds_at[port];
+    wait_cycles(400);
+    passed = cmds_at[port] - count_from;
+    reg_read(ND_REG_RC_STOPPED, value);
+    if (value != mask) fail($sformatf("%s: RC_STOPPED %08h, expected %08h", phase, value, mask));
+  endtask
+
+  task automatic test_port_en_change();
+    int port;
+    int other;
+    logic [31:0] first_mask;
+    logic [31:0] second_mask;
+    logic [31:0] value;
+    longint unsigned passed;
+    longint unsigned count_from;
+    max_cycles = 200000;
+    traffic_default();
+    start_up(1'b0);
+    run_state = RUN_FREE;
+    reg_write(ND_REG_DBG_CTRL, 32'h1);
+    traffic_enable(1'b1);
+    wait_cycles(1000);
+
+    // Port left out of the first stop and taken into the second, another port the other way. Only
+    // initiator ports stop, so a port left out is never held by a stopped target inside the NoC.
+    port = $urandom_range(NUM_INIT - 1);
+    do other = $urandom_range(NUM_INIT - 1); while (other == port);
+    first_mask = 32'($urandom_range(8'hFF, 1)) & ~(32'(1) << port) | (32'(1) << other);
+    second_mask = (first_mask | (32'(1) << port)) & ~(32'(1) << other);
+    reg_write(ND_REG_RC_PORT_EN, first_mask);
+    port_en_stop(first_mask, port, "first_stop", passed);
+    if (passed == 0) fail($sformatf("port %0d passed no command while left out of the first stop", port));
+    $display("port_en_change: first stop with RC_PORT_EN %04h, port %0d passed %0d commands", first_mask, port,
+             passed);
+    continue_fabric(20);
+    wait_cycles(500);
+
+    reg_write(ND_REG_RC_PORT_EN, second_mask);
+    port_en_stop(second_mask, port, "second_stop", passed);
+    if (passed > 2) fail($sformatf("port %0d passed %0d commands while stopped", port, passed));
+    count_from = cmds_at[other];
+    wait_cycles(200);
+    if (cmds_at[other] == count_from) fail($sformatf("port %0d passed no command while left out of the second stop", other));
+    $display("port_en_change: second stop with RC_PORT_EN %04h, port %0d passed %0d commands", second_mask, port,
+             passed);
+
+    // clearing the port's enable while stopped lets it go, and the continue passes it by
+    log_cmd("MARK release_by_enable");
+    reg_write(ND_REG_RC_PORT_EN, second_mask & ~(32'(1) << port));
+    wait_cycles(20);
+    count_from = cmds_at[port];
+    wait_cycles(300);
+    reg_read(ND_REG_RC_STOPPED, value);
+    if (value != (second_mask & ~(32'(1) << port)))
+      fail($sformatf("RC_STOPPED %08h after port %0d lost its enable, expected %08h", value, port,
+                     second_mask & ~(32'(1) << port)));
+    if (cmds_at[port] == count_from) fail($sformatf("port %0d passed no command after its enable was cleared", port));
+    $display("port_en_change: port %0d released by its enable, %0d commands since", port, cmds_at[port] - count_from);
+    continue_fabric(20);
+    reg_write(ND_REG_RC_PORT_EN, 32'hFFFF);
+    wait_cycles(500);
+    traffic_drain(6000);
+  endtask
+
+  // ------------------------------------------------------------------
   // main
 
   initial begin
@@ -1221,7 +1303,10 @@
           "sink_share_other": test_sink_share(1'b1);
           // resets between clock edges
           "fn_reset_edge": test_fn_reset_edge();
+          "fn_reset_edge_dir": test_fn_reset_edge_dir();
+          "fn_reset_edge_clear": test_fn_reset_edge_clear();
           "dbg_reset_edge": test_dbg_reset_edge();
+          "port_en_change": test_port_en_change();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
