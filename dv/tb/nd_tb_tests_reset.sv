@@ -126,9 +126,9 @@
                      snk_wvalid, snk_bready));
   endtask
 
-  // The fall is already applied. Every initiator offers a command
-  // into the hot range from the release on, so the first open cycle carries traced work. With
-  // with_access a register read is set up in the cycle after release and must end four cycles later.
+  // Holds and releases a reset whose fall is already applied. Every initiator offers a command into
+  // the hot range from the release on, so the first open cycle carries traced work. With with_access
+  // a register read is set up in the cycle after release and must end four cycles later.
   task automatic fn_reset_edge_release(input logic [31:0] hot_base, input bit with_access, output int unsigned first);
     init_cfg_t saved[NUM_INIT];
     int unsigned saved_noc_ready;
