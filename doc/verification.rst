@@ -151,7 +151,8 @@ Unit testbenches
        ``beat_step_interleaved_r``, ``stop_funnel_full``,
        ``global_stop_settled``, ``fairness_equal``, ``fairness_weights``,
        ``fairness_mem``, ``sink_share_default``, ``sink_share_other``,
-       ``fn_reset_edge``, ``dbg_reset_edge``
+       ``fn_reset_edge``, ``fn_reset_edge_dir``, ``fn_reset_edge_clear``,
+       ``dbg_reset_edge``, ``port_en_change``
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -194,16 +195,41 @@ Unit testbenches
        and at 500 or 100 (by seed).
        ``fn_reset_edge`` and ``dbg_reset_edge`` move both edges of each
        reset to a random point inside a cycle, a different one per seed and
-       per reset. In ``fn_reset_edge`` the bench models see the functional
-       reset one edge late and leave it with the pin, so only the shells
-       keep the ports quiet at both ends. It traces on every port with and
-       without data compares, resets four or five times while running or
-       with part of the ports stopped, and checks that no port handshakes
-       from the first edge in reset to the last edge before the first cycle
-       after release, that the shell outputs are low 1 ps after the pin
-       falls, that commands accepted in the first cycle after release are
-       traced, and that records plus ``FN_LOSS`` equal the traced
-       transactions on every port. ``dbg_reset_edge`` asserts the debug
+       per reset. In the three ``fn_reset_edge`` tests the bench models see
+       the functional reset one edge late and leave it with the pin. In
+       between, the bench raises every VALID the block takes from edge 0 to
+       edge L and every READY up to edge L+2, so the block alone keeps the
+       ports quiet in every cycle of the reset. Its side of every channel
+       of all 16 ports and the sink port's AWVALID, WVALID and BREADY are
+       checked at every edge and in the middle of every cycle from the fall
+       to cycle L+1, and 1 ps after the fall. ``fn_reset_edge`` traces on
+       every port with and without data compares, resets four or five times
+       while running or with part of the ports stopped, and checks that
+       commands accepted in cycle L+2, the first open cycle, are traced and
+       that records plus ``FN_LOSS`` equal the traced transactions on every
+       port. ``fn_reset_edge_dir`` places the fall so that an event lands
+       on edge 1, 0 or -1 of the reset, once with the fall just after the
+       edge before edge 0 and once just before edge 0. The events are a B
+       or last R handshake whose completion leaves the monitor, a command
+       whose match leaves the monitor, and the edge after a B or a W
+       handshake on the sink port, which runs in memory mode (24 resets).
+       After each release a register read set up in cycle L+1 must end
+       four cycles later and a command must pass in cycle L+2. At the end,
+       every port's transaction records in the ring plus its ``FN_LOSS``
+       must equal its ``EV_MATCH`` of filter 0, which matches every
+       command, and the model checks the records, ``SNK_WRPTR``,
+       ``SNK_WORDS`` and every burst the sink writes again.
+       ``fn_reset_edge_clear`` places the fall in the same way around the
+       edge at which a CLEAR of the sink acts (edges 2 to -2) and, in every
+       other round, around an error response from the memory. Each of its
+       ten rounds uses a ring of 4 to 32 KiB at a new base. After the CLEAR
+       the pointers, ``SNK_WORDS``, ``SNK_ERR_ADDR`` and ``SNK_STATUS``
+       must read as cleared, and the model checks every burst address and
+       the pointer registers against its replay of the sink port.
+       ``port_en_change`` stops the fabric by command with one port left
+       out of ``RC_PORT_EN``, takes it into a second stop, and then clears
+       its bit during that stop, which must release it alone.
+       ``dbg_reset_edge`` asserts the debug
        reset while stopped at beat granularity with a VALID waiting
        downstream, and once while running. The shell outputs must not
        change before the next edge, nothing is withheld from the edge after,
@@ -215,9 +241,12 @@ Unit testbenches
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,
-       redaction, deltas, full-record period, losses, CRC bytes against
-       zlib, histogram bins) and checker runs on hand-written logs with
-       planted faults.
+       redaction, deltas, full-record period, losses, the monitor at a
+       functional reset, CRC bytes against zlib, histogram bins) and checker
+       runs on hand-written logs with planted faults, among them stops with
+       ``RC_PORT_EN`` changed between and during them, a handshake in the
+       last closed cycle of a functional reset, and the sink's ring with a
+       burst written again and an error response.
 
 Top-level targets over seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -380,6 +409,26 @@ targets wait for both AWVALID and WVALID. For the no-change test a second
 copy of the system runs from the same seed with plain wires in place of the
 block. The bench writes three logs, which ``dv/model/nd_check.py`` reads to
 predict every record, counter and stop point.
+
+The stop points are kept per port. A port takes a stop or a continue when
+its ``RC_PORT_EN`` bit is set in the fan-out cycle, as the bit stood then,
+and clearing the bit releases a stopped port from the cycle after the
+register changes. At a functional reset the model follows the monitor: a
+handshake in the cycle before the fall is neither a match nor a loss, a
+completion two or more cycles before the first reset edge leaves the monitor
+and becomes a record or an encoder loss, and every tracked transaction still
+open with a traced match is a lost record.
+
+In memory mode the model also replays the sink port
+(``dv/model/nd_ring.py``). Every burst must start where the acknowledged
+data of the ring ends, plus the bursts already outstanding, so after a
+CLEAR the first one goes to the base and after a functional reset the sink
+starts again at the oldest burst without a response. A burst written again
+must carry the beats of its earlier attempt. ``SNK_WRPTR``, ``SNK_WORDS``
+and ``SNK_ERR_ADDR`` are compared when the predicted value held for the
+eight cycles before PREADY. The specification does not say whether
+``SNK_WORDS`` counts bursts acknowledged after an error response, so the
+model accepts either count there.
 
 Conventions
 ~~~~~~~~~~~
@@ -1257,8 +1306,10 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. The list holds one case at present, ``fairness_weights``
-seed 12. These are the open points, each with its reason.
+fail on them. The list holds ``fairness_weights`` seed 12 and the thirteen
+runs of ``resets``, ``fn_reset_edge``, ``fn_reset_edge_dir`` and
+``fn_reset_edge_clear``, which check the functional reset's new gate timing.
+These are the open points, each with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -1297,6 +1348,21 @@ seed 12. These are the open points, each with its reason.
        no RTL change is made, and the layout's hold repair inserts the delay
        (see the sink layout). Every other path of the block meets setup and
        hold at both corners before placement.
+   * - The ports open one cycle too early after a functional reset
+     - The top-level bench checks that the shells hold every VALID and
+       READY low up to cycle L+1 and open in cycle L+2, one cycle after the
+       reset pins, and the model expects the monitor to keep the handshakes
+       two cycles before the first reset edge. The RTL of this release still
+       opens the gates with the reset pins in cycle L+1, so every run of
+       ``resets``, ``fn_reset_edge``, ``fn_reset_edge_dir`` and
+       ``fn_reset_edge_clear`` stops at the first functional reset after
+       start-up, with all 16 ports passing VALID and READY in cycle L+1.
+       In a scratch copy we changed the bench and the model back to the
+       present timing (ports open in cycle L+1, the monitor losing the last
+       two cycles before the reset edge), and all thirteen runs passed with
+       the model check on this RTL. So the rest of those tests holds today,
+       and the runs should pass once the reset change lands. They must then
+       be taken off ``dv/tests/known_failures.txt``.
    * - Reset-domain crossings at the first edge of a functional reset
      - Flops cleared when ``fn_rst_n`` falls are sampled at edge 0 by flops
        that are not in that reset. When the input falls within a setup time
