@@ -85,6 +85,11 @@ data-compare results (not the data) and the first data beat of each early
 burst. When the AW arrives, the early beats are
 judged in the AW's pipeline slot, so they match at the AW handshake.
 
+The filter side (``nd_port_monitor_match``) turns each filter's address range
+into beat intervals of the AW and AR bursts in cycle 1 and runs the compares
+in cycle 2. It also holds one match flag per entry and filter, which is what
+makes a transaction match a filter once however many of its beats hit.
+
 A command that finds the table full is left untracked. It is still counted
 and still matches filters that have no data condition. The monitor keeps,
 per ID, how many untracked commands there are, and each new entry records how
@@ -111,6 +116,13 @@ carries the loss count. This matters under saturation: if loss and sync
 records could jump the queue, they would take every freed slot and no
 transaction record would ever get through.
 
+Everything in the encoder is on the debug reset. It sees the functional
+reset only through one flop loaded from ``fn_rst_n_clk``, which flushes the
+queue in cycles 2 to L+2 and counts what it held as lost. The queue pointers
+and the loss counts all follow that flop. Cleared at the asynchronous fall
+instead, it could reach some of them and not others when the fall came just
+before edge 0, and records plus losses would no longer equal the matches.
+
 Port registers
 ~~~~~~~~~~~~~~
 
@@ -134,6 +146,13 @@ same cycle and the stopped state is a consistent cut through the fabric. It
 also drives the halt requests and the interrupt, sends the trace trigger to
 the sink, records the stop time and every source that fired in the stop
 cycle.
+
+The shells and the sink sample the network's outputs on ``dbg_rst_n_clk``,
+so those outputs must not change at the fall of the debug reset. The merge
+flops, the fan-out flops, the trace trigger and the port masks therefore take
+the debug reset at a clock edge. ``dbg_en`` gates the pulses through a single
+flop after the fan-out, so a debug reset that falls just before edge 0 gives
+every shell the same pulse or none.
 
 Timestamp
 ~~~~~~~~~
@@ -211,6 +230,197 @@ sampling flops can then go metastable and settle differently, and for a cycle
 the run-control state would be a mix of reset and unreset bits. The TAP's own
 synchronizer on ``tck`` needs only the reset-pin net.
 
+Reset crossings
+---------------
+
+Every path from a flop in one reset into a flop outside it is listed here
+with what keeps its sampling flops from disagreeing or, where nothing does
+yet, why the path is still open. "Pin" means a flop cleared at the fall of
+the input, "clocked" a flop that takes ``dbg_rst_n_clk`` or ``fn_rst_n_clk``
+at a clock edge.
+
+.. list-table:: Encoder, stop network and event unit
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Source
+     - Destination
+     - Why it is safe
+   * - ``fn_rst_n_clk``
+     - ``enc_fn_live_q`` (encoder, debug pin)
+     - Ordinary clocked path. It is the only encoder flop that sees the
+       functional reset.
+   * - ``enc_fn_live_q``
+     - Encoder queue pointers, marks and count, loss count, report counter
+     - Same reset, and the flop changes only at clock edges.
+   * - Monitor outputs (``mon_cplw*``, ``mon_cplr*``,
+       ``mon_untracked_lost``, ``mon_fnrst_lost_*``, debug pin)
+     - Encoder queue and loss counts (debug pin)
+     - Same debug reset. On the functional side they change only at clock
+       edges, because the monitor's tracking and lost count take
+       ``fn_rst_n_clk``.
+   * - ``mon_cplw``, ``mon_cplr`` (cleared at the fall of the debug reset)
+     - Encoder queue entries (no reset)
+     - An entry loaded at edge 0 can be partial. The count that makes it
+       valid is cleared by the same fall, so it is never read.
+   * - ``snk_sync_req`` (sink, clocked)
+     - ``enc_sync_q`` and the record build (debug pin)
+     - The source changes only at clock edges, and it is low at edge L+2,
+       the first edge the encoder loads again.
+   * - Monitor match counts, beat flag and completions (debug pin)
+     - Event unit counters, statistics and CRC (debug pin)
+     - Same debug reset. The event unit has no functional reset input.
+   * - Event unit triggers, command flops, halt and pin edges, ``dbg_en``
+       (debug pin)
+     - ``rc_stop_g_q``, ``rc_continue_g_q``, ``rc_step_g_q``,
+       ``rc_trace_q`` (clocked)
+     - One sampling flop per merged result. A stop, continue or step
+       captured at edge 0 never leaves, because ``rc_fan_en_q`` is low from
+       cycle 1. A trace trigger captured at edge 0 comes from before the
+       fall, and the sink sees it whole or not at all.
+   * - ``rc_*_g_q`` (clocked)
+     - Sixteen fan-out flops per pulse (clocked)
+     - Ordinary clocked path.
+   * - ``dbg_en`` (register block, debug pin)
+     - ``rc_fan_en_q`` (clocked)
+     - One sampling flop, ANDed after the fan-out flops, so every shell gets
+       a pulse in cycle 0 or none does.
+   * - Register bus (``rb_*``, debug pin)
+     - ``rc_port_en_q``, ``rc_step_mask_q`` (clocked)
+     - A write in the cycle of the fall can land in some bits only. Nothing
+       acts on the masks before edge 2 sets them, because ``rc_fan_en_q``
+       and the shells load the low ``dbg_en`` at edge 1.
+   * - ``rc_port_en_q`` (clocked)
+     - Shell ``sh_active_q`` and the fan-out flops (clocked)
+     - Ordinary clocked path.
+   * - ``rc_trace_q`` (clocked)
+     - Sink ``st_trig_q`` and ``post_count_q`` (clocked)
+     - Ordinary clocked path.
+   * - Shell status (``sh_stopped``, ``sh_settled``, ``sh_step_pending``,
+       ``sh_quiescent``)
+     - Stop network read data ``rc_rdata_s1_q`` (debug pin)
+     - Only the addressed register loads, one flop per bit, so a read in the
+       cycle of a functional reset's fall returns each bit from before or
+       after it. Through the shell's tracking flops this path starts at the
+       asynchronous ``fn_rst_n`` unless the shell moves them to
+       ``fn_rst_n_clk``.
+   * - ``rc_halt_req_q``, ``rc_irq_q`` (debug pin)
+     - ``halt_req`` and ``irq`` outside the block
+     - Cleared at the fall. The clusters and the interrupt controller must
+       take them as asynchronous inputs.
+
+.. list-table:: Trace sink
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Source
+     - Destination
+     - How it is made safe
+   * - Response take (``ax_b_take_q``, ``ax_b_resp_q``) and stale count
+       (``ax_stale_q``) of the AXI writer, through ``ax_b_ok`` and
+       ``ax_b_err``
+     - ``ack_idx_q``, ``snk_words_q``, ``st_error_q``, ``snk_err_addr_q``
+     - The writer takes the functional reset from ``fn_rst_n_clk`` as a
+       synchronous clear at edges 2 to L+2, so its flags change only just
+       after clock edges.
+   * - Fetch state of the writer (``ax_ahead_q``, ``ax_fetch_pos_q``,
+       ``ax_fetch_pend_q``, ``ax_queue_count_q``), through ``fetch_req`` and
+       ``fetch_idx``
+     - ``wr_idx_q``, ``wr_pad_done_q``, the queue pointers, ``sync_req_q``,
+       the status flags and ``snk_words_q`` (through the RAM arbitration),
+       the RAM enables and address
+     - As above.
+   * - Idle and ring-wait state of the writer (``ax_ahead_q``,
+       ``ax_wvalid_q``, ``ax_awvalid_q``, the beat queue), through
+       ``ax_idle`` and ``ax_ring_wait``
+     - Every flop a CLEAR resets, and ``rb_rdata_s2`` (STATUS)
+     - As above. A CLEAR at edges 0 to 2 sees the writer as it was before
+       the reset.
+   * - BVALID and BRESP of the memory port, which can fall at any time when
+       the memory side enters reset, and ``fn_rst_n_gate`` through
+       ``snk_bready``
+     - ``ax_b_take_q``, ``ax_b_resp_q``
+     - One sampling flop each. Every response count follows them a cycle
+       later.
+   * - AWREADY and WREADY of the memory port
+     - ``ax_awvalid_q``, ``ax_wvalid_q``, the beat queue, the W register, the
+       regulator
+     - All of them are in the writer and are cleared at edge 2. The port is
+       gated from the fall, and the debug domain sees only the writer's
+       flops.
+   * - Debug-domain state the writer reads (``act_mode_q``, ``act_stop_q``,
+       ``act_base_q``, ``act_wmask_q``, ``snk_rdptr_q``, ``snk_share_q``,
+       ``ack_idx_q``, ``wr_idx_q``, ``st_error_q``)
+     - Writer flops, the regulator, ``fetch_bank_q``
+     - The sink's debug-domain state takes the debug reset from
+       ``dbg_rst_n_clk`` at edge 2, and the writer samples that net only at
+       clock edges.
+   * - ``rb_valid``, ``rb_addr``, ``rb_write`` of the register block,
+       cleared at the fall of the debug reset, through ``fetch_gnt``
+     - ``ax_fetch_pend_q``
+     - One sampling flop. The fetch position follows it a cycle later.
+   * - The same register-bus signals, the funnel outputs, ``trace_trigger``
+       and ``sec_dbg_en``, cleared at the fall of the debug reset
+     - ``rb_req_s1`` and the rest of the register stage, the framer and
+       queue, ``wr_idx_q``
+     - All are cleared at edge 2. What they take at edges 0 and 1 can at most
+       start the one AW at edge 0 or 1 that the debug reset allows, and
+       every beat fetched from edge 0 goes out with WSTRB zero.
+   * - ``ram_open_q`` and ``rb_valid``, cleared at the fall of the debug
+       reset
+     - The trace buffer RAM macros (enables and address)
+     - Not timed at the fall. Nothing in the RAM is used after a debug reset
+       (the buffer starts again, and beats fetched from edge 0 go out with
+       WSTRB zero), so a disturbed access at edge 0 does no harm.
+
+.. list-table:: Port monitor
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Source
+     - Destination
+     - Why it is safe
+   * - Monitor tracking on ``fn_rst_n_clk``: input stage, pipeline,
+       outstanding table, early-write buffer, ``track_live_q``
+     - Monitor outputs and lost count (``mon_*``, ``lost_open_q``,
+       ``lost_opened_q``, ``lost_closed_q``), debug reset
+     - The clocked net changes only just after a clock edge, so the clear
+       arrives through a path that timing analysis covers. The lost count
+       reads ``track_live_q`` and never the net.
+   * - Monitor tracking, through ``mon_idle``
+     - Commit flops of the port registers (``pr_pending_q``,
+       ``pr_act_*_q``), debug reset
+     - The tracking part of ``mon_idle`` changes only after clock edges, as
+       above. Its output-valid part is cleared by the receivers' own reset.
+   * - Shell channel gates (``fn_rst_n_gate``), through VALID and READY
+     - ``aw_valid_s1``, ``w_valid_s1``, ``b_valid_s1``, ``ar_valid_s1``,
+       ``r_valid_s1``
+     - One flop per channel. A handshake it takes at edge 0 is flushed with
+       the pipeline, or leaves and is counted at edge 3 when the clocked net
+       is late, so matches, completions and the lost count agree either way.
+   * - ``dbg_en``, ``sec_dbg_en`` (``nd_config_regs``), debug reset
+     - ``dbg_en_s1``, ``sec_en_s1``
+     - One flop each, and the handshake is judged with that value to the
+       end. Outputs that would leave from edge 0 on are held in the debug
+       reset.
+   * - ``cfg_filter`` (``pr_act_filter_q``), debug reset
+     - Range and attribute flops of ``nd_port_monitor_match``, match flags
+       ``ent_match_q``, early compare bits ``match_q``
+     - The range flops are only used with the next cycle's filter enables,
+       which are already cleared. Each match flag and compare bit is the
+       only flop for its entry or beat and filter, so a transaction open
+       through the reset keeps the match of that edge or not, as if the fall
+       had come an edge later or earlier.
+   * - Monitor outputs (``mon_*``), debug reset
+     - Event unit, encoder queue and loss count, port registers
+     - Receivers are cleared by the same debug reset net.
+   * - Time base copy (``ts_port_q`` in ``nd_timestamp``), debug reset
+     - ``time_s1`` (48 flops), then the entry's ISSUE time
+     - Not safe. A command taken in the cycle before a debug reset can store
+       an ISSUE time that mixes old and cleared bits. No count depends on it,
+       only that transaction's latency and signature input. Clearing the
+       time base at a clock edge would remove it.
+
 Naming
 ------
 
@@ -231,5 +441,11 @@ than one 32-bit compare and an AND-OR level, one WRAP beat-address
 computation or a 16-way arbitration. The register read mux across the
 slices is pipelined. The shell's only combinational path is the AND on VALID
 and READY, and the SDC gives each side of a port its own input and output
-delay. Measured figures are in the README with the make target that
-produced them.
+delay. A unit laid out alone gets 3.5 ns of input delay on its clocked
+inputs, as if logic outside the block drove them. An input that the port
+slice drives straight from a flop of the port registers or the monitor, with
+no gate in between, gets 1.5 ns instead (the flop's clock-to-output and a
+wire across the slice). These are the configuration buses such as
+``cfg_filter`` and the monitor's registered outputs such as ``mon_cplw``,
+listed in ``syn/constraint.sdc``. Measured figures are in the
+README with the make target that produced them.

@@ -225,13 +225,20 @@ table.
      - Run on at edges 0 and 1 and are cleared at edge 2 through
        ``dbg_rst_n_clk``, because the AXI writer samples them. The register
        answer (``rb_hit``, ``rb_rdata``) is low from the fall. The trace
-       buffer RAM takes no record write and no register read from the fall
-       until edge L+2, so words still queued are not stored. Beat fetches for
-       the AXI writer go on.
+       buffer RAM takes no access from the fall until edge L+2, so words
+       still queued are not stored. A beat fetch of the AXI writer still
+       takes its turn and loads the held RAM output, and such a beat goes
+       out with WSTRB zero.
      - loads from edge L+3
-   * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``)
-     - Low from cycle 0, because they load from flops cleared at the fall.
-       Held low by ``dbg_rst_n_clk`` at edges 2 to L+2.
+   * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``,
+       ``trace_trigger``) and ``RC_PORT_EN``, ``RC_STEP_MASK``
+     - Pulses are low from cycle 0, because the flops that load them at
+       edge 0 see the cleared ``dbg_en`` (for stop, continue and step a
+       single flop gates all ports). When the input falls within a setup
+       time of edge 0, a pulse from before the fall can still come in
+       cycle 0, on every enabled shell or on none. The masks keep their
+       value until edge 2. All of this takes the reset from
+       ``dbg_rst_n_clk`` at edges 2 to L+2.
      - first pulse in cycle L+3 at the earliest
    * - Shell run control
      - Loads the cleared ``dbg_en`` at edge 0, so nothing is blocked from
@@ -273,19 +280,26 @@ table.
        is dropped, with ``sh_step_pending`` high in its own cycle only.
      - a step taken in cycle L+2 admits from cycle L+3
    * - Monitor tracking
-     - Table and pipeline cleared at the fall.
-     - tracks handshakes from cycle L+1
+     - Runs on to edge 1 and is cleared just after it (``fn_rst_n_clk``).
+       A handshake in cycle -1 never leaves the pipeline.
+     - tracks handshakes from cycle L+2
    * - Monitor lost count
      - Reported in cycle 2, then held at zero.
-     - counts from edge L+3
+     - counts from edge L+4
    * - Encoder queue
-     - Flushed, and its entries and the traced completions presented count
-       as lost records.
-     - takes completions from cycle L+2
+     - Runs on in cycles 0 and 1. In cycles 2 to L+2 it is flushed, and
+       its entries and the traced completions presented in those cycles
+       count as lost records.
+     - takes completions from cycle L+3
    * - Sink AXI writer
-     - Channel state cleared at the fall, so ``snk_awvalid``,
-       ``snk_wvalid`` and ``snk_bready`` are low.
-     - writes again from edge L+2, from the oldest burst without a response
+     - ``snk_awvalid``, ``snk_wvalid`` and ``snk_bready`` are gated low from
+       the fall by ``fn_rst_n_gate``, so no transfer and no response is
+       taken. Behind the gate the writer runs on at edges 0 and 1 and is
+       cleared at edge 2 through ``fn_rst_n_clk``. A response taken at edge
+       -1 is counted at edge 0. A CLEAR decided at edges 0 to 2 sees the
+       writer as it was before the reset.
+     - AWVALID from cycle L+3 at the earliest, for the oldest burst without a
+       response
    * - DBG_STATUS ``fn_rst_active``
      - High from cycle 3 (``fn_rst_n_clk`` through a two-flop synchronizer).
      - low from cycle L+4
@@ -572,7 +586,7 @@ Each port has one monitor (``nd_port_monitor``). It watches the five channels
 after the shell and follows every transaction from its command to its last
 response in an outstanding table. It computes the address of every data beat
 and compares commands and beats against the port's four filters. Tracking
-belongs to the functional domain. It runs whenever ``fn_rst_n`` is high,
+belongs to the functional domain. It runs outside a functional reset,
 whether debug is enabled or not and through a debug reset, so a response is
 never matched to the wrong command after an enable or a debug reset. The
 debug enables and the filter configuration only gate matching and the outputs.
@@ -736,17 +750,32 @@ response with no open command of its ID is also reported as untracked.
 Functional reset
 ~~~~~~~~~~~~~~~~
 
-A functional reset clears the table and the pipeline, so open transactions
-end without a completion. The monitor keeps a debug-domain count of open,
-tracked transactions that have matched a filter with ``TRACE_EN`` set. The
-count samples ``fn_rst_n_clk``, so it is taken at edge 2 and a nonzero count
-is reported once on ``mon_fnrst_lost_valid`` and ``mon_fnrst_lost_count`` in
-cycle 2. Tracking is already in reset from the fall of the input, so nothing
-opens or closes in between and the count equals the traced, tracked
-transactions open at the reset. The count is held at zero until edge L+2. A
-match counts when it has left the compare stage, and a transaction stops
-counting when its completion has. A handshake in the last two cycles before
-the reset edge never leaves the pipeline.
+The monitor's tracking (input stage, pipeline, outstanding table and
+early-write buffer) takes ``fn_rst_n_clk`` on its reset pins, so it is
+cleared just after edge 1. The shells close the channels at the fall, and a
+handshake that was still registered at edge 0 is flushed before it reaches
+the outputs, so it counts neither as a match nor as a loss. Handshakes up to
+cycle -2 leave as usual, the last of them in cycle 1. Tracking starts again
+with the handshakes of cycle L+2, the first cycle in which the channels are
+open.
+
+Open transactions end without a completion. The monitor keeps a debug-domain
+count of open, tracked transactions that have matched a filter with
+``TRACE_EN`` set. A match counts once it has left the compare stage, and a
+transaction stops counting once its completion has. The count is taken at
+edge 2, the first edge after the clear, and a nonzero count is reported once
+on ``mon_fnrst_lost_valid`` and ``mon_fnrst_lost_count`` in cycle 2. Nothing
+leaves the pipeline after cycle 1, so every traced transaction that was open
+is either a completion in cycles 0 and 1 or part of this count, never both.
+The count is held at zero through edge L+3 and counts again from edge L+4,
+before the first match of cycle L+2 reaches it.
+
+For example, with L = 4 a traced read whose last R beat is taken in cycle -2
+completes in cycle 1 and is not counted, a traced write still waiting for its
+B is counted in cycle 2, and the next command is tracked if its handshake is
+in cycle 6 or later. When the clocked net acts one edge late, the tracking is
+cleared just after edge 2, a handshake still taken at edge 0 leaves in cycle
+2, and the count is reported in cycle 3.
 
 Idle
 ~~~~
@@ -764,7 +793,7 @@ Each port has an event unit next to its monitor. It counts filter matches and fi
 actions, counts total and busy cycles, keeps read and write latency statistics with histograms,
 and folds every matched completion into a CRC-32 signature. The unit is a register bus target at
 port block offset 0x100 to 0x1FF. Every value belongs to the debug domain, so a functional reset
-leaves it unchanged.
+leaves it unchanged, and the unit has no functional reset input.
 
 Match counters and triggers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -980,9 +1009,14 @@ record enters the funnel or not, so a completion waits at most four cycles. A co
 finds the queue full is lost. Its loss is counted when the entry in front of it leaves, so the
 loss is reported at its place in completion order.
 
-The queue belongs to the functional domain. While the functional reset is active (from its
-assertion to the first clock edge after its release) the queue is emptied, and every entry in it,
-and every traced completion presented meanwhile, counts as a lost record.
+The queue belongs to the functional domain, but the encoder sees the functional reset only
+through one flop that samples ``fn_rst_n_clk``. The queue therefore runs on in cycles 0 and 1,
+where the monitor presents its last completions, and it is flushed in cycles 2 to L+2. In those
+cycles nothing enters and no record is built, and the entries still in the queue in cycle 2 and
+every traced completion presented in cycles 2 to L+2 count as lost records. The queue takes
+completions again from cycle L+3. For example, a completion presented in cycle 0 to an empty queue
+is built in cycle 1 and can still enter the funnel, while one presented in cycle 1 is in the queue
+in cycle 2 and is lost. Losses reported by the monitor are counted in every cycle, flush or not.
 
 Entering the funnel
 ~~~~~~~~~~~~~~~~~~~
@@ -1231,8 +1265,9 @@ beats of 8 bytes (128 bytes) to the ring, at most four bursts outstanding.
 The ring starts at SNK_RING_BASE and holds 2^SNK_RING_SIZE bytes, so bursts
 never cross 4 KiB. After a clear the first burst goes to offset 0. Every word
 stays in the RAM until the B response of its burst, and SNK_WRPTR is the byte
-offset up to which the ring holds acknowledged data. W beats of a burst may be
-raised as soon as its AW is raised.
+offset up to which the ring holds acknowledged data. SNK_WRPTR and SNK_WORDS
+take a response at the clock edge after its handshake. W beats of a burst may
+be raised as soon as its AW is raised.
 
 .. list-table::
    :header-rows: 1
@@ -1317,9 +1352,23 @@ pointers and the RAM bank select, the debug-domain state of the sink takes
 the reset at edge 2 through ``dbg_rst_n_clk`` and never changes between
 clock edges. Only the register answer is cleared at the fall.
 
+The debug-domain state in turn counts the writer's responses, follows its
+fetch requests and asks whether it is idle before a CLEAR. So the writer takes
+the functional reset at a clock edge too. It runs on at edges 0 and 1 and is
+cleared at edge 2 through ``fn_rst_n_clk``, and its VALID and READY on the
+memory port are gated low from the fall by ``fn_rst_n_gate``. Whatever the
+writer does behind the gate at edges 0 and 1 is dropped when it clears, and
+no response can be taken after the fall. BVALID can fall at any time when the
+memory side enters reset, so a single flop takes the response handshake and
+every count follows that flop.
+
 During a functional reset the sink issues nothing, and it keeps staging words
 in the RAM. After the reset it starts again with the oldest burst without a B
-response, so every abandoned burst is written again and nothing is lost.
+response, so every abandoned burst is written again and nothing is lost. For
+example, if the bursts at ring offsets 0x000 to 0x180 were raised and only the
+first one had its response before the fall, the first AW after the reset goes
+to offset 0x080 in cycle L+3, and the bursts at 0x080 to 0x180 are written
+again.
 
 During a debug reset alone, an AW or W beat already raised is held until its
 handshake. The AXI writer samples the debug reset on ``dbg_rst_n_clk``, and
@@ -1471,6 +1520,10 @@ Where two requests meet
      - Ignored.
    * - CLEAR while enabled or not idle
      - Ignored.
+   * - CLEAR during a functional reset
+     - Decided at edges 0 to 2 on the AXI writer as it was before the reset,
+       and from edge 3 on the cleared writer. It is applied whole or not at
+       all.
    * - FN_CTRL CLEAR and a counter increment in one cycle
      - The counter holds that cycle's increment.
    * - ``sec_dbg_en`` falls while a record streams to the sink
@@ -1790,6 +1843,9 @@ Rules:
   leaves the network, sources and commands are dropped, and the stopped state and the
   halt requests are cleared. The shells see dbg_en low and release a stop themselves.
   Sticky status bits are kept.
+* The debug reset clears the network at its fall, except for the flops that the shells
+  and the sink sample: the merge and fan-out flops of stop, continue and step, the trace
+  trigger, RC_PORT_EN and RC_STEP_MASK. These take the reset at edges 2 to L+2.
 
 .. list-table:: Run-control registers (all cleared by the debug reset only)
    :header-rows: 1

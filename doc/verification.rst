@@ -68,7 +68,12 @@ Unit testbenches
        immediate reuse of a freed entry, exactly 32 outstanding with reissue
        in the next cycle, overflow and resumption, ID reuse around an
        overflow, a 256-beat write whose data leads its address, functional
-       and debug resets.
+       and debug resets. The bench makes the reset nets as ``nd_rst_sync``
+       does, with the gates closed from the fall to cycle L+1. ``fnrst``
+       places eight resets per seed, half of them next to a traced
+       completion, and covers each of the four ways a fall near edge 0 can
+       resolve (gates or clocked net one edge late), checking the lost count
+       and every output around the reset against the model.
    * - monitor_small
      - ``random_lead``, ``random_overflow``
      - The monitor bench with ``WAHEAD_BEATS`` at 16, where early bursts
@@ -83,12 +88,19 @@ Unit testbenches
    * - encoder
      - ``basic``, ``enable``, ``period``, ``loss``, ``saturate``,
        ``secure``, ``securelate``, ``sync``, ``timejump``, ``fnreset``,
-       ``random``
+       ``fnreset_edge``, ``random``
      - Every record decoded by an independent decoder: time and address
        reconstruction, a full record every 256, loss records and counts,
        records plus losses equal traced completions, saturated FIFOs that
        still deliver transaction records, secure redaction and withdrawal,
-       sync requests, functional reset accounting.
+       sync requests, functional reset accounting. The functional reset
+       comes through ``nd_rst_sync``, and a queue model marks every
+       completion that a full queue or a flush loses, which must never
+       become a record. ``fnreset_edge`` lets the reset fall and rise 1 ps
+       to half a period before or after an edge, in a burst that fills the
+       queue, with the monitor's lost count in one of the cycles around
+       edge 0. Its funnel always has room, so every other completion must
+       come out as a record.
    * - funnel
      - ``regs``, ``fair_equal``, ``fair_weights``, ``weights_random``,
        ``bursty_stall``, ``one_word``, ``secure_withdraw``
@@ -99,16 +111,28 @@ Unit testbenches
      - ``regs``, ``buf_basic``, ``buf_wrap``, ``buf_stop``, ``post_trig``,
        ``enable_no_clear``, ``secure_lock``, ``mem_basic``, ``mem_share``, ``mem_refill_stall``,
        ``mem_stop_full``, ``mem_fn_reset``, ``mem_dbg_reset``,
-       ``dbg_reset_issue``, ``mem_error``
+       ``dbg_reset_issue``, ``fn_reset_edge``, ``mem_error``
      - Every word in the buffer or in memory against the stream fed in,
        padding at block ends, the regulator in every sliding 1,024-cycle
        window (including a stall across a refill with a full bucket),
        post-trigger fill, wrap and stop-on-full, a functional reset during
        ring writes, a debug reset with WVALID raised, a debug reset falling
-       0 to 17 cycles after an AW decision (16 beats and a response for
-       every AW, no AW outside the ring or from edge 2, strobed beats equal
-       to the ring words of their offset, then idle and restarted), an error
-       response, secure lock of the buffer.
+       0 to 17 cycles after an AW decision and in three runs just before an
+       AW handshake with the next burst ready, so that AW is raised at edge 1
+       (16 beats and a response for every AW, no AW outside the ring or from
+       edge 2, strobed beats equal to the ring words of their offset, then
+       idle and restarted), an error response, secure lock of the buffer.
+       ``fn_reset_edge`` drops the functional reset just before or after the
+       edge of a B response or a beat fetch (24 times, with the memory side
+       reset at the fall or one or two edges later) and with a CLEAR decided
+       at edges -1 to 3 of the reset (idle, bursts open, error with bursts
+       open). It checks SNK_WORDS, SNK_WRPTR, SNK_ERR_ADDR and STATUS.ERROR
+       against the response handshakes on the port, a quiet port up to cycle
+       L+2, a register read raised in cycle L+3, the AW for the oldest
+       burst without a response in cycle L+3 and its handshake at edge L+4,
+       and the ring contents after the bursts are written again. The bench
+       drives the reset-pin, gate and clocked nets with the timing of the
+       interface tables.
    * - regs
      - ``apb_basic``, ``arb``, ``commit``, ``secure``, ``dbg_reset``,
        ``random``, ``port_map``, ``commit_all``
@@ -132,10 +156,15 @@ Unit testbenches
    * - stop_network
      - ``latency``, ``two_triggers``, ``stop_continue``, ``halt_pin``,
        ``step_mask``, ``irq``, ``time``, ``time_hi_first``, ``dbg_en_low``,
-       ``random``
+       ``random``, ``dbg_reset_edge``
      - Trigger to ``rc_stop`` latency on every port, two triggers in one
        cycle, stop and continue in one cycle, halt inputs and the pin
        through their synchronizers, step masks, interrupt status, stop time.
+       ``dbg_reset_edge`` lets the debug reset fall and rise just before or
+       after an edge while triggers and a command are in flight, and checks
+       that no pulse leaves from cycle 0, that the halt requests and the
+       interrupt are low from the fall and that the port masks change at
+       edge 2.
    * - openocd
      - ``flow``, ``reset_values``, ``trst_phantom``
      - OpenOCD 0.12 over remote_bitbang on the real top level (two ports):
@@ -1046,8 +1075,10 @@ Running
 within 40 lines of it and reports line-gone if the text is not there. It
 copies ``rtl/``, replaces that line in the copy with the ``new`` text, writes
 a file list in which the ``rtl/`` entries point to the copy, builds the unit
-testbench with the same Verilator options as ``dv/run_tests.py`` and runs the
-named test.
+testbench and runs the named test. The build uses the Verilator options of
+``dv/run_tests.py`` without the coverage counters and compiles the C++ at
+``-O0``, because no verdict reads coverage and a unit test runs for a few
+seconds, while compiling at ``-Os`` took about twice as long.
 
 .. list-table::
    :header-rows: 1
@@ -1077,8 +1108,10 @@ only their rows. ``--record`` writes the outcomes into the status column.
 ``--sweep`` runs every test of the unit on a mutant and only prints the
 outcomes, which we use to see whether another test already catches a survivor.
 ``make mutants`` builds and runs ``JOBS``/2 mutants at a time (at least
-one), each build on two cores. A monitor mutant takes about three minutes,
-most of it in the build.
+one), each build on two cores. The mutants start in the order of the second
+column of ``ci_units.txt``, the seconds one mutant of the unit takes to build
+and run on two cores, longest first, so that the last to finish are short.
+Almost all of that time is the C++ build.
 
 Results
 ~~~~~~~
@@ -1124,7 +1157,9 @@ M23 lost its line when the encoder's loss count was restructured for timing,
 and a third draw (``draw.py --add 0 1``) added M33 (a redacted record's
 address delta of all ones), which ``encoder/secure`` kills. The other
 encoder rows (M15, M30, M32) were run again on the new encoder and are still
-killed.
+killed. M21 and M26 moved with the monitor's filter evaluation to
+``nd_port_monitor_match.v`` and were run again there, and both are still
+killed (by ``monitor/random`` seed 3 and ``monitor/fnrst_untraced``).
 
 The draws placed no row in tap, event_unit or the top level, and one in
 the funnel (M34).
@@ -1233,8 +1268,16 @@ time step the stimulus differed from a build without coverage. For example,
 ``funnel/secure_withdraw`` seed 1 saw 3,392 secure drops without coverage and
 4,449 with counters in the bench. Without them, the logs of all 29 funnel
 and stop network runs and of eight monitor runs are identical to those of a
-build without coverage. ``dv/mutants/run.py`` builds with the same options
-as ``make test``.
+build without coverage.
+
+``dv/mutants/run.py`` builds without counters and compiles at ``-O0``. We
+ran the 26 tests named in the mutant table on the unchanged RTL in that build
+and in the build of ``make test``. All of them pass in both. The logs of the
+encoder, funnel, monitor, register, shell and stop network tests are
+identical, but the sink bench draws other stimulus when the RTL has counters.
+For example, ``sink/buf_basic`` seed 1 checks 3,047 buffer words with
+counters and 3,038 without. A sink build without counters at ``-Os`` gives
+the same logs as at ``-O0``, so the difference comes from the counters.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -1274,7 +1317,7 @@ reached. They can be reached by design, so none is excluded.
      - A write of ``SNK_RING_SIZE`` with byte 0 not strobed.
    * - ``nd_trace_sink_axi.v`` 167-168
      - The B response of a burst issued before a debug reset.
-   * - ``nd_port_monitor.v`` 792, ``nd_trace_encoder.v`` 267,
+   * - ``nd_port_monitor.v`` 652, ``nd_trace_encoder.v`` 267,
        ``nd_trace_funnel.v`` 462, ``nd_trace_sink.v`` 437
      - Saturation of the untracked, loss, funnel and sink word counters,
        which needs a very long run or a counter forced close to its limit.
@@ -1387,11 +1430,15 @@ These are the open points, each with its reason.
        flops (four flops remain of five), so in the netlist the gates hang
        on the reset-pin net again. Function and timing are the same. A
        ``keep`` attribute did not stop the merge.
-   * - The monitor file is still past the house limit
-     - After the outstanding table moved to ``nd_port_monitor_table.v``
-       (474 lines of logic), ``nd_port_monitor.v`` has 711 lines of logic,
-       against about 600. About 110 of them are the table's instance and its
-       wires. The next split would take the completion records out.
+   * - The monitor's ISSUE time can mix bits at a debug reset
+     - The time base (``ts_port_q`` in ``nd_timestamp``) is cleared at the
+       fall of the debug reset, and the monitor samples it into 48 flops
+       without that reset (``time_s1``). When the fall comes within a setup
+       time of edge 0, a command taken in cycle -1 can store an ISSUE time
+       that is neither the old nor the cleared value. No count depends on
+       it, only the latency and signature input of that one transaction if
+       it completes after debug is enabled again. Simulation cannot show it.
+       Clearing the time base at a clock edge would remove it.
    * - Pre-placement timing rests on the flow's buffering
      - The synthesized netlist is timed after ``remove_buffers`` and
        ``repair_design -pre_placement``, which add 367,966 buffers to the

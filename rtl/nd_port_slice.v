@@ -365,7 +365,6 @@ module nd_port_slice #(
   ) u_monitor (
       .clk                 (clk),
       .dbg_rst_n           (dbg_rst_n),
-      .fn_rst_n            (fn_rst_n),
       .fn_rst_n_clk        (fn_rst_n_clk),
       .aw_valid            (m_awvalid),
       .aw_ready            (m_awready),
@@ -417,7 +416,6 @@ module nd_port_slice #(
   nd_event_unit u_event (
       .clk              (clk),
       .dbg_rst_n        (dbg_rst_n),
-      .fn_rst_n         (fn_rst_n),
       .port_index       (port_index),
       .dbg_en           (dbg_en),
       .sec_dbg_en       (sec_dbg_en),
@@ -450,7 +448,7 @@ module nd_port_slice #(
   nd_trace_encoder u_encoder (
       .clk                 (clk),
       .dbg_rst_n           (dbg_rst_n),
-      .fn_rst_n            (fn_rst_n),
+      .fn_rst_n_clk        (fn_rst_n_clk),
       .port_index          (port_index),
       .dbg_en              (dbg_en),
       .sec_dbg_en          (sec_dbg_en),
