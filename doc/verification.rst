@@ -442,11 +442,12 @@ predict every record, counter and stop point.
 The stop points are kept per port. A port takes a stop or a continue when
 its ``RC_PORT_EN`` bit is set in the fan-out cycle, as the bit stood then,
 and clearing the bit releases a stopped port from the cycle after the
-register changes. At a functional reset the model follows the monitor: a
-handshake in the cycle before the fall is neither a match nor a loss, a
-completion two or more cycles before the first reset edge leaves the monitor
-and becomes a record or an encoder loss, and every tracked transaction still
-open with a traced match is a lost record.
+register changes. At a functional reset the model follows the monitor, whose
+tracking clears just after edge 1. Every handshake before the fall leaves
+the monitor, the last ones in cycles 0 and 1, a completion among them becomes
+a record or an encoder loss, and every tracked transaction still open with a
+traced match is a lost record. No port may hand shake up to cycle L+1, and
+the sink port not up to cycle L+2.
 
 In memory mode the model also replays the sink port
 (``dv/model/nd_ring.py``). Every burst must start where the acknowledged
@@ -1394,9 +1395,8 @@ These are the open points, each with its reason.
    * - The ports open one cycle too early after a functional reset
      - The top-level bench checks that the shells hold every VALID and
        READY low up to cycle L+1 and open in cycle L+2, one cycle after the
-       reset pins, and the model expects the monitor to keep the handshakes
-       two cycles before the first reset edge. The RTL of this release still
-       opens the gates with the reset pins in cycle L+1, so every run of
+       reset pins. The RTL of this release still opens the gates with the
+       reset pins in cycle L+1, so every run of
        ``resets``, ``fn_reset_edge``, ``fn_reset_edge_dir`` and
        ``fn_reset_edge_clear`` stops at the first functional reset after
        start-up, with all 16 ports passing VALID and READY in cycle L+1.

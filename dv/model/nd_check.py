@@ -1009,17 +1009,16 @@ def check_funnel_counts(chk, trace, failures):
                     port, trace.records[port], lo, hi, trace.loss_total[port]), "%x" % data))
 
 
-# Log cycles from a functional reset's release (logged at c, edge L) to the first handshake the shells
-# let through: the gates open in cycle L+2, whose handshakes are logged at c + 3.
+# Log cycles from a functional reset's release (logged at c, edge L) to the first handshake: the shells
+# open in cycle L+2, whose handshakes are logged at c + 3, and the sink raises AWVALID from cycle L+3.
 FN_OPEN_AFTER = 3
-SNK_OPEN_AFTER = 3
+SNK_OPEN_AFTER = 4
 
 
 def check_reset_quiet(chk, failures):
-    """No handshake on any port or on the sink port from the fall of the functional reset to cycle L+1.
+    """No handshake on any port from the fall of the functional reset to cycle L+1, none on the sink port to L+2.
 
-    A reset logged at cycle a is first seen by the edge of cycle a. The ports open in cycle L+2 and the
-    sink's writer raises nothing before edge L+2.
+    A reset logged at cycle a is first seen by the edge of cycle a.
     """
     for start, release in chk.fn_releases:
         for fields in chk.port_lines:

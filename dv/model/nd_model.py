@@ -13,7 +13,7 @@ WAHEAD_BURSTS = 4
 FREE_DELAY = 2
 STOP_LATENCY = 6
 MATCH_TO_EVENT = 3  # cycles from handshake to the event unit's input
-RESET_PIPE_KEEP = 2  # a handshake this many cycles before the first reset edge still leaves the monitor
+RESET_PIPE_KEEP = 1  # a handshake this many cycles before the first reset edge still leaves the monitor
 SYNC_PERIOD = 256
 TIME_MASK = (1 << 48) - 1
 MASK32 = (1 << 32) - 1
@@ -468,13 +468,11 @@ class PortModel:
     def on_fn_reset(self, cycle):
         """A functional reset whose input fell before edge cycle ends every open transaction.
 
-        The tracking clears just after the following edge, so only a handshake of the
-        cycle before the fall (logged at cycle - 1) stays in the pipeline: its match
-        is not counted and its completion is not presented, and a transaction
-        completing there ends like an open one. A completion logged at cycle - 2 or
-        earlier leaves and becomes a record or an encoder loss. A transaction counts
-        as lost when it is tracked and matched a traced filter at cycle - 2 or
-        earlier.
+        The shells close the ports at the fall and the tracking clears just after the
+        following edge, so every handshake logged before cycle leaves the monitor, the
+        last ones in cycles 0 and 1 of the reset. Their completions become records or
+        encoder losses. A transaction still open counts as lost when it is tracked
+        and matched a traced filter.
         """
         last = cycle - RESET_PIPE_KEEP
         late = [t for t in self.completions if t.done > last]

@@ -253,14 +253,14 @@ class Pairing(unittest.TestCase):
         port.on_ar(1, 1, 0, 0, 3, 1, 2)
         port.on_aw(1, 2, 0, 0, 3, 1, 2)
         port.on_w(2, 0, 0xFF, 1)
-        port.on_ar(8, 3, 0x40, 0, 3, 1, 2)    # leaves at the first reset edge
+        port.on_ar(8, 3, 0x40, 0, 3, 1, 2)
         port.on_b(8, 2, 0)                      # presented in cycle 0, a record or an encoder loss
-        port.on_ar(9, 4, 0x80, 0, 3, 1, 2)    # the cycle before the fall, neither match nor loss
-        port.on_r(9, 1, 0, 0, 1)                # completion that never leaves the pipeline
+        port.on_ar(9, 4, 0x80, 0, 3, 1, 2)    # the last edge before the fall, its match leaves in cycle 1
+        port.on_r(9, 1, 0, 0, 1)                # presented in cycle 1
         port.on_fn_reset(10)
-        self.assertEqual(sorted(t.ident for _, t in port.reset_lost), [1, 3])
-        self.assertEqual([t.ident for t in port.completions], [2])
-        self.assertEqual([x.txn.ident for x in port.matches], [1, 2, 3])
+        self.assertEqual(sorted(t.ident for _, t in port.reset_lost), [3, 4])
+        self.assertEqual([t.ident for t in port.completions], [2, 1])
+        self.assertEqual([x.txn.ident for x in port.matches], [1, 2, 3, 4])
         self.assertTrue(port.idle())
 
     def test_dbg_reset_drops_matches_in_flight(self):
