@@ -1431,23 +1431,21 @@ These are the open points, each with its reason.
        the model check on this RTL. So the rest of those tests holds today,
        and the runs should pass once the reset change lands. They must then
        be taken off ``dv/tests/known_failures.txt``.
-   * - Reset-domain crossings at the first edge of a functional reset
-     - Flops cleared when ``fn_rst_n`` falls are sampled at edge 0 by flops
-       that are not in that reset. When the input falls within a setup time
-       of that edge, each sampling flop can take the old or the new value.
-       In the sink, the writer's response flags (``ax_b_ok``, ``ax_b_err``)
-       and its fetch request feed the acknowledged index, SNK_WORDS,
-       SNK_ERR_ADDR, the write index and the RAM address, so a pointer, a
-       count or one staged trace word can be corrupted, and a CLEAR in that
-       cycle can be applied in part. In the monitor and the encoder, a
-       completion or the lost count captured at edge 0 can be off by one,
-       which breaks records plus losses equal matches for that reset. This
-       was found by reading the RTL after the reset nets were separated.
-       Simulation cannot show it, because Verilator takes one value for
-       every flop, and no fix is in this release. The debug reset's
-       crossings into the sink's writer were fixed (the state the writer
-       reads takes the debug reset at a clock edge), and those into the
-       shell and the stop network resolve to legal values either way.
+   * - Reset crossings left with one sampling flop
+     - The crossings at the first edge of a functional reset are fixed: every
+       functional-domain flop that a flop outside the reset reads now takes
+       ``fn_rst_n_clk`` (see "Reset crossings" in ``doc/architecture.rst``).
+       A few paths still start at a flop cleared at the fall of a reset, each
+       with exactly one sampling flop, so the block cannot disagree with
+       itself, but that flop can take the old or the new value: the sink's
+       BRESP take flop when the memory side's BRESP changes at the fall (an
+       error response at that edge can be read as OKAY, and every counter
+       sees the same answer), the sink's ``rb_valid`` into its fetch flag at
+       the debug reset, and ``halt_req`` and ``irq``, which leave the block
+       cleared at the fall and must be taken as asynchronous inputs. The two
+       items below are the open ones where one source reaches many flops.
+       Simulation cannot show any of them, because Verilator takes one value
+       for every flop.
    * - Every shell and monitor samples ``dbg_en`` at the fall of the debug
        reset
      - ``dbg_en`` comes from ``cfg_dbg_en_q`` in the register block, which is
@@ -1583,9 +1581,5 @@ These are the open points, each with its reason.
      - ``make gates`` runs the sink tests on it with the behavioural model
        in ``dv/gates``, which follows the datasheet's operation table. The
        macro's BIST mode and its clock-to-output time are not simulated.
-   * - Shared loop variables in RTL
-     - Some modules use one module-level ``integer`` as the loop index of
-       several ``always`` blocks. Simulation and the hierarchical flow are
-       unaffected, but a flattened Yosys run warns of conflicting drivers.
-   * - ``nd_trace_sink.v`` is a little over the 600-line guideline
-     - 642 lines with ports and declarations.
+   * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
+     - 617 lines of logic, most of them the port lists of its instances.
