@@ -224,8 +224,15 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        flags and fetch request, and the monitor's and encoder's completions,
        are sampled at the first edge by flops outside that reset.
      - serious
-     - None yet. Listed as a known issue.
-     - none
+     - Every functional-domain flop read outside that reset takes
+       ``fn_rst_n_clk``, the monitor's and shell's tracking on their reset
+       pins, the sink's writer and the encoder's flush flop at a clock edge,
+       and the channel gates open one cycle later, in cycle L+2. Each
+       crossing and how it is made safe is in the table "Reset crossings" of
+       ``doc/architecture.rst``.
+     - ``sink/fn_reset_edge``, ``encoder/fnreset_edge``, ``monitor/fnrst``,
+       ``shell/fn_reset_edge``, ``top/fn_reset_edge``,
+       ``top/fn_reset_edge_dir``, ``top/fn_reset_edge_clear``
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the
