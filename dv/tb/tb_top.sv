@@ -259,8 +259,12 @@ module tb_top
   assign a_m_wready = sys_m_wready | offer_ready;
   assign a_m_arready = sys_m_arready | offer_ready;
 
-  assign b_m_awvalid = b_s_awvalid;
-  assign b_s_awready = b_m_awready;
+  // The wire copy closes its channels through cycle L+1 of a functional reset, as the shells do,
+  // so that both copies' models see their first handshake in the same cycle.
+  wire [P-1:0] b_open = {P{fn_sync3}};
+
+  assign b_m_awvalid = b_s_awvalid & b_open;
+  assign b_s_awready = b_m_awready & b_open;
   assign b_m_awid = b_s_awid;
   assign b_m_awaddr = b_s_awaddr;
   assign b_m_awlen = b_s_awlen;
@@ -270,17 +274,17 @@ module tb_top
   assign b_m_awcache = b_s_awcache;
   assign b_m_awprot = b_s_awprot;
   assign b_m_awqos = b_s_awqos;
-  assign b_m_wvalid = b_s_wvalid;
-  assign b_s_wready = b_m_wready;
+  assign b_m_wvalid = b_s_wvalid & b_open;
+  assign b_s_wready = b_m_wready & b_open;
   assign b_m_wdata = b_s_wdata;
   assign b_m_wstrb = b_s_wstrb;
   assign b_m_wlast = b_s_wlast;
-  assign b_s_bvalid = b_m_bvalid;
-  assign b_m_bready = b_s_bready;
+  assign b_s_bvalid = b_m_bvalid & b_open;
+  assign b_m_bready = b_s_bready & b_open;
   assign b_s_bid = b_m_bid;
   assign b_s_bresp = b_m_bresp;
-  assign b_m_arvalid = b_s_arvalid;
-  assign b_s_arready = b_m_arready;
+  assign b_m_arvalid = b_s_arvalid & b_open;
+  assign b_s_arready = b_m_arready & b_open;
   assign b_m_arid = b_s_arid;
   assign b_m_araddr = b_s_araddr;
   assign b_m_arlen = b_s_arlen;
@@ -290,8 +294,8 @@ module tb_top
   assign b_m_arcache = b_s_arcache;
   assign b_m_arprot = b_s_arprot;
   assign b_m_arqos = b_s_arqos;
-  assign b_s_rvalid = b_m_rvalid;
-  assign b_m_rready = b_s_rready;
+  assign b_s_rvalid = b_m_rvalid & b_open;
+  assign b_m_rready = b_s_rready & b_open;
   assign b_s_rid = b_m_rid;
   assign b_s_rdata = b_m_rdata;
   assign b_s_rresp = b_m_rresp;
