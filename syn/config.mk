@@ -64,5 +64,17 @@ ifneq ($(filter $(ND_UNIT),monitor event),)
   export CORE_UTILIZATION = 30
 endif
 
+# At 30 % the event unit still did not finish detailed routing, with Metal2
+# shorts and spacing errors at the pins of its small many-input gates (CRC,
+# histogram logic). The platform puts Metal2 tracks on a 0.42 um pitch while
+# those pins sit on the 0.48 um site grid, so the unit takes tracks on the
+# site grid. Padding spreads the gates too, because the placer packs logic to
+# PLACE_DENSITY whatever the core size.
+ifeq ($(ND_UNIT),event)
+  export MAKE_TRACKS = $(ND_ROOT)/syn/make_tracks.tcl
+  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
 # Fill cells only, because the decap cells break rule M1.b.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
