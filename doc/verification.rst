@@ -1386,29 +1386,22 @@ These are the open points, each with its reason.
 
    * - Issue
      - Reason
-   * - Two units of the port slice have no passing layout
+   * - The monitor has no passing layout
      - The port slice at four outstanding and a 16-beat early-write buffer
        (97,797 cells) did not finish detailed routing in two earlier runs,
-       so it is laid out as its five units. The shell, the encoder and the
-       port registers pass, as do the register block, the stop network, the
-       funnel and the sink. The monitor at the same size is 60,310 cells
-       after synthesis, because its per-ID untracked counts and its filters
-       do not shrink with the parameters. Its worst setup slack was
-       -0.27 ns after the clock tree, and the timing repair after global
-       routing stopped at -0.970 ns with 904 failing endpoints. The worst
-       path runs from the filter configuration input ``cfg_filter``, which
-       the SDC gives 3.5 ns of input delay, through the second interval of a
-       WRAP burst to ``aw_second_hi_s2``. Inside the port slice the same
-       path starts at a flop of the port registers and meets timing at full
-       size (+1.746 ns, ``make synth UNIT=port_slice``). The fix belongs in
-       the RTL, for example a range computed from the configuration one
-       cycle earlier, and the run was stopped before detailed routing.
-       The event unit (22,924 cells) met setup after global routing at
-       40 % core utilization (+0.52 ns with estimated parasitics), but its
-       detailed routing still had 16,275 violations in the second pass after
-       68 minutes and was stopped. At 30 % the first pass reached 13,242
-       violations at 90 %, and that run had not finished at the end of this
-       work. The histograms and the CRC make it dense in wires.
+       so it is laid out as its five units. The monitor at that size is
+       about 60,000 cells after synthesis, because its per-ID untracked
+       counts and its filters do not shrink with the parameters. With the
+       inputs that the port registers drive straight from a flop at 1.5 ns
+       of input delay, it met setup after global routing (+0.002 ns with
+       estimated parasitics, worst from ``cfg_filter`` to
+       ``ar_range_any_s2``), where the earlier run had -0.970 ns. Detailed
+       routing on two cores ended its first pass with 49,599 violations
+       after about 80 minutes and was stopped in the second. The event
+       unit's routing failure came from the platform's Metal2 tracks, which
+       lie off the cell site grid, and it passes on tracks of the site grid
+       (``syn/make_tracks.tcl``). The monitor was laid out with the
+       platform's tracks, so its next run should take the same tracks.
    * - Hold before placement at the trace buffer macros
      - ``make synth`` gives -0.446 ns of hold slack at the slow corner and
        -0.158 ns at the fast one, from the write data staging flops of the
