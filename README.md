@@ -63,7 +63,7 @@ issues in `doc/verification.rst`. Software sees the register map through
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets, then flattens the two-port design and fails on any conflicting driver (for example a loop variable shared by two always blocks) |
 | `make test` | every unit and top-level test listed in `dv/tests/cases`, with assertions and coverage counters on |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the bound checkers, from the data of the last `make test` |
-| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy of `rtl/`, against the test named for it |
+| `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy of `rtl/` built without coverage counters, against the test named for it, longest first |
 | `make formal` | the SymbiYosys proofs of the shell and the funnel |
 | `make model` | the Murphi model of the shell's stop and step protocol (rumur), outside CI |
 | `make synth` | full-size synthesis and timing before placement with the stock OpenROAD flow, or one unit with `UNIT=`, outside CI |
@@ -128,7 +128,7 @@ Slack is in ns.
 | Whole block at full size | within three hours and 20 GB, no negative slack | 3,309,936 cells, 353,418 flops, 50.3 mm2 with both macros; synthesis 31 minutes and 6.3 GB, timing step 59 minutes and 12.5 GB; setup +0.827 slow, +3.283 fast; hold -0.446 slow, -0.158 fast, only at the trace buffer macros' data inputs. Not rerun since the reset nets were separated and the outstanding table moved to its own module | `make synth` |
 | Port slice, full size | no negative slack | 202,665 cells, 20,754 flops; setup +1.746 slow, +2.864 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
-| Sink with both macros | no negative slack | 5,917 cells, 980 flops; setup +0.848 slow, +5.257 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
+| Sink with both macros | no negative slack | 6,157 cells, 982 flops; setup +0.848 slow, +3.320 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
 | Register block with TAP, full size | no negative slack | 1,571 cells; setup +5.750 slow, +6.427 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
 | Stop network with timestamp, full size | no negative slack | 3,165 cells, 381 flops; setup +5.020 slow, +6.128 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,908 cells, 2,124 nets all routed, 0 DRC; setup +4.371 slow, +5.902 fast; hold +0.193 slow, +0.183 fast | `make pnr UNIT=regs` |
@@ -138,8 +138,8 @@ Slack is in ns.
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 475 cells, 498 nets all routed, 0 DRC; setup +1.267 slow, +2.566 fast; hold +0.242 slow, +0.196 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,736 cells, 12,201 nets all routed, 0 DRC; setup +0.497 slow, +3.171 fast; hold +0.260 slow, +0.190 fast. Laid out before the encoder took the functional reset from `fn_rst_n_clk`, not rerun. Synthesis of the current encoder: 8,718 cells, 1,217 flops; setup +0.783 slow, +3.265 fast; hold +0.360 slow, +0.176 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,217 cells, 8,233 nets all routed, 0 DRC; setup +2.481 slow, +5.181 fast; hold +0.492 slow, +0.189 fast | `make pnr UNIT=port_regs` |
-| Event unit, full size, routed | every net routed, no DRC, no negative slack | not finished: 22,924 cells after synthesis. At 40 % core utilization setup met after global routing (+0.52, estimated parasitics), but detailed routing still had 16,275 violations in its second pass after 68 minutes and was stopped. At 30 % the first pass reached 13,242 violations at 90 %, and the run was still going at the end of this work | `make pnr UNIT=event` |
-| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | not met: 60,310 cells after synthesis; worst setup slack -0.27 after the clock tree and -0.970 (904 failing endpoints) after the timing repair of global routing, worst from the filter configuration input to the second WRAP interval (`aw_second_hi_s2`); stopped before detailed routing | `make pnr UNIT=monitor` |
+| Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,429 cells (22,924 after synthesis), 25,902 nets all routed, 0 DRC; setup +0.262 slow, +2.381 fast; hold +0.341 slow, +0.190 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
+| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | not met: about 60,000 cells after synthesis; setup met after the timing repair of global routing (+0.002, estimated parasitics; -0.970 in the run before the flop-driven inputs got 1.5 ns of input delay); detailed routing on two cores ended its first pass with 49,599 violations and was stopped. Laid out on the platform's routing tracks, not yet on those of the event unit | `make pnr UNIT=monitor` |
 | Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 217,705 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X, and no unknown SRAM enable; sink tests 29 of 29 pass on the SRAM macro model; synthesis 393 s, checks about 20 minutes | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
