@@ -145,9 +145,12 @@ Slack is in ns.
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
 the clock is still ideal there. The layout's hold repair fixes it (see the
-sink layout). This is not release 1.0. The monitor and the event unit have no passing layout (see the rows above), and reset-domain crossings at the first clock edge of a functional reset can corrupt a pointer or a count in the sink, the monitor and the encoder (known issues).
+sink layout). This is not release 1.0. The monitor has no passing layout
+(see its row above), the whole block was not synthesized again after the
+reset changes, and two crossings at the fall of the debug reset are still
+open (known issues).
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
-The main ones: the monitor misses timing at unit level on its filter configuration inputs and the event unit has not finished detailed routing, so this is not release 1.0; a functional reset that falls within a setup time of a clock edge can corrupt a pointer or a count, because flops cleared at the fall are sampled by flops outside that reset; one seed of `fairness_weights` misses 5 % on transaction records alone (every record delivered stays within 1.77 %); and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
+The main ones: the monitor has not finished detailed routing, so this is not release 1.0; at the fall of the debug reset every shell and monitor samples `dbg_en`, and every monitor the time base, from flops cleared at that fall, so ports can leave a stop one cycle apart and one transaction's ISSUE time can mix bits; one seed of `fairness_weights` misses 5 % on transaction records alone (every record delivered stays within 1.77 %); and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
