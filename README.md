@@ -135,7 +135,7 @@ Slack is in ns.
 | Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,481 cells, 1,519 nets all routed, 0 DRC; setup +3.706 slow, +5.659 fast; hold +0.211 slow, +0.190 fast. Laid out before the merge, trace and mask flops took the debug reset at a clock edge, not rerun | `make pnr UNIT=stop` |
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast (laid out before its functions were made automatic; Yosys proves the two versions equivalent at two sources) | `make pnr UNIT=funnel` |
 | Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,037 cells and 2 macros, 9,258 nets all routed, 0 DRC; setup +0.211 slow, +4.288 fast; hold +0.353 slow, +0.170 fast (a first run with the default 0.2 ns hold repair margin missed hold by 0.022 ns at a macro data input) | `make pnr UNIT=sink` |
-| Shell, full size, routed | every net routed, no DRC, no negative slack | 475 cells, 498 nets all routed, 0 DRC; setup +1.267 slow, +2.566 fast; hold +0.242 slow, +0.196 fast | `make pnr UNIT=shell` |
+| Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,736 cells, 12,201 nets all routed, 0 DRC; setup +0.497 slow, +3.171 fast; hold +0.260 slow, +0.190 fast. Laid out before the encoder took the functional reset from `fn_rst_n_clk`, not rerun. Synthesis of the current encoder: 8,718 cells, 1,217 flops; setup +0.783 slow, +3.265 fast; hold +0.360 slow, +0.176 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,217 cells, 8,233 nets all routed, 0 DRC; setup +2.481 slow, +5.181 fast; hold +0.492 slow, +0.189 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,429 cells (22,924 after synthesis), 25,902 nets all routed, 0 DRC; setup +0.262 slow, +2.381 fast; hold +0.341 slow, +0.190 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
