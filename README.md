@@ -140,7 +140,7 @@ Slack is in ns.
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,217 cells, 8,233 nets all routed, 0 DRC; setup +2.481 slow, +5.181 fast; hold +0.492 slow, +0.189 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,429 cells (22,924 after synthesis), 25,902 nets all routed, 0 DRC; setup +0.262 slow, +2.381 fast; hold +0.341 slow, +0.190 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | not met: about 60,000 cells after synthesis; setup met after the timing repair of global routing (+0.002, estimated parasitics; -0.970 in the run before the flop-driven inputs got 1.5 ns of input delay); detailed routing on two cores ended its first pass with 49,599 violations and was stopped. Laid out on the platform's routing tracks, not yet on those of the event unit | `make pnr UNIT=monitor` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 217,705 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X, and no unknown SRAM enable; sink tests 29 of 29 pass on the SRAM macro model; synthesis 393 s, checks about 20 minutes | `make gates` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 217,369 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X, and no unknown SRAM enable; sink tests 33 of 33 pass on the SRAM macro model; synthesis 452 s, checks about 25 minutes | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
