@@ -1400,12 +1400,13 @@ These are the open points, each with its reason.
        ``resets``, ``fn_reset_edge``, ``fn_reset_edge_dir`` and
        ``fn_reset_edge_clear`` stops at the first functional reset after
        start-up, with all 16 ports passing VALID and READY in cycle L+1.
-       In a scratch copy we changed the bench and the model back to the
-       present timing (ports open in cycle L+1, the monitor losing the last
-       two cycles before the reset edge), and all thirteen runs passed with
-       the model check on this RTL. So the rest of those tests holds today,
-       and the runs should pass once the reset change lands. They must then
-       be taken off ``dv/tests/known_failures.txt``.
+       In a scratch copy of the bench that offers nothing in cycle L+1 (the
+       models leave reset one edge later and the bench's READY ends at edge
+       L+1), all thirteen runs passed with the model check on this RTL, the
+       monitor, encoder and sink already on their clocked functional reset.
+       So the rest of those tests holds today, and the runs should pass once
+       the gate change lands. They must then be taken off
+       ``dv/tests/known_failures.txt``.
    * - Reset-domain crossings at the first edge of a functional reset
      - Flops cleared when ``fn_rst_n`` falls are sampled at edge 0 by flops
        that are not in that reset. When the input falls within a setup time
