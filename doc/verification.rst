@@ -46,17 +46,26 @@ Unit testbenches
        bench drives the raw reset inputs through two ``nd_rst_sync``
        instances, as the top level does, checks their six nets against the
        reset tables of the interface specification, and takes every reset
-       cycle of its model from those tables. The ``*_reset_edge`` tests
-       assert and release the resets between clock edges on a stopped port.
-       The enables stay high through the debug reset, so the port must stay
-       unchanged until edge 0, stay stopped in cycles 0 and 1 and block
-       nothing from cycle 2, when the run-control reset arrives. This is
-       checked with a VALID waiting downstream on AW, W, AR or AW and W
-       together, and a transfer offered in cycle L+1 must pass. A functional
-       reset must drop every VALID and READY at once and keep them low until
-       cycle L+1, end a step whose unit has not passed at edge 2, and keep
-       the stop and its granularity. The ``mc_*`` tests replay the protocol
-       model's counterexamples.
+       cycle of its model from those tables. The model counts handshakes
+       before the reset gate, as the shell does, so a reset that falls
+       between its mid-cycle sample and the edge changes none of its
+       decisions. The ``*_reset_edge`` tests assert and release the resets
+       between clock edges on a stopped port, from just after an edge (+1)
+       to just before the next (+8 of 10). The enables stay high through the
+       debug reset, so the port must stay unchanged until edge 0, stay
+       stopped in cycles 0 and 1 and block nothing from cycle 2, when the
+       run-control reset arrives. This is checked with a VALID waiting
+       downstream on AW, W, AR or AW and W together, and a transfer offered
+       in cycle L+1 must pass. A functional reset must drop every VALID and
+       READY at once and keep them low to the end of cycle L+1 while both
+       neighbours drive every VALID and READY high from cycle 1, open the
+       port in cycle L+2, and keep the stop and its granularity. In
+       ``fn_reset_edge`` a step command comes in the cycle before the fall,
+       in the cycle of the fall (with the fall before or after the model's
+       sample) or in cycles 0 to 2. A step taken up to cycle 0 must be over
+       by edge 2, and a later one is dropped with ``sh_step_pending`` high
+       in its own cycle only and without taking a new granularity. The
+       ``mc_*`` tests replay the protocol model's counterexamples.
    * - monitor
      - ``b2b_beats``, ``single_read``, ``reuse``, ``full32``, ``overflow``,
        ``id_reuse``, ``wlead256``, ``fnrst``, ``fnrst_untraced``, ``dbgrst``,
@@ -821,6 +830,17 @@ nd_trace_funnel/count      prove   1      smtbmc yices  pass    6 s
 nd_trace_funnel/cover      cover   20     smtbmc yices  pass    4 s
 =========================  ======  =====  ============  ======  ======
 
+After the shell's tracking moved to the clocked functional reset, every task
+was run again with ``taskset -c 0-3 make formal`` on four cores shared with
+other builds, and all ten passed. The shell tasks took 1 s, 38 s, 17 s, 33 s,
+27 s, 337 s and 4 s in the order of the table. ``step`` took 39 s when run
+again beside the previous version's ``step`` (30 s), so we read the 337 s as
+load on the shared cores. The harness compares the shell's own counters
+with the observer's only in ``coupling_later``. Tracking now counts the
+handshakes before the reset gate and the observer after it, and with that
+comparison ``coupling`` took 697 s against 51 s for the previous version on
+the same cores.
+
 Every task is a full proof except ``cover``. The depth of a k-induction
 proof is the induction length, and the depth of a cover task is the bound
 within which every cover statement must be reached. abc pdr takes no depth.
@@ -836,10 +856,9 @@ reads, and READY on both sides is arbitrary. ``rc_stop``, ``rc_continue``,
 ``rc_step``, ``dbg_en``, ``cfg_stop_en``, ``cfg_gran`` and the debug reset are
 free. Both resets reach the shell through ``nd_rst_sync`` as at the top
 level. The functional reset is applied only in the first cycle, and the
-properties hold from the fourth, when the port is open and run control has
-been reset. The granularity register does not change in the cycle of a stop
-or a step. The
-step tasks also assume that a step is not sent in the cycle after one in
+properties hold from the fifth, when the port is open and tracking and run
+control have left the reset. The granularity register does not change in the
+cycle of a stop or a step. The step tasks also assume that a step is not sent in the cycle after one in
 which a step was pending, because a step in that cycle cannot be told from
 an ignored one at the ports. The harness sets the shell's counter width
 (``COUNT_W``) to 3, enough for four outstanding transactions.
@@ -1132,11 +1151,11 @@ M26 by ``monitor/fnrst_untraced``).
    * - Status
      - Rows
    * - killed
-     - 27
+     - 26
    * - equivalent (eqy)
      - 1 (M27)
    * - line-gone
-     - 4 (M08, M23, M29, M31)
+     - 5 (M08, M16, M23, M29, M31)
    * - waived
      - 2 (M24, M34)
    * - survived
@@ -1153,6 +1172,12 @@ M31 lost its line when the stop network's command flops moved to the clocked
 copy of the debug reset. A fourth draw (``draw.py --add 1 0``) added M34, the
 reset value of the funnel's start-of-record flag, which no test kills (see
 below).
+
+M16 lost its line when the shell's handshakes moved ahead of the reset gate.
+No replacement has been drawn yet, because a draw takes its line from all of
+``rtl/`` and other units are changing. M06 and M28, the other shell rows,
+were run again on the new shell and are still killed by the tests named for
+them.
 
 M23 lost its line when the encoder's loss count was restructured for timing,
 and a third draw (``draw.py --add 0 1``) added M33 (a redacted record's
@@ -1407,30 +1432,32 @@ These are the open points, each with its reason.
        So the rest of those tests holds today, and the runs should pass once
        the gate change lands. They must then be taken off
        ``dv/tests/known_failures.txt``.
-   * - Reset-domain crossings at the first edge of a functional reset
-     - Flops cleared when ``fn_rst_n`` falls are sampled at edge 0 by flops
-       that are not in that reset. When the input falls within a setup time
-       of that edge, each sampling flop can take the old or the new value.
-       In the sink, the writer's response flags (``ax_b_ok``, ``ax_b_err``)
-       and its fetch request feed the acknowledged index, SNK_WORDS,
-       SNK_ERR_ADDR, the write index and the RAM address, so a pointer, a
-       count or one staged trace word can be corrupted, and a CLEAR in that
-       cycle can be applied in part. In the monitor and the encoder, a
-       completion or the lost count captured at edge 0 can be off by one,
-       which breaks records plus losses equal matches for that reset. This
-       was found by reading the RTL after the reset nets were separated.
-       Simulation cannot show it, because Verilator takes one value for
-       every flop, and no fix is in this release. The debug reset's
-       crossings into the sink's writer were fixed (the state the writer
-       reads takes the debug reset at a clock edge), and those into the
-       shell and the stop network resolve to legal values either way.
-   * - Synthesis merges the gate copy of the reset
-     - ``nd_rst_sync`` drives the shells' channel gates from its own flop,
-       with the timing of the reset-pin flop, so that no net drives both a
-       reset pin and logic. The flow's synthesis merges the two identical
-       flops (four flops remain of five), so in the netlist the gates hang
-       on the reset-pin net again. Function and timing are the same. A
-       ``keep`` attribute did not stop the merge.
+   * - Reset crossings left with one sampling flop
+     - The crossings at the first edge of a functional reset are fixed: every
+       functional-domain flop that a flop outside the reset reads now takes
+       ``fn_rst_n_clk`` (see "Reset crossings" in ``doc/architecture.rst``).
+       A few paths still start at a flop cleared at the fall of a reset, each
+       with exactly one sampling flop, so the block cannot disagree with
+       itself, but that flop can take the old or the new value: the sink's
+       BRESP take flop when the memory side's BRESP changes at the fall (an
+       error response at that edge can be read as OKAY, and every counter
+       sees the same answer), the sink's ``rb_valid`` into its fetch flag at
+       the debug reset, and ``halt_req`` and ``irq``, which leave the block
+       cleared at the fall and must be taken as asynchronous inputs. The two
+       items below are the open ones where one source reaches many flops.
+       Simulation cannot show any of them, because Verilator takes one value
+       for every flop.
+   * - Every shell and monitor samples ``dbg_en`` at the fall of the debug
+       reset
+     - ``dbg_en`` comes from ``cfg_dbg_en_q`` in the register block, which is
+       cleared at the fall of the debug reset, and every shell samples it in
+       ``sh_active_q`` and every monitor in ``dbg_en_s1``. When the fall is
+       within a setup time of edge 0, one shell can leave a stop in cycle 0
+       and another in cycle 1. No count or pointer is affected, and from
+       cycle 1 no port blocks. The fix belongs at the source, which must
+       change only at clock edges. ``RC_PORT_EN`` and ``RC_STEP_MASK``
+       already take the debug reset at a clock edge. Simulation cannot show
+       it.
    * - The monitor's ISSUE time can mix bits at a debug reset
      - The time base (``ts_port_q`` in ``nd_timestamp``) is cleared at the
        fall of the debug reset, and the monitor samples it into 48 flops
@@ -1485,11 +1512,12 @@ These are the open points, each with its reason.
        response on the sink's memory port, need stimulus that only the unit
        benches apply.
    * - Mutant rows added after lines were removed
-     - M08, M23, M29 and M31 lost their lines to the review fixes, the
-       smaller monitor, the encoder's timing change and the clocked debug
-       reset of the stop network's command flops. Later draws added M31,
-       M32, M33 and M34. M32 and M33 are killed by the test named for them,
-       and M34 survives and is waived (see "Mutants").
+     - M08, M16, M23, M29 and M31 lost their lines to the review fixes,
+       the shell's handshakes ahead of the reset gate, the smaller monitor,
+       the encoder's timing change and the clocked debug reset of the stop
+       network's command flops. Later draws added M31, M32, M33 and M34. M32
+       and M33 are killed by the test named for them, and M34 survives and
+       is waived (see "Mutants"). M16 has no replacement yet.
    * - Buffer-mode fairness windows rest on a probe inside the block
      - The buffer holds half a window, so ``fairness_equal`` and
        ``fairness_weights`` place each record by the cycle the sink took its
@@ -1554,9 +1582,5 @@ These are the open points, each with its reason.
      - ``make gates`` runs the sink tests on it with the behavioural model
        in ``dv/gates``, which follows the datasheet's operation table. The
        macro's BIST mode and its clock-to-output time are not simulated.
-   * - Shared loop variables in RTL
-     - Some modules use one module-level ``integer`` as the loop index of
-       several ``always`` blocks. Simulation and the hierarchical flow are
-       unaffected, but a flattened Yosys run warns of conflicting drivers.
-   * - ``nd_trace_sink.v`` is a little over the 600-line guideline
-     - 642 lines with ports and declarations.
+   * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
+     - 617 lines of logic, most of them the port lists of its instances.
