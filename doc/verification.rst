@@ -1375,10 +1375,8 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. The list holds ``fairness_weights`` seed 12 and the thirteen
-runs of ``resets``, ``fn_reset_edge``, ``fn_reset_edge_dir`` and
-``fn_reset_edge_clear``, which check the functional reset's new gate timing.
-These are the open points, each with its reason.
+fail on them. The list holds one case at present, ``fairness_weights``
+seed 12. These are the open points, each with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -1417,21 +1415,6 @@ These are the open points, each with its reason.
        no RTL change is made, and the layout's hold repair inserts the delay
        (see the sink layout). Every other path of the block meets setup and
        hold at both corners before placement.
-   * - The ports open one cycle too early after a functional reset
-     - The top-level bench checks that the shells hold every VALID and
-       READY low up to cycle L+1 and open in cycle L+2, one cycle after the
-       reset pins. The RTL of this release still opens the gates with the
-       reset pins in cycle L+1, so every run of
-       ``resets``, ``fn_reset_edge``, ``fn_reset_edge_dir`` and
-       ``fn_reset_edge_clear`` stops at the first functional reset after
-       start-up, with all 16 ports passing VALID and READY in cycle L+1.
-       In a scratch copy of the bench that offers nothing in cycle L+1 (the
-       models leave reset one edge later and the bench's READY ends at edge
-       L+1), all thirteen runs passed with the model check on this RTL, the
-       monitor, encoder and sink already on their clocked functional reset.
-       So the rest of those tests holds today, and the runs should pass once
-       the gate change lands. They must then be taken off
-       ``dv/tests/known_failures.txt``.
    * - Reset crossings left with one sampling flop
      - The crossings at the first edge of a functional reset are fixed: every
        functional-domain flop that a flop outside the reset reads now takes
