@@ -132,7 +132,7 @@ Slack is in ns.
 | Register block with TAP, full size | no negative slack | 1,571 cells; setup +5.750 slow, +6.427 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
 | Stop network with timestamp, full size | no negative slack | 3,165 cells, 381 flops; setup +5.020 slow, +6.128 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,908 cells, 2,124 nets all routed, 0 DRC; setup +4.371 slow, +5.902 fast; hold +0.193 slow, +0.183 fast | `make pnr UNIT=regs` |
-| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,481 cells, 1,519 nets all routed, 0 DRC; setup +3.706 slow, +5.659 fast; hold +0.211 slow, +0.190 fast. Laid out before the merge, trace and mask flops took the debug reset at a clock edge, not rerun | `make pnr UNIT=stop` |
+| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,484 cells, 1,523 nets all routed, 0 DRC; setup +3.786 slow, +5.678 fast; hold +0.210 slow, +0.191 fast | `make pnr UNIT=stop` |
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast (laid out before its functions were made automatic; Yosys proves the two versions equivalent at two sources) | `make pnr UNIT=funnel` |
 | Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,037 cells and 2 macros, 9,258 nets all routed, 0 DRC; setup +0.211 slow, +4.288 fast; hold +0.353 slow, +0.170 fast (a first run with the default 0.2 ns hold repair margin missed hold by 0.022 ns at a macro data input) | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
