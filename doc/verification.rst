@@ -1309,7 +1309,7 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 These figures were printed by ``make coverage`` over the data of the
-``make test`` run in the last ``.ci/run`` on eight cores: 299 passing runs
+``make test`` run in the last ``.ci/run``, on two cores: 334 passing runs
 of the unit testbenches, the OpenOCD bench and the system bench with every
 unit checker bound. The one failing run, the listed ``fairness_weights``
 seed 12, is not counted.
@@ -1317,9 +1317,9 @@ seed 12, is not counted.
 ==================================  ===========  =====  =======
 Measure                             Covered      Total  Percent
 ==================================  ===========  =====  =======
-lines of ``rtl/*.v``                1,871        1,875  99.8 %
-branches of ``rtl/*.v``             863          878    98.3 %
-cover points in bound checkers      38           38
+lines of ``rtl/*.v``                1,920        1,923  99.8 %
+branches of ``rtl/*.v``             879          893    98.4 %
+cover points in bound checkers      41           41
 ==================================  ===========  =====  =======
 
 Every file is at 90 % or more of its lines and branches, and the lowest is
@@ -1339,12 +1339,10 @@ reached. They can be reached by design, so none is excluded.
        ``pathmove`` reaches it.
    * - ``nd_trace_encoder_queue.v`` 110-111
      - Drops added to the mark of a tail slot in a cycle without a take.
-   * - ``nd_trace_sink.v`` 496
+   * - ``nd_trace_sink.v`` 531
      - A write of ``SNK_RING_SIZE`` with byte 0 not strobed.
-   * - ``nd_trace_sink_axi.v`` 167-168
-     - The B response of a burst issued before a debug reset.
-   * - ``nd_port_monitor.v`` 652, ``nd_trace_encoder.v`` 267,
-       ``nd_trace_funnel.v`` 462, ``nd_trace_sink.v`` 437
+   * - ``nd_port_monitor.v`` 652, ``nd_trace_encoder.v`` 275,
+       ``nd_trace_funnel.v`` 464, ``nd_trace_sink.v`` 472
      - Saturation of the untracked, loss, funnel and sink word counters,
        which needs a very long run or a counter forced close to its limit.
 

@@ -107,7 +107,7 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (1,902 of 1,905), 98.4 % of branches (870 of 884), 38 of 38 cover points, over 313 passing runs of the unit testbenches, the OpenOCD bench and the system bench | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (1,920 of 1,923), 98.4 % of branches (879 of 893), 41 of 41 cover points, over 334 passing runs of the unit testbenches, the OpenOCD bench and the system bench | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
 | Mutants | every mutant killed, at most two waived | 27 killed, 1 proven equivalent (eqy), 2 waived, of 30 (four more rows are kept as line-gone) | `make mutants` |
