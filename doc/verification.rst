@@ -1324,7 +1324,7 @@ cover points in bound checkers      41           41
 
 Every file is at 90 % or more of its lines and branches, and the lowest is
 ``nd_tap.v`` with 90.5 % of its branches. The system bench alone reaches
-96.1 % of the lines and 90.8 % of the branches. The points below were not
+96.8 % of the lines and 91.9 % of the branches. The points below were not
 reached. They can be reached by design, so none is excluded.
 
 .. list-table::
