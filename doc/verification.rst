@@ -1468,16 +1468,15 @@ seed 12. These are the open points, each with its reason.
        target-side port is tested on the netlist. The reference model keeps
        its 256-beat early-write buffer, and the four runs never filled the
        16-beat one (at most 6 beats ahead of their AW).
-   * - ``.ci/run`` on two cores is close to its 100-minute margin
+   * - ``.ci/run`` on two cores leaves 19 minutes of its 100
      - On a fresh clone with an empty HOME, pinned to two cores of the
-       eight-core machine (``nproc`` gives 2) while layouts ran on the other
-       cores, ``.ci/run`` took 5,615 s: ``make test`` 3,014 s (314 passed,
-       0 failed, one listed known failure, 536 s of it the system bench's
-       build), ``make coverage`` 4 s and ``make mutants`` 2,590 s with one
-       mutant at a time, while lint, elab and formal (94 s, 222 s and 393 s)
-       ran beside them. That is within the 100 minutes that leave margin under
-       CI's limit of 120, but by only six. Every mutant rebuilds its unit
-       bench with coverage on, so the mutants are the part to shorten first.
+       eight-core machine (``nproc`` gives 2) while layouts ran on other
+       cores, ``.ci/run`` took 4,884 s: ``make test`` 3,918 s (335 passed,
+       0 failed, one listed known failure), ``make coverage`` 5 s and
+       ``make mutants`` 954 s with one mutant at a time, built without
+       coverage counters, while lint, elab and formal (141 s, 239 s and
+       473 s) ran beside them. ``make test`` is now most of the time, and
+       its system bench is the longest part of it.
    * - Some checker cover points are reached only in the unit testbenches
      - Every checker also runs in ``tb_top`` (see "Bound checkers"), and all
        42 top-level runs pass with them. Those runs alone hit 23 of the 38
