@@ -1115,9 +1115,10 @@ seconds, while compiling at ``-Os`` took about twice as long.
    * - wall-clock limit reached (build 900 s, run 600 s)
      - timeout, which is not a kill
 
-A killed mutant counts as a pass and a survivor or time-out as a failure. The
-script ends with ``N passed, N failed``. A survivor whose row is already marked
-equivalent or waived counts as neither. For example::
+A killed mutant counts as a pass, and a survivor, a time-out, a mutant that
+does not build and one whose line is gone as a failure. A survivor whose row
+is already marked equivalent or waived, and a row the table already lists as
+line-gone, count as neither. The script ends with ``N passed, N failed``. For example::
 
    python3 dv/mutants/run.py --units dv/mutants/ci_units.txt
    python3 dv/mutants/run.py --ids M14 --sweep
