@@ -134,7 +134,7 @@ Slack is in ns.
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,908 cells, 2,124 nets all routed, 0 DRC; setup +4.371 slow, +5.902 fast; hold +0.193 slow, +0.183 fast | `make pnr UNIT=regs` |
 | Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,484 cells, 1,523 nets all routed, 0 DRC; setup +3.786 slow, +5.678 fast; hold +0.210 slow, +0.191 fast | `make pnr UNIT=stop` |
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast (laid out before its functions were made automatic; Yosys proves the two versions equivalent at two sources) | `make pnr UNIT=funnel` |
-| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,037 cells and 2 macros, 9,258 nets all routed, 0 DRC; setup +0.211 slow, +4.288 fast; hold +0.353 slow, +0.170 fast (a first run with the default 0.2 ns hold repair margin missed hold by 0.022 ns at a macro data input) | `make pnr UNIT=sink` |
+| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,037 cells and 2 macros, 9,258 nets all routed, 0 DRC; setup +0.211 slow, +4.288 fast; hold +0.353 slow, +0.170 fast (a first run with the default 0.2 ns hold repair margin missed hold by 0.022 ns at a macro data input). Laid out before the writer took the functional reset at a clock edge and the memory port got its gate; a new run was in detailed routing at the end of this work | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,736 cells, 12,201 nets all routed, 0 DRC; setup +0.497 slow, +3.171 fast; hold +0.260 slow, +0.190 fast. Laid out before the encoder took the functional reset from `fn_rst_n_clk`, not rerun. Synthesis of the current encoder: 8,718 cells, 1,217 flops; setup +0.783 slow, +3.265 fast; hold +0.360 slow, +0.176 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,217 cells, 8,233 nets all routed, 0 DRC; setup +2.481 slow, +5.181 fast; hold +0.492 slow, +0.189 fast | `make pnr UNIT=port_regs` |
