@@ -69,8 +69,10 @@ endif
 # histogram logic). The platform puts Metal2 tracks on a 0.42 um pitch while
 # those pins sit on the 0.48 um site grid, so the unit takes tracks on the
 # site grid. Padding spreads the gates too, because the placer packs logic to
-# PLACE_DENSITY whatever the core size.
-ifeq ($(ND_UNIT),event)
+# PLACE_DENSITY whatever the core size. The monitor, built from the same
+# cells, ended its first detailed routing pass on the platform tracks with
+# 49,599 violations, so it takes the same tracks and padding.
+ifneq ($(filter $(ND_UNIT),monitor event),)
   export MAKE_TRACKS = $(ND_ROOT)/syn/make_tracks.tcl
   export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
   export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
