@@ -205,12 +205,17 @@ def main():
 
     rows = draw.read_table(args.table)
     units = read_units(args.units)
+    ids = {i for item in args.ids for i in item.replace(",", " ").split()}
     todo = [r for r in rows
             if r["status"] not in OUT_OF_TABLE
             and (not units or r["unit"] in units)
-            and (not args.ids or r["id"] in args.ids)]
+            and (not ids or r["id"] in ids)]
     if not todo:
         print("no mutants selected")
+        return 1
+    unknown = ids - {r["id"] for r in rows}
+    if unknown:
+        print("not in the table: %s" % " ".join(sorted(unknown)))
         return 1
     for row in todo:
         if len(row["test"].split()) != 3:
