@@ -273,8 +273,8 @@ def read_table(path):
 def write_table(path, rows):
     with open(path, "w") as f:
         f.write(HEADER + "\n")
-        f.write("# Status: killed, survived, build-error, line-gone, timeout or pending. Rows marked "
-                "build-error or line-gone are out of the count and are kept only as a record.\n")
+        f.write("# Status: killed, survived, equivalent, waived, build-error, line-gone, timeout or pending. "
+                "Rows marked build-error or line-gone are out of the count and are kept only as a record.\n")
         f.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             f.write("\t".join(row[c] for c in COLUMNS) + "\n")
@@ -286,6 +286,8 @@ def main():
     parser.add_argument("--table", default=TABLE)
     parser.add_argument("--add", type=int, nargs=2, metavar=("CONTROL", "DATA"),
                         help="later draw: add this many control and data rows to the existing table")
+    parser.add_argument("--round", type=int,
+                        help="draw round of a later draw, by default one past the random sources in --build")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     args = parser.parse_args()
 
@@ -306,6 +308,8 @@ def main():
         round_no = 2
         while os.path.exists(os.path.join(args.build, "seed_round%d.bin" % round_no)):
             round_no += 1
+        if args.round:
+            round_no = args.round
     else:
         want = {"control": PER_CLASS, "data": PER_CLASS}
         round_no = 1
