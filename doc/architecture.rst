@@ -149,18 +149,22 @@ the sink, records the stop time and every source that fired in the stop
 cycle.
 
 The shells and the sink sample the network's outputs on ``dbg_rst_n_clk``,
-so those outputs must not change at the fall of the debug reset. The merge
-flops, the fan-out flops, the trace trigger and the port masks therefore take
-the debug reset at a clock edge. ``dbg_en`` gates the pulses through a single
-flop after the fan-out, so a debug reset that falls just before edge 0 gives
-every shell the same pulse or none.
+and ``halt_req`` and ``irq`` leave the block, so none of them may change at
+the fall of the debug reset. The merge flops, the fan-out flops, the trace
+trigger, the port masks, the halt and interrupt registers and the two output
+flops therefore take the debug reset at a clock edge. Each pulse is merged
+for all ports by one flop, so a source cleared by the fall reaches every
+shell in the same cycle or none. ``dbg_en`` gates the pulses through a single
+flop after the fan-out.
 
 Timestamp
 ~~~~~~~~~
 
 One 48-bit counter is fanned out to the ports through one register stage
 each. The counter runs ahead by the depth of the fan-out, so every port sees
-the global time of the current cycle.
+the global time of the current cycle. Every monitor samples its copy outside
+the debug reset, so the counter and the copies take ``dbg_rst_n_clk`` on
+their reset pins and change only just after clock edges.
 
 Trace funnel
 ~~~~~~~~~~~~
@@ -203,6 +207,16 @@ crosses to ``clk`` with toggle handshakes through ``nd_sync``. Both toggles
 are reset by the debug reset and not by ``trst_n``, so a TAP reset alone
 never creates an access.
 
+The request side of the bus (arbitration, the active flags and every
+``rb_*`` flop), DBG_CTRL, ``dbg_en``, ``sec_dbg_en``, the pin synchronizers
+and the TAP crossing's clk side take ``dbg_rst_n_clk`` on their reset pins,
+because the shells, the monitors, the stop network and the sink sample them
+outside the pin net. The whole cone of ``dbg_en`` is in that group, so no
+flop of it samples a flop cleared at the fall. The responses stay on the pin
+net, so PREADY is low from the fall and no transfer completes in the reset.
+``fn_rst_req`` leaves the block and takes the clocked net as a synchronous
+clear.
+
 Resets
 ------
 
@@ -225,9 +239,11 @@ only just after clock edges. They assert one edge after the others and
 release together with the gate. Everything that samples a reset at a clock
 edge uses them: the shell's run control, the stop network's command flops,
 the sink's AXI writer and the debug-domain state of the sink that the writer
-reads, the monitor's lost count and the ``fn_rst_active`` status bit. Flops
-that other flops read across the reset boundary take the clocked net on
-their reset pins, for example the shell's tracking.
+reads, the monitor's lost count, the ``fn_rst_active`` status bit and the
+flops behind ``halt_req``, ``irq`` and ``fn_rst_req``. Flops that other flops
+read across the reset boundary take the clocked net on their reset pins, for
+example the shell's tracking, the time base, the request side of the
+register bus and the debug enables.
 
 We keep these uses apart because a flop cleared at the fall of a reset can
 change just before a clock edge. A flop outside that reset that samples it
@@ -287,13 +303,11 @@ way it is made safe.
        mix of old and new bits is a legal granularity, and run control is
        reset at edge 2.
    * - ``dbg_en`` (``cfg_dbg_en_q``) and ``cfg_stop_en``
-       (``rc_port_en_q``), changed at the fall of the debug reset
+       (``rc_port_en_q``)
      - ``sh_active_q`` of every shell
-     - Open. Each shell has one sampling flop, but the same source is
-       sampled by all sixteen shells and by the stop network's command
-       flops, which can take the change at edge 0 or at edge 1, so ports can
-       leave a stop one cycle apart. The fix belongs at the source, which
-       must change only at clock edges.
+     - Both take ``dbg_rst_n_clk`` (reset pin and synchronous clear), and so
+       does every flop in their cone, so all sixteen shells load the same
+       value at every edge and leave a stop in the same cycle.
 
 Reset crossings
 ---------------
@@ -335,26 +349,25 @@ at a clock edge.
    * - Monitor match counts, beat flag and completions (debug pin)
      - Event unit counters, statistics and CRC (debug pin)
      - Same debug reset. The event unit has no functional reset input.
-   * - Event unit triggers, command flops, halt and pin edges, ``dbg_en``
-       (debug pin)
+   * - Event unit triggers, command flops, source enables, halt and pin
+       edges, ``rc_stopped_q`` (debug pin)
      - ``rc_stop_g_q``, ``rc_continue_g_q``, ``rc_step_g_q``,
-       ``rc_trace_q`` (clocked)
-     - One sampling flop per merged result. A stop, continue or step
-       captured at edge 0 never leaves, because ``rc_fan_en_q`` is low from
-       cycle 1. A trace trigger captured at edge 0 comes from before the
-       fall, and the sink sees it whole or not at all.
+       ``rc_halt_g_q``, ``rc_trace_q``, ``rc_irq_status_q`` (clocked)
+     - One sampling flop per merged result, read only a cycle later. A
+       pulse captured at edge 0 comes from before the fall and reaches every
+       shell in cycle 1 or none. The shells' run control is reset at edge 2
+       whatever it loads then. The sink sees a trace trigger whole or not at
+       all, and clears at edge 2 too.
    * - ``rc_*_g_q`` (clocked)
      - Sixteen fan-out flops per pulse (clocked)
      - Ordinary clocked path.
-   * - ``dbg_en`` (register block, debug pin)
+   * - ``dbg_en`` (register block, clocked)
      - ``rc_fan_en_q`` (clocked)
-     - One sampling flop, ANDed after the fan-out flops, so every shell gets
-       a pulse in cycle 0 or none does.
-   * - Register bus (``rb_*``, debug pin)
-     - ``rc_port_en_q``, ``rc_step_mask_q`` (clocked)
-     - A write in the cycle of the fall can land in some bits only. Nothing
-       acts on the masks before edge 2 sets them, because ``rc_fan_en_q``
-       and the shells load the low ``dbg_en`` at edge 1.
+     - Ordinary clocked path.
+   * - Register bus (``rb_*``, clocked)
+     - ``rc_port_en_q``, ``rc_step_mask_q``, ``rc_halt_on_*_q``,
+       ``rc_irq_en_q``, ``rc_irq_status_q`` (clocked)
+     - Ordinary clocked path.
    * - ``rc_port_en_q`` (clocked)
      - Shell ``sh_active_q`` and the fan-out flops (clocked)
      - Ordinary clocked path.
@@ -369,10 +382,12 @@ at a clock edge.
        after it. Through the shell's tracking flops this path starts at the
        asynchronous ``fn_rst_n`` unless the shell moves them to
        ``fn_rst_n_clk``.
-   * - ``rc_halt_req_q``, ``rc_irq_q`` (debug pin)
+   * - ``rc_halt_req_q``, ``rc_irq_q`` (clocked, synchronous clear)
      - ``halt_req`` and ``irq`` outside the block
-     - Cleared at the fall. The clusters and the interrupt controller must
-       take them as asynchronous inputs.
+     - They load only from clocked flops (``rc_stop_g_q``,
+       ``rc_continue_g_q``, ``rc_halt_g_q``, the halt and interrupt
+       registers, ``dbg_en``), so they change only at clock edges and never
+       glitch after one. Cleared at edge 2.
 
 .. list-table:: Trace sink
    :header-rows: 1
@@ -405,8 +420,11 @@ at a clock edge.
        the memory side enters reset, and ``fn_rst_n_gate`` through
        ``snk_bready``
      - ``ax_b_take_q``, ``ax_b_resp_q``
-     - One sampling flop each. Every response count follows them a cycle
-       later.
+     - One sampling flop each, kept on purpose: the memory side's reset is
+       not the block's, so no net of ours can make these inputs change at a
+       clock edge. Every response count follows the two flops a cycle
+       later, so a late response is counted once or not at all, never
+       twice.
    * - AWREADY and WREADY of the memory port
      - ``ax_awvalid_q``, ``ax_wvalid_q``, the beat queue, the W register, the
        regulator
@@ -420,14 +438,18 @@ at a clock edge.
      - The sink's debug-domain state takes the debug reset from
        ``dbg_rst_n_clk`` at edge 2, and the writer samples that net only at
        clock edges.
-   * - ``rb_valid``, ``rb_addr``, ``rb_write`` of the register block,
-       cleared at the fall of the debug reset, through ``fetch_gnt``
+   * - ``rb_valid``, ``rb_addr``, ``rb_write`` of the register block
+       (clocked), through ``fetch_gnt``
      - ``ax_fetch_pend_q``
-     - One sampling flop. The fetch position follows it a cycle later.
-   * - The same register-bus signals, the funnel outputs, ``trace_trigger``
-       and ``sec_dbg_en``, cleared at the fall of the debug reset
-     - ``rb_req_s1`` and the rest of the register stage, the framer and
-       queue, ``wr_idx_q``
+     - Ordinary clocked path: the request side of the register bus takes
+       ``dbg_rst_n_clk`` on its reset pins.
+   * - The same register-bus signals, ``trace_trigger`` and ``sec_dbg_en``
+       (clocked)
+     - ``rb_req_s1`` and the rest of the register stage, ``wr_idx_q``
+     - Ordinary clocked path. An access taken at edge 0 or 1 is cleared at
+       edge 2 with the stage.
+   * - Funnel outputs, cleared at the fall of the debug reset
+     - The framer and queue, ``wr_idx_q``
      - All are cleared at edge 2. What they take at edges 0 and 1 can at most
        start the one AW at edge 0 or 1 that the debug reset allows, and
        every beat fetched from edge 0 goes out with WSTRB zero.
@@ -463,9 +485,9 @@ at a clock edge.
      - One flop per channel. A handshake it takes at edge 0 is flushed with
        the pipeline, or leaves and is counted at edge 3 when the clocked net
        is late, so matches, completions and the lost count agree either way.
-   * - ``dbg_en``, ``sec_dbg_en`` (``nd_config_regs``), debug reset
+   * - ``dbg_en``, ``sec_dbg_en`` (``nd_config_regs``, clocked)
      - ``dbg_en_s1``, ``sec_en_s1``
-     - One flop each, and the handshake is judged with that value to the
+     - Ordinary clocked path. The handshake is judged with that value to the
        end. Outputs that would leave from edge 0 on are held in the debug
        reset.
    * - ``cfg_filter`` (``pr_act_filter_q``), debug reset
@@ -479,12 +501,60 @@ at a clock edge.
    * - Monitor outputs (``mon_*``), debug reset
      - Event unit, encoder queue and loss count, port registers
      - Receivers are cleared by the same debug reset net.
-   * - Time base copy (``ts_port_q`` in ``nd_timestamp``), debug reset
+   * - Time base copy (``ts_port_q`` in ``nd_timestamp``, clocked)
      - ``time_s1`` (48 flops), then the entry's ISSUE time
-     - Not safe. A command taken in the cycle before a debug reset can store
-       an ISSUE time that mixes old and cleared bits. No count depends on it,
-       only that transaction's latency and signature input. Clearing the
-       time base at a clock edge would remove it.
+     - Ordinary clocked path. The counter and its copies take
+       ``dbg_rst_n_clk`` on their reset pins, so a command stores the whole
+       time of its cycle, the running value up to cycle 0 and 0 from cycle
+       1.
+
+.. list-table:: Debug reset: flops cleared at its fall that reach a flop outside it or a port of the block
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Source (cleared at the fall)
+     - Destination
+     - How it is made safe
+   * - ``cfg_pready_q``, ``cfg_pslverr_q``, ``cfg_prdata_q``
+     - ``pready``, ``pslverr``, ``prdata``
+     - ``dbg_rst_n`` is the APB's PRESETn, which resets the requester as
+       well, so no transfer is open on the requester's side after the fall
+       (specification, "Clocks and resets"). No transfer completes from the
+       fall, because the register targets are in the same reset.
+   * - ``cfg_tap_rsp_err_q``, ``cfg_tap_rsp_rdata_q``
+     - ``clk_rsp_err_q``, ``clk_rsp_rdata_q`` (TAP clk side, clocked)
+     - One sampling flop each, loaded with the acknowledge toggle. The tck
+       side reads them only after the toggle has crossed, and by then its own
+       copy of the debug reset reports every access as an error. The error
+       flop resets to one, so a response taken in cycles 0 and 1 is an
+       error.
+   * - ``tck_ready_q`` (tck side, tck copy of the debug reset)
+     - ``tap_dr_shift_q`` error bit and ``tap_capture_ok_q`` (``trst_n``)
+     - The response data is stable at the fall, so a scan captured at the
+       fall shows the previous response with or without the error bit. If
+       the two flops disagree, the access is not issued, because the tck
+       side's request toggle is held in the same reset.
+   * - Event unit triggers, stop-network command flops, source enables,
+       ``rc_stopped_q``, halt and pin synchronizers
+     - Merge flops and ``rc_irq_status_q`` (clocked)
+     - One sampling flop per merged result, read a cycle later by the
+       fan-out and output flops (see the stop-network rows above).
+   * - ``cfg_gran`` and ``cfg_filter`` of the port registers
+     - Shell ``sh_gran_cfg_q``, monitor match flops
+     - One flop per bit, where every mix of old and new bits is legal (see
+       the shell and monitor rows).
+   * - Funnel outputs
+     - Sink framer and queue (clocked)
+     - Cleared at edge 2 (see the sink rows).
+   * - Monitor outputs, event unit and encoder state
+     - Event unit, encoder, funnel, port registers
+     - Same pin net, cleared by the same fall.
+
+Every other flop that the shells, the monitors, the stop network's clocked
+flops, the sink's clocked flops or a port of the block read takes
+``dbg_rst_n_clk``: the request side of the register bus, DBG_CTRL and the
+debug enables, the TAP clk side, the time base, the stop network's merge,
+fan-out, mask, halt and interrupt flops, and the sink's debug-domain state.
 
 Naming
 ------

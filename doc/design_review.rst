@@ -233,6 +233,23 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - ``sink/fn_reset_edge``, ``encoder/fnreset_edge``, ``monitor/fnrst``,
        ``shell/fn_reset_edge``, ``top/fn_reset_edge``,
        ``top/fn_reset_edge_dir``, ``top/fn_reset_edge_clear``
+   * - R26
+     - At the fall of the debug reset ``dbg_en`` and the time base clear in
+       mid-cycle while sixteen shells and sixteen monitors sample them. One
+       shell can leave a stop a cycle before another, which breaks the
+       consistent cut, and a monitor can store an ISSUE time that mixes old
+       and cleared bits. ``halt_req``, ``irq`` and the register bus into the
+       sink's fetch flag have the same fault.
+     - serious
+     - The request side of the register bus, DBG_CTRL, both enables, the
+       pin synchronizers, the TAP clk side and the time base take
+       ``dbg_rst_n_clk`` on their reset pins, and the flops behind
+       ``halt_req``, ``irq`` and ``fn_rst_req`` take it as a synchronous
+       clear, so each of them and its whole cone change only just after
+       clock edges. The APB response stays on the pin net, because the
+       debug reset is also the APB's PRESETn.
+     - ``top/dbg_reset_stop_cut``, ``monitor/dbg_reset_issue_time``, the
+       debug-reset cases of ``regs``, ``tap`` and ``stop_network``
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the

@@ -217,6 +217,11 @@ each effect given below for edges 0 to 2 can come one edge later.
      - The clock side finishes the access in flight. No register access is
        created by the TAP reset.
 
+``dbg_rst_n`` is also the PRESETn of the APB port: the APB requester must
+take the same reset, so that no transfer is open on its side when PREADY,
+PSLVERR and PRDATA are cleared at the fall. Every other output of the block
+that the debug reset clears changes only just after a clock edge.
+
 The tables below give, for each unit, when it sees a reset and what its ports
 do until it leaves the reset. The debug reset is applied alone in the first
 table.
@@ -228,10 +233,27 @@ table.
    * - Unit
      - From the fall of the input
      - Leaves the reset
-   * - Configuration, event units, stop network state, time, funnel,
-       monitor outputs, TAP crossing
+   * - Configuration, event units, stop network state, funnel, monitor
+       outputs, APB response, the TAP crossing's tck side
      - Cleared at the fall. Monitor outputs and ``pready`` are low.
      - loads from edge L+2
+   * - Register bus request side (arbitration and ``rb_*``), DBG_CTRL,
+       ``dbg_en``, ``sec_dbg_en``, the ``dbgen`` and ``spiden``
+       synchronizers, the TAP crossing's clk side (request, acknowledge
+       toggle, response), the time base
+     - Run on at edges 0 and 1 and are cleared just after edge 1, because
+       flops outside the pin net sample them. ``dbg_en`` and
+       ``sec_dbg_en`` are low from cycle 1. The time is 0 from cycle 1. An
+       access granted on the bus at edge 0 or 1 reaches only targets that
+       still run (the sink's register stage), and its response is lost. An
+       APB transfer still waiting is granted again from edge L+3 and then
+       completes normally.
+     - loads from edge L+3
+   * - ``fn_rst_req`` (DBG_CTRL), ``halt_req``, ``irq``
+     - Leave the block, so they change only at clock edges. They can still
+       change at edges 0 and 1 from the state before the fall, and are
+       cleared at edge 2 (synchronous clear on ``dbg_rst_n_clk``).
+     - can rise again from edge L+3
    * - Sink registers, pointers, framer and RAM writer
      - Run on at edges 0 and 1 and are cleared at edge 2 through
        ``dbg_rst_n_clk``, because the AXI writer samples them. The register
@@ -242,19 +264,19 @@ table.
        out with WSTRB zero.
      - loads from edge L+3
    * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``,
-       ``trace_trigger``) and ``RC_PORT_EN``, ``RC_STEP_MASK``
-     - Pulses are low from cycle 0, because the flops that load them at
-       edge 0 see the cleared ``dbg_en`` (for stop, continue and step a
-       single flop gates all ports). When the input falls within a setup
-       time of edge 0, a pulse from before the fall can still come in
-       cycle 0, on every enabled shell or on none. The masks keep their
-       value until edge 2. All of this takes the reset from
+       ``trace_trigger``) and ``RC_PORT_EN``, ``RC_STEP_MASK``,
+       ``RC_HALT_CTRL``, ``RC_IRQ_EN``, ``RC_IRQ_STATUS``
+     - A pulse merged from sources before the fall can still come in cycle
+       0 or 1, on every enabled shell or on none (one flop merges each
+       pulse for all ports). None comes from cycle 2. The registers keep
+       their value until edge 2. All of this takes the reset from
        ``dbg_rst_n_clk`` at edges 2 to L+2.
      - first pulse in cycle L+3 at the earliest
    * - Shell run control
-     - Loads the cleared ``dbg_en`` at edge 0, so nothing is blocked from
-       cycle 0 and the stop and step state clears at edge 1. Reset at edges 2
-       to L+2, with beat granularity. The block bits change only at clock
+     - Keeps its stop and step state through cycle 1, on every port alike,
+       and is reset at edges 2 to L+2 with beat granularity. It loads the
+       low ``dbg_en`` at edge 2 as well, so every stopped port passes from
+       cycle 2, all in the same cycle. The block bits change only at clock
        edges, so no VALID or READY changes in mid-cycle.
      - samples ``dbg_en`` again from edge L+3
    * - Shell tracking and channels
@@ -333,9 +355,13 @@ enabled again before it completes.
 Time
 ----
 
-The global time is 48 bits wide, reads 0 in the cycle after the debug reset
-releases and increases by one every ``clk`` cycle, through functional
-resets. Every event carries the time of the cycle in which its handshake
+The global time is 48 bits wide and increases by one every ``clk`` cycle,
+through functional resets. A debug reset clears it just after edge 1 (it
+still counts at edges 0 and 1), so it reads 0 in cycles 1 to L+2 and 1 in
+cycle L+3. Every bit changes only just after a clock edge, because every
+monitor samples it. A command whose handshake comes in cycle 0 or earlier
+keeps the time of its cycle as its ISSUE time, and one in cycles 1 to L+2
+keeps 0. Every event carries the time of the cycle in which its handshake
 happened at the port. Time reads through ``TIME_LO`` and ``TIME_HI``.
 
 Run control
@@ -581,9 +607,11 @@ counters read zero. Whether the slave took that AR does not matter, because
 it is in the same reset.
 
 The run-control flops take the debug reset from ``dbg_rst_n_clk``, never
-asynchronously, so the block bits never change in mid-cycle. They load the
-cleared ``dbg_en`` at edge 0, so nothing is blocked from cycle 0, and a
-downstream VALID raised before the reset stays raised until its handshake.
+asynchronously, so the block bits never change in mid-cycle. ``dbg_en`` too
+changes only just after clock edges and is low from cycle 1, so a stop in
+force stays in force through cycle 1 and every stopped port passes from
+cycle 2, all in the same cycle. A downstream VALID raised before the reset
+stays raised until its handshake.
 Each bit of ``cfg_gran`` goes to one flop and is normalized behind it, so a
 register that clears just before the edge gives a legal granularity whatever
 mix of old and new bits the flops take. The shell leaves the reset with beat
@@ -1709,7 +1737,9 @@ All registers below are cleared by the debug reset only. Unused offsets read as 
 
 The effective enables are dbg_en = DBG_EN and dbgen, and sec_dbg_en = SEC_EN and spiden
 and dbg_en. Both are flop outputs. dbg_en follows a DBG_CTRL write two cycles after the
-bus cycle of the write, and a change of the dbgen pin three cycles after it is sampled.
+bus cycle of the write, and a change of the dbgen pin three cycles after it is sampled. DBG_CTRL, both
+enables and the pin synchronizers are cleared just after edge 1 of a debug reset, and
+FN_RST_REQ at edge 2 (see "Clocks and resets").
 
 Port registers (port block + 0x000 to 0x0FF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1872,9 +1902,11 @@ Rules:
   leaves the network, sources and commands are dropped, and the stopped state and the
   halt requests are cleared. The shells see dbg_en low and release a stop themselves.
   Sticky status bits are kept.
-* The debug reset clears the network at its fall, except for the flops that the shells
-  and the sink sample: the merge and fan-out flops of stop, continue and step, the trace
-  trigger, RC_PORT_EN and RC_STEP_MASK. These take the reset at edges 2 to L+2.
+* The debug reset clears the network at its fall, except for the flops that the shells,
+  the sink and the block's outputs sample: the merge and fan-out flops of stop, continue,
+  step and halt, the trace trigger, RC_PORT_EN, RC_STEP_MASK, RC_HALT_CTRL, RC_IRQ_EN,
+  RC_IRQ_STATUS, halt_req and irq. These take the reset at edges 2 to L+2, so halt_req and
+  irq change only at clock edges.
 
 .. list-table:: Run-control registers (all cleared by the debug reset only)
    :header-rows: 1

@@ -3,6 +3,11 @@
 // the bus is empty, and when both wait, the side that was not served last goes
 // first. The global registers answer on the bus with the same two-cycle
 // latency as every other target, and the ORed response is registered once.
+//
+// Flops that other units sample outside the debug reset's pin net (the
+// request side of the bus, the debug enables and everything they load from)
+// take the clocked reset net, so they change only just after clock edges. The
+// responses stay on the pin net, so PREADY is low from the fall.
 module nd_config_regs #(
     parameter integer NUM_PORTS    = 16,
     parameter integer NUM_TARGETS  = NUM_PORTS + 3,
@@ -10,6 +15,7 @@ module nd_config_regs #(
 ) (
     clk,
     dbg_rst_n,
+    dbg_rst_n_clk,
     psel,
     penable,
     pwrite,
@@ -52,6 +58,7 @@ module nd_config_regs #(
 
   input clk;
   input dbg_rst_n;
+  input dbg_rst_n_clk;
 
   // APB4 slave
   input psel;
@@ -117,7 +124,7 @@ module nd_config_regs #(
       .STAGES(2)
   ) u_pin_sync (
       .clk  (clk),
-      .rst_n(dbg_rst_n),
+      .rst_n(dbg_rst_n_clk),
       .d    ({fn_rst_active, spiden, dbgen}),
       .q    ({fn_rst_active_sync, spiden_sync, dbgen_sync})
   );
@@ -135,6 +142,7 @@ module nd_config_regs #(
   reg cfg_last_tap_q;
   reg cfg_apb_active_q;
   reg cfg_tap_active_q;
+  reg cfg_apb_done_q;
 
   // Responses
   reg cfg_pready_q;
@@ -169,9 +177,9 @@ module nd_config_regs #(
     end
   end
 
-  // Request launch and response capture
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
+  // Request launch
+  always @(posedge clk or negedge dbg_rst_n_clk) begin
+    if (!dbg_rst_n_clk) begin
       cfg_rb_valid_q      <= 1'b0;
       cfg_rb_write_q      <= 1'b0;
       cfg_rb_addr_q       <= {ND_RB_ADDR_W{1'b0}};
@@ -184,12 +192,8 @@ module nd_config_regs #(
       cfg_last_tap_q      <= 1'b0;
       cfg_apb_active_q    <= 1'b0;
       cfg_tap_active_q    <= 1'b0;
-      cfg_pready_q        <= 1'b0;
-      cfg_pslverr_q       <= 1'b0;
-      cfg_prdata_q        <= {ND_RB_DATA_W{1'b0}};
+      cfg_apb_done_q      <= 1'b0;
       cfg_tap_rsp_valid_q <= 1'b0;
-      cfg_tap_rsp_err_q   <= 1'b0;
-      cfg_tap_rsp_rdata_q <= {ND_RB_DATA_W{1'b0}};
     end else begin
       cfg_rb_valid_q <= cfg_grant_apb | cfg_grant_tap;
       cfg_bus_s1_q   <= cfg_rb_valid_q;
@@ -215,10 +219,30 @@ module nd_config_regs #(
         cfg_tap_active_q <= 1'b1;
       end
 
-      // Bus cycle 2: every target answers
-      cfg_pready_q        <= cfg_bus_s2_q & ~cfg_owner_tap_q;
+      // Bus cycle 2: the access ends
+      cfg_apb_done_q      <= cfg_bus_s2_q & ~cfg_owner_tap_q;
       cfg_tap_rsp_valid_q <= cfg_bus_s2_q & cfg_owner_tap_q;
-      cfg_pslverr_q       <= cfg_bus_s2_q & ~cfg_owner_tap_q & ~cfg_rsp_hit;
+      if (cfg_apb_done_q) begin
+        cfg_apb_active_q <= 1'b0;
+      end
+      if (cfg_tap_rsp_valid_q) begin
+        cfg_tap_active_q <= 1'b0;
+      end
+    end
+  end
+
+  // Response capture. PREADY has its own flop on the pin net, a copy of
+  // cfg_apb_done_q, because the active flag must not sample the pin net.
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      cfg_pready_q        <= 1'b0;
+      cfg_pslverr_q       <= 1'b0;
+      cfg_prdata_q        <= {ND_RB_DATA_W{1'b0}};
+      cfg_tap_rsp_err_q   <= 1'b1;
+      cfg_tap_rsp_rdata_q <= {ND_RB_DATA_W{1'b0}};
+    end else begin
+      cfg_pready_q  <= cfg_bus_s2_q & ~cfg_owner_tap_q;
+      cfg_pslverr_q <= cfg_bus_s2_q & ~cfg_owner_tap_q & ~cfg_rsp_hit;
       if (cfg_bus_s2_q) begin
         if (cfg_owner_tap_q) begin
           cfg_tap_rsp_err_q   <= ~cfg_rsp_hit;
@@ -226,13 +250,6 @@ module nd_config_regs #(
         end else begin
           cfg_prdata_q <= cfg_rsp_rdata;
         end
-      end
-
-      if (cfg_pready_q) begin
-        cfg_apb_active_q <= 1'b0;
-      end
-      if (cfg_tap_rsp_valid_q) begin
-        cfg_tap_active_q <= 1'b0;
       end
     end
   end
@@ -261,6 +278,7 @@ module nd_config_regs #(
   wire                    cfg_own_sel = cfg_rb_valid_q & (cfg_rb_addr_q[15:8] == CFG_REGION);
   wire                    cfg_own_write = cfg_own_sel & cfg_rb_write_q;
   wire    [          7:0] cfg_own_offset = cfg_rb_addr_q[7:0];
+  wire cfg_ctrl_write = cfg_own_write && cfg_own_offset == ND_REG_DBG_CTRL[7:0] && cfg_rb_wstrb_q[0];
   reg     [NUM_PORTS-1:0] cfg_commit_bits;
   integer                 bit_index;
 
@@ -293,42 +311,53 @@ module nd_config_regs #(
     endcase
   end
 
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
-      cfg_ctrl_dbg_en_q     <= 1'b0;
-      cfg_ctrl_sec_en_q     <= 1'b0;
-      cfg_ctrl_fn_rst_req_q <= 1'b0;
-      cfg_dbg_en_q          <= 1'b0;
-      cfg_sec_dbg_en_q      <= 1'b0;
-      cfg_commit_q          <= {NUM_PORTS{1'b0}};
-      cfg_own_hit_s1_q      <= 1'b0;
-      cfg_own_hit_s2_q      <= 1'b0;
-      cfg_own_rdata_s1_q    <= {ND_RB_DATA_W{1'b0}};
-      cfg_own_rdata_s2_q    <= {ND_RB_DATA_W{1'b0}};
+  // Debug control and enables
+  always @(posedge clk or negedge dbg_rst_n_clk) begin
+    if (!dbg_rst_n_clk) begin
+      cfg_ctrl_dbg_en_q <= 1'b0;
+      cfg_ctrl_sec_en_q <= 1'b0;
+      cfg_dbg_en_q      <= 1'b0;
+      cfg_sec_dbg_en_q  <= 1'b0;
     end else begin
-      // DBG_CTRL, where only a secure write reaches SEC_EN
-      if (cfg_own_write && cfg_own_offset == ND_REG_DBG_CTRL[7:0] && cfg_rb_wstrb_q[0]) begin
-        cfg_ctrl_dbg_en_q     <= cfg_rb_wdata_q[ND_DBG_CTRL_DBG_EN];
-        cfg_ctrl_fn_rst_req_q <= cfg_rb_wdata_q[ND_DBG_CTRL_FN_RST_REQ];
+      // only a secure write reaches SEC_EN
+      if (cfg_ctrl_write) begin
+        cfg_ctrl_dbg_en_q <= cfg_rb_wdata_q[ND_DBG_CTRL_DBG_EN];
         if (cfg_rb_secure_q) begin
           cfg_ctrl_sec_en_q <= cfg_rb_wdata_q[ND_DBG_CTRL_SEC_EN];
         end
       end
+      cfg_dbg_en_q     <= cfg_ctrl_dbg_en_q & dbgen_sync;
+      cfg_sec_dbg_en_q <= cfg_ctrl_sec_en_q & spiden_sync & cfg_ctrl_dbg_en_q & dbgen_sync;
+    end
+  end
 
-      // COMMIT pulses
+  // FN_RST_REQ leaves the block, so it is cleared at a clock edge rather than
+  // just after one, which would give a pulse if it loaded at edge 1.
+  always @(posedge clk) begin
+    if (!dbg_rst_n_clk) begin
+      cfg_ctrl_fn_rst_req_q <= 1'b0;
+    end else if (cfg_ctrl_write) begin
+      cfg_ctrl_fn_rst_req_q <= cfg_rb_wdata_q[ND_DBG_CTRL_FN_RST_REQ];
+    end
+  end
+
+  // Commit pulses and read response, bus cycles 1 and 2
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      cfg_commit_q       <= {NUM_PORTS{1'b0}};
+      cfg_own_hit_s1_q   <= 1'b0;
+      cfg_own_hit_s2_q   <= 1'b0;
+      cfg_own_rdata_s1_q <= {ND_RB_DATA_W{1'b0}};
+      cfg_own_rdata_s2_q <= {ND_RB_DATA_W{1'b0}};
+    end else begin
       if (cfg_own_write && cfg_own_offset == ND_REG_COMMIT[7:0]) begin
         cfg_commit_q <= cfg_commit_bits;
       end else begin
         cfg_commit_q <= {NUM_PORTS{1'b0}};
       end
-
-      cfg_dbg_en_q <= cfg_ctrl_dbg_en_q & dbgen_sync;
-      cfg_sec_dbg_en_q <= cfg_ctrl_sec_en_q & spiden_sync & cfg_ctrl_dbg_en_q & dbgen_sync;
-
-      // Read response, bus cycles 1 and 2
-      cfg_own_hit_s1_q <= cfg_own_sel;
+      cfg_own_hit_s1_q   <= cfg_own_sel;
       cfg_own_rdata_s1_q <= (cfg_own_sel && !cfg_rb_write_q) ? cfg_own_rdata : {ND_RB_DATA_W{1'b0}};
-      cfg_own_hit_s2_q <= cfg_own_hit_s1_q;
+      cfg_own_hit_s2_q   <= cfg_own_hit_s1_q;
       cfg_own_rdata_s2_q <= cfg_own_rdata_s1_q;
     end
   end

@@ -362,10 +362,10 @@ module nd_fabric_debug #(
   nd_timestamp #(
       .NUM_PORTS(NUM_PORTS)
   ) u_timestamp (
-      .clk      (clk),
-      .dbg_rst_n(dbg_rst_n_sync),
-      .ts_global(ts_global),
-      .ts_port  (ts_port)
+      .clk          (clk),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
+      .ts_global    (ts_global),
+      .ts_port      (ts_port)
   );
 
   // port slices
@@ -610,6 +610,7 @@ module nd_fabric_debug #(
   ) u_config_regs (
       .clk           (clk),
       .dbg_rst_n     (dbg_rst_n_sync),
+      .dbg_rst_n_clk (dbg_rst_n_clk),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
@@ -654,6 +655,7 @@ module nd_fabric_debug #(
       .tdo_en       (tdo_en),
       .clk          (clk),
       .dbg_rst_n    (dbg_rst_n_sync),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
       .tap_req_valid(tap_req_valid),
       .tap_req_write(tap_req_write),
       .tap_req_addr (tap_req_addr),

@@ -169,11 +169,13 @@ module nd_stop_network #(
       rc_stop_g_q     <= 1'b0;
       rc_continue_g_q <= 1'b0;
       rc_step_g_q     <= 1'b0;
+      rc_halt_g_q     <= 1'b0;
       rc_trace_q      <= 1'b0;
     end else begin
       rc_stop_g_q     <= rc_merge_stop;
       rc_continue_g_q <= rc_merge_continue;
       rc_step_g_q     <= rc_merge_step;
+      rc_halt_g_q     <= rc_merge_halt;
       rc_trace_q      <= rc_merge_trace;
     end
   end
@@ -181,13 +183,11 @@ module nd_stop_network #(
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
       rc_async_prev_q <= {(NUM_CLUSTERS + 1) {1'b0}};
-      rc_halt_g_q     <= 1'b0;
       rc_stopped_q    <= 1'b0;
       rc_stop_src_q   <= {STOP_SRC_W{1'b0}};
       rc_stop_time_q  <= {ND_TIME_W{1'b0}};
     end else begin
       rc_async_prev_q <= rc_async_sync;
-      rc_halt_g_q     <= rc_merge_halt;
 
       if (!dbg_en) begin
         rc_stopped_q <= 1'b0;
@@ -231,8 +231,10 @@ module nd_stop_network #(
     end
   end
 
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
+  // halt_req and irq leave the block, so they and every flop they load from
+  // change only at clock edges: cleared at edge 2, never just after a fall.
+  always @(posedge clk) begin
+    if (!dbg_rst_n_clk) begin
       rc_halt_req_q <= {NUM_CLUSTERS{1'b0}};
       rc_irq_q      <= 1'b0;
     end else begin
@@ -267,40 +269,23 @@ module nd_stop_network #(
   wire rc_status_clear = rc_write && rc_offset == ND_REG_RC_STATUS[7:0];
   wire rc_time_lo_read = rc_sel && !rb_write && rc_offset == ND_REG_TIME_LO[7:0];
 
-  // The shells and the fan-out flops sample these masks, so they take the debug reset at a clock
-  // edge as well. A write in the cycle of the fall can land in some bits only. Nothing acts on
-  // the masks before edge 2 sets them again, because dbg_en is low at edge 1.
+  // Masks, halt and interrupt control, sampled by the shells, the fan-out
+  // flops and the output flops, so they take the debug reset at a clock edge
   always @(posedge clk) begin
     if (!dbg_rst_n_clk) begin
-      rc_port_en_q   <= {NUM_PORTS{1'b1}};
-      rc_step_mask_q <= {NUM_PORTS{1'b1}};
-    end else if (rc_write) begin
-      if (rc_offset == ND_REG_RC_PORT_EN[7:0]) begin
-        rc_port_en_q <= (rc_port_en_q & ~rc_lanes[NUM_PORTS-1:0]) | rc_wbits[NUM_PORTS-1:0];
-      end
-      if (rc_offset == ND_REG_RC_STEP_MASK[7:0]) begin
-        rc_step_mask_q <= (rc_step_mask_q & ~rc_lanes[NUM_PORTS-1:0]) | rc_wbits[NUM_PORTS-1:0];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
-      rc_src_en_q       <= {SRC_EN_W{1'b1}};
+      rc_port_en_q      <= {NUM_PORTS{1'b1}};
+      rc_step_mask_q    <= {NUM_PORTS{1'b1}};
       rc_halt_on_stop_q <= {NUM_CLUSTERS{1'b0}};
       rc_halt_on_trig_q <= {NUM_CLUSTERS{1'b1}};
       rc_irq_en_q       <= 2'b00;
       rc_irq_status_q   <= 2'b00;
-      rc_trace_fired_q  <= 1'b0;
-      rc_time_hi_hold_q <= {(ND_TIME_W - 32) {1'b0}};
-      rc_cmd_stop_q     <= 1'b0;
-      rc_cmd_continue_q <= 1'b0;
-      rc_cmd_step_q     <= 1'b0;
     end else begin
       if (rc_write) begin
         case (rc_offset)
-          ND_REG_RC_SRC_EN[7:0]:
-          rc_src_en_q <= (rc_src_en_q & ~rc_lanes[SRC_EN_W-1:0]) | rc_wbits[SRC_EN_W-1:0];
+          ND_REG_RC_PORT_EN[7:0]:
+          rc_port_en_q <= (rc_port_en_q & ~rc_lanes[NUM_PORTS-1:0]) | rc_wbits[NUM_PORTS-1:0];
+          ND_REG_RC_STEP_MASK[7:0]:
+          rc_step_mask_q <= (rc_step_mask_q & ~rc_lanes[NUM_PORTS-1:0]) | rc_wbits[NUM_PORTS-1:0];
           ND_REG_RC_HALT_CTRL[7:0]: begin
             rc_halt_on_stop_q <= (rc_halt_on_stop_q & ~rc_lanes[NUM_CLUSTERS-1:0]) |
                 rc_wbits[NUM_CLUSTERS-1:0];
@@ -312,14 +297,32 @@ module nd_stop_network #(
         endcase
       end
 
+      // Sticky status, a new event wins over a clear in the same cycle. The
+      // status flop is the only one that samples the merged sources.
+      rc_irq_status_q[0] <= rc_merge_irq | (rc_irq_status_q[0] & ~(rc_irq_clear & rc_wbits[0]));
+      rc_irq_status_q[1] <= rc_first_stop | (rc_irq_status_q[1] & ~(rc_irq_clear & rc_wbits[1]));
+    end
+  end
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      rc_src_en_q       <= {SRC_EN_W{1'b1}};
+      rc_trace_fired_q  <= 1'b0;
+      rc_time_hi_hold_q <= {(ND_TIME_W - 32) {1'b0}};
+      rc_cmd_stop_q     <= 1'b0;
+      rc_cmd_continue_q <= 1'b0;
+      rc_cmd_step_q     <= 1'b0;
+    end else begin
+      if (rc_write && rc_offset == ND_REG_RC_SRC_EN[7:0]) begin
+        rc_src_en_q <= (rc_src_en_q & ~rc_lanes[SRC_EN_W-1:0]) | rc_wbits[SRC_EN_W-1:0];
+      end
+
       // Commands, one-cycle pulses into the merge stage
       rc_cmd_stop_q      <= rc_cmd_write & rc_wbits[ND_RC_CMD_STOP];
       rc_cmd_continue_q  <= rc_cmd_write & rc_wbits[ND_RC_CMD_CONTINUE];
       rc_cmd_step_q      <= rc_cmd_write & rc_wbits[ND_RC_CMD_STEP];
 
-      // Sticky status, a new event wins over a clear in the same cycle
-      rc_irq_status_q[0] <= rc_merge_irq | (rc_irq_status_q[0] & ~(rc_irq_clear & rc_wbits[0]));
-      rc_irq_status_q[1] <= rc_first_stop | (rc_irq_status_q[1] & ~(rc_irq_clear & rc_wbits[1]));
+      // Sticky status
       rc_trace_fired_q   <= rc_merge_trace | (rc_trace_fired_q & ~(rc_status_clear & rc_wbits[4]));
 
       if (rc_time_lo_read) begin

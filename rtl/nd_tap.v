@@ -16,6 +16,7 @@ module nd_tap #(
     tdo_en,
     clk,
     dbg_rst_n,
+    dbg_rst_n_clk,
     tap_req_valid,
     tap_req_write,
     tap_req_addr,
@@ -38,6 +39,7 @@ module nd_tap #(
   output tdo_en;
   input clk;
   input dbg_rst_n;
+  input dbg_rst_n_clk;
   output tap_req_valid;
   output tap_req_write;
   output [ND_RB_ADDR_W-1:0] tap_req_addr;
@@ -269,7 +271,7 @@ module nd_tap #(
       .STAGES(2)
   ) u_req_sync (
       .clk  (clk),
-      .rst_n(dbg_rst_n),
+      .rst_n(dbg_rst_n_clk),
       .d    (tck_req_toggle_q),
       .q    (clk_req_toggle)
   );
@@ -278,8 +280,10 @@ module nd_tap #(
   wire clk_req_done = clk_req_valid_q & tap_rsp_valid;
 
   // The payload has been stable since before the toggle left the tck side.
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
+  // The register block samples the request, so the clk side takes the clocked
+  // reset net and changes only just after clock edges.
+  always @(posedge clk or negedge dbg_rst_n_clk) begin
+    if (!dbg_rst_n_clk) begin
       clk_req_valid_q  <= 1'b0;
       clk_req_write_q  <= 1'b0;
       clk_req_addr_q   <= {ND_RB_ADDR_W{1'b0}};

@@ -92,9 +92,9 @@ module nd_unit_regs #(
 
   wire dbg_rst_n_sync;
   wire fn_rst_n_clk;
+  wire dbg_rst_n_clk;
   /* verilator lint_off UNUSEDSIGNAL */
   wire dbg_rst_n_gate;
-  wire dbg_rst_n_clk;
   wire fn_rst_n_sync;
   wire fn_rst_n_gate;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -128,6 +128,7 @@ module nd_unit_regs #(
   ) u_config_regs (
       .clk           (clk),
       .dbg_rst_n     (dbg_rst_n_sync),
+      .dbg_rst_n_clk (dbg_rst_n_clk),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
@@ -172,6 +173,7 @@ module nd_unit_regs #(
       .tdo_en       (tdo_en),
       .clk          (clk),
       .dbg_rst_n    (dbg_rst_n_sync),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
       .tap_req_valid(tap_req_valid),
       .tap_req_write(tap_req_write),
       .tap_req_addr (tap_req_addr),

@@ -93,10 +93,10 @@ module nd_unit_stop #(
   nd_timestamp #(
       .NUM_PORTS(NUM_PORTS)
   ) u_timestamp (
-      .clk      (clk),
-      .dbg_rst_n(dbg_rst_n_sync),
-      .ts_global(ts_global),
-      .ts_port  (ts_port)
+      .clk          (clk),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
+      .ts_global    (ts_global),
+      .ts_port      (ts_port)
   );
 
   nd_stop_network #(

@@ -6,13 +6,14 @@
 
   logic dbg_rst_raw_n;
   wire  dbg_rst_n;
+  wire  dbg_rst_n_clk;
 
   nd_rst_sync u_rst_sync (
       .clk           (clk),
       .rst_n_in      (dbg_rst_raw_n),
       .rst_n_out     (dbg_rst_n),
       .rst_n_gate_out(),
-      .rst_n_clk_out ()
+      .rst_n_clk_out (dbg_rst_n_clk)
   );
 
   // APB
@@ -40,6 +41,7 @@
   ) u_regs (
       .clk           (clk),
       .dbg_rst_n     (dbg_rst_n),
+      .dbg_rst_n_clk (dbg_rst_n_clk),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),

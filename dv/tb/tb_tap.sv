@@ -47,6 +47,7 @@ module tb_tap;
       .tdo_en       (tdo_en),
       .clk          (clk),
       .dbg_rst_n    (dbg_rst_n),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
       .tap_req_valid(tap_req_valid),
       .tap_req_write(tap_req_write),
       .tap_req_addr (tap_req_addr),
