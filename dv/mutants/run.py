@@ -12,6 +12,7 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
 import run_tests  # noqa: E402
@@ -49,9 +50,11 @@ def read_estimates(path):
 
 def find_line(lines, number, old):
     """Returns the index of the line holding old, the drawn line itself or the closest one within NEAR lines."""
+    # spacing is not compared, so that a line realigned by hand or by a formatter is still found
+    words = old.split()
     best = None
     for index in range(max(0, number - 1 - NEAR), min(len(lines), number + NEAR)):
-        if lines[index].strip() == old:
+        if lines[index].split() == words:
             if best is None or abs(index - (number - 1)) < abs(best - (number - 1)):
                 best = index
     return best
@@ -92,7 +95,7 @@ def test_extras(unit, name, seed):
     return None
 
 
-def run_row(row, build_root, build_timeout, run_timeout, keep, build_jobs, sweep=False):
+def run_row(row, build_root, build_timeout, run_timeout, keep, build_jobs, sweep=False, prove=False):
     start = time.time()
     work = os.path.join(build_root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -113,6 +116,9 @@ def run_row(row, build_root, build_timeout, run_timeout, keep, build_jobs, sweep
     with open(os.path.join(copy_root, row["file"]), "w") as f:
         f.write("\n".join(lines))
     log.write("%s line %d: %s -> %s\n" % (row["file"], index + 1, row["old"], row["new"]))
+    log.flush()
+    if prove:
+        return prove_row(row, work, copy_root, log, build_timeout, build_jobs) + (time.time() - start,)
 
     # Build the unit testbench against the copy
     unit, name, seed = row["test"].split()
@@ -153,6 +159,32 @@ def run_row(row, build_root, build_timeout, run_timeout, keep, build_jobs, sweep
     if not keep:
         shutil.rmtree(obj, ignore_errors=True)
     return state, detail, time.time() - start
+
+
+def prove_row(row, work, copy_root, log, timeout, jobs):
+    """Runs the row's eqy file with gold/ as the repository and gate/ as the mutated copy."""
+    config = os.path.join(HERE, row["id"] + ".eqy")
+    if not os.path.isfile(config):
+        return "not-proven", "no %s" % os.path.relpath(config, ROOT)
+    os.symlink(ROOT, os.path.join(work, "gold"))
+    os.symlink(copy_root, os.path.join(work, "gate"))
+    cmd = ["eqy", "-f", "-j", str(jobs), "-d", "proof", config]
+    log.write(" ".join(cmd) + "\n")
+    log.flush()
+    proc = subprocess.Popen(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+    try:
+        rc = proc.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
+        return "not-proven", "eqy wall-clock time-out after %d s" % timeout
+    # eqy leaves a file named after its verdict in its folder
+    verdict = [v for v in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
+               if os.path.isfile(os.path.join(work, "proof", v))]
+    if rc == 0 and verdict == ["PASS"]:
+        return "equivalent", "eqy PASS"
+    return "not-proven", "eqy exit %d, verdict %s, see %s" % (rc, " ".join(verdict) or "missing",
+                                                            os.path.relpath(log.name, ROOT))
 
 
 def run_test(binary, unit, name, seed, work, run_timeout):
@@ -201,6 +233,8 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the mutant build folders")
     parser.add_argument("--sweep", action="store_true",
                         help="run every test of the unit on each selected mutant and only print the results")
+    parser.add_argument("--prove", action="store_true",
+                        help="prove each selected equivalent row with its eqy file dv/mutants/<id>.eqy")
     args = parser.parse_args()
 
     rows = draw.read_table(args.table)
@@ -210,6 +244,8 @@ def main():
             if r["status"] not in OUT_OF_TABLE
             and (not units or r["unit"] in units)
             and (not ids or r["id"] in ids)]
+    if args.prove:
+        todo = [r for r in todo if r["status"] == "equivalent"]
     if not todo:
         print("no mutants selected")
         return 1
@@ -233,7 +269,7 @@ def main():
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_row, r, build_root, args.build_timeout, args.run_timeout, args.keep,
-                               args.build_jobs, args.sweep): r
+                               args.build_jobs, args.sweep, args.prove): r
                    for r in todo}
         for fut in concurrent.futures.as_completed(futures):
             row = futures[fut]
@@ -244,6 +280,12 @@ def main():
 
     if args.sweep:
         return 0
+
+    if args.prove:
+        proven = sum(1 for v in results.values() if v == "equivalent")
+        print("wall time %.0fs, %d at a time" % (time.time() - start, args.jobs))
+        print("%d passed, %d failed" % (proven, len(results) - proven))
+        return 0 if proven == len(results) else 1
 
     if args.record:
         # read the table again so that a run on other units in the meantime is kept

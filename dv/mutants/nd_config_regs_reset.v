@@ -1,0 +1,137 @@
+// Register block behind its reset synchronizer, as the top level connects it
+module nd_config_regs_reset #(
+    parameter integer NUM_PORTS    = 16,
+    parameter integer NUM_TARGETS  = NUM_PORTS + 3,
+    parameter integer NUM_CLUSTERS = 4
+) (
+    clk,
+    dbg_rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    tap_req_valid,
+    tap_req_write,
+    tap_req_addr,
+    tap_req_wdata,
+    tap_rsp_valid,
+    tap_rsp_rdata,
+    tap_rsp_err,
+    dbgen,
+    spiden,
+    fn_rst_active,
+    dbg_en,
+    sec_dbg_en,
+    fn_rst_req,
+    commit,
+    commit_pending,
+    rb_valid,
+    rb_write,
+    rb_addr,
+    rb_wdata,
+    rb_wstrb,
+    rb_secure,
+    rb_hit_all,
+    rb_rdata_all
+);
+
+  `include "nd_defs.vh"
+
+  input clk;
+  input dbg_rst_n;
+  input psel;
+  input penable;
+  input pwrite;
+  input [ND_RB_ADDR_W-1:0] paddr;
+  input [ND_RB_DATA_W-1:0] pwdata;
+  input [ND_RB_STRB_W-1:0] pstrb;
+  input [2:0] pprot;
+  output [ND_RB_DATA_W-1:0] prdata;
+  output pready;
+  output pslverr;
+  input tap_req_valid;
+  input tap_req_write;
+  input [ND_RB_ADDR_W-1:0] tap_req_addr;
+  input [ND_RB_DATA_W-1:0] tap_req_wdata;
+  output tap_rsp_valid;
+  output [ND_RB_DATA_W-1:0] tap_rsp_rdata;
+  output tap_rsp_err;
+  input dbgen;
+  input spiden;
+  input fn_rst_active;
+  output dbg_en;
+  output sec_dbg_en;
+  output fn_rst_req;
+  output [NUM_PORTS-1:0] commit;
+  input [NUM_PORTS-1:0] commit_pending;
+  output rb_valid;
+  output rb_write;
+  output [ND_RB_ADDR_W-1:0] rb_addr;
+  output [ND_RB_DATA_W-1:0] rb_wdata;
+  output [ND_RB_STRB_W-1:0] rb_wstrb;
+  output rb_secure;
+  input [NUM_TARGETS-1:0] rb_hit_all;
+  input [NUM_TARGETS*ND_RB_DATA_W-1:0] rb_rdata_all;
+
+  wire dbg_rst_n_sync;
+  wire dbg_rst_n_gate;
+  wire dbg_rst_n_clk;
+
+  nd_rst_sync u_rst_sync (
+      .clk           (clk),
+      .rst_n_in      (dbg_rst_n),
+      .rst_n_out     (dbg_rst_n_sync),
+      .rst_n_gate_out(dbg_rst_n_gate),
+      .rst_n_clk_out (dbg_rst_n_clk)
+  );
+
+  nd_config_regs #(
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_TARGETS (NUM_TARGETS),
+      .NUM_CLUSTERS(NUM_CLUSTERS)
+  ) u_regs (
+      .clk           (clk),
+      .dbg_rst_n     (dbg_rst_n_sync),
+      .dbg_rst_n_clk (dbg_rst_n_clk),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .tap_req_valid (tap_req_valid),
+      .tap_req_write (tap_req_write),
+      .tap_req_addr  (tap_req_addr),
+      .tap_req_wdata (tap_req_wdata),
+      .tap_rsp_valid (tap_rsp_valid),
+      .tap_rsp_rdata (tap_rsp_rdata),
+      .tap_rsp_err   (tap_rsp_err),
+      .dbgen         (dbgen),
+      .spiden        (spiden),
+      .fn_rst_active (fn_rst_active),
+      .dbg_en        (dbg_en),
+      .sec_dbg_en    (sec_dbg_en),
+      .fn_rst_req    (fn_rst_req),
+      .commit        (commit),
+      .commit_pending(commit_pending),
+      .rb_valid      (rb_valid),
+      .rb_write      (rb_write),
+      .rb_addr       (rb_addr),
+      .rb_wdata      (rb_wdata),
+      .rb_wstrb      (rb_wstrb),
+      .rb_secure     (rb_secure),
+      .rb_hit_all    (rb_hit_all),
+      .rb_rdata_all  (rb_rdata_all)
+  );
+
+endmodule
