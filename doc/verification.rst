@@ -1050,7 +1050,9 @@ random source is 64 KiB derived from SHA-256 of a fixed string with the round
 number, so the draw repeats exactly. ``draw.py`` refuses to overwrite an
 existing table. A later draw (``draw.py --add <control> <data>``) uses the next
 round's random source, skips lines that already have a row and appends new
-rows.
+rows. The round is one past the random sources already in the build folder,
+and ``--round`` sets it in a fresh folder (the fifth draw was
+``draw.py --add 0 1 --round 5``).
 
 The table
 ~~~~~~~~~
@@ -1068,7 +1070,8 @@ The table
      - unit testbench that contains the file (``top`` for files that only
        the top-level testbench contains)
    * - ``file``, ``line``
-     - place of the drawn line at the time of the draw
+     - place of the drawn line in the current RTL, moved with the line when
+       the RTL changes
    * - ``class``
      - control or data
    * - ``old``, ``new``
@@ -1092,7 +1095,8 @@ Running
 
 ``dv/mutants/run.py`` handles every selected row in its own folder under
 ``build/mutants/<id>``. It looks for the ``old`` text at the drawn line or
-within 40 lines of it and reports line-gone if the text is not there. It
+within 40 lines of it and reports line-gone if the text is not there. The
+spacing inside a line is not compared, so a realigned line is still found. It
 copies ``rtl/``, replaces that line in the copy with the ``new`` text, writes
 a file list in which the ``rtl/`` entries point to the copy, builds the unit
 testbench and runs the named test. The build uses the Verilator options of
@@ -1122,12 +1126,17 @@ line-gone, count as neither. The script ends with ``N passed, N failed``. For ex
 
    python3 dv/mutants/run.py --units dv/mutants/ci_units.txt
    python3 dv/mutants/run.py --ids M14 --sweep
+   python3 dv/mutants/run.py --ids M27 --prove
 
-``--units`` takes unit names or a file of them, and
-``dv/mutants/ci_units.txt`` names the units whose own tests pass, so CI runs
-only their rows. ``--record`` writes the outcomes into the status column.
-``--sweep`` runs every test of the unit on a mutant and only prints the
-outcomes, which we use to see whether another test already catches a survivor.
+``--units`` takes unit names or a file of them, ``--ids`` takes row ids
+separated by commas or spaces, and ``dv/mutants/ci_units.txt`` names the
+units whose own tests pass, so CI runs only their rows. ``--record`` writes
+the outcomes into the status column. ``--sweep`` runs every test of the unit
+on a mutant and only prints the outcomes, which we use to see whether another
+test already catches a survivor. ``--prove`` runs the eqy file
+``dv/mutants/<id>.eqy`` of every selected equivalent row, with ``gold/``
+linked to the repository and ``gate/`` to the mutated copy, and passes a row
+only on an eqy PASS. A row without its file fails.
 ``make mutants`` builds and runs ``JOBS``/2 mutants at a time (at least
 one), each build on two cores. The mutants start in the order of the second
 column of ``ci_units.txt``, the seconds one mutant of the unit takes to build
@@ -1137,14 +1146,10 @@ Almost all of that time is the C++ build.
 Results
 ~~~~~~~
 
-All 30 rows of the first draw were run. Every unit passed its own tests
-before its rows were run. No row had a build error or a time-out. M08 has
-since lost its line (see below). The shell and the stop network changed after their first run, so their
-rows were run again on the new RTL, with the same outcomes. Six mutants
-survived the test first named for them and are caught by another test of the
-suite, which the table now names (M12, M13, M14), or by a test added for
-them (M09 by ``sink/enable_no_clear``, M25 by ``stop_network/time_hi_first``,
-M26 by ``monitor/fnrst_untraced``).
+These figures were measured with ``make mutants`` on the RTL in which the
+debug-domain sources change only at clock edges, and the proof of M27 with
+``python3 dv/mutants/run.py --ids M27 --prove``. Thirty-two rows were run,
+and none had a build error or a time-out.
 
 .. list-table::
    :header-rows: 1
@@ -1152,41 +1157,57 @@ M26 by ``monitor/fnrst_untraced``).
    * - Status
      - Rows
    * - killed
-     - 26
+     - 29
    * - equivalent (eqy)
      - 1 (M27)
-   * - line-gone
-     - 5 (M08, M16, M23, M29, M31)
    * - waived
      - 2 (M24, M34)
    * - survived
      - 0
+   * - line-gone
+     - 3 (M16, M23, M29)
 
-After M08 and M29 lost their lines, a second draw (``draw.py --add 1 1``)
-added one control row (M31, the reset polarity of the stop network's command
-flops) and one data row (M32, the default of the encoder's record bus). Every
-test of their units was run on each: ``stop_network/random`` fails on M31,
-and the encoder checker's ``a_tail_words_zero`` stops every encoder test on
-M32.
+All 30 rows of the first draw were run, and every unit passed its own tests
+before its rows were run. Later draws added rows for those whose lines were
+gone: the second draw (``draw.py --add 1 1``) added M31 and M32, the third
+(``--add 0 1``) M33, the fourth (``--add 1 0``) M34 and the fifth
+(``--add 0 1 --round 5``) M35. Six mutants survived the test first named for
+them and are caught by another test of the suite, which the table now names
+(M12, M13, M14), or by a test added for them (M09 by
+``sink/enable_no_clear``, M25 by ``stop_network/time_hi_first``, M26 by
+``monitor/fnrst_untraced``).
 
-M31 lost its line when the stop network's command flops moved to the clocked
-copy of the debug reset. A fourth draw (``draw.py --add 1 0``) added M34, the
-reset value of the funnel's start-of-record flag, which no test kills (see
-below).
+A row counts as line-gone only when its old text is nowhere in its file.
+M08 and M31 had been marked line-gone while their text was still a few lines
+away, so they now point at the nearest line with that text and were run
+again. M08 is the reset polarity of the chain in ``nd_sync``, because the
+single-stage branch it was drawn on was removed. M31 is the reset polarity
+of the stop network's stop state (``rc_stopped_q``, ``rc_async_prev_q``),
+because the fan-out flops it was drawn on moved to ``dbg_rst_n_clk``. Both
+are killed.
 
-M16 lost its line when the shell's handshakes moved ahead of the reset gate.
-No replacement has been drawn yet, because a draw takes its line from all of
-``rtl/`` and other units are changing. M06 and M28, the other shell rows,
-were run again on the new shell and are still killed by the tests named for
-them.
+M16 lost its line when the shell's handshakes moved ahead of the reset gate,
+and the fifth draw added M35 in its place. M35 fills the upper bits of the
+AXI writer's issue offset in ``nd_trace_sink_axi`` with ones, which moves
+every burst inside the 8 KiB ring of ``sink/mem_basic``, so that test kills
+it. M23 lost its line when the encoder's loss count was restructured for
+timing, and M29 when the monitor's per-ID head read was dropped.
 
-M23 lost its line when the encoder's loss count was restructured for timing,
-and a third draw (``draw.py --add 0 1``) added M33 (a redacted record's
-address delta of all ones), which ``encoder/secure`` kills. The other
-encoder rows (M15, M30, M32) were run again on the new encoder and are still
-killed. M21 and M26 moved with the monitor's filter evaluation to
-``nd_port_monitor_match.v`` and were run again there, and both are still
-killed (by ``monitor/random`` seed 3 and ``monitor/fnrst_untraced``).
+When the register block, the stop network, the TAP and the time base moved
+their debug-domain flops to ``dbg_rst_n_clk``, the rows on
+``nd_config_regs.v`` and ``nd_stop_network.v`` (M02, M12, M22, M25, M27,
+M31) were moved to their new lines and run again. The realigned reset
+branches of the register block are why ``run.py`` no longer compares the
+spacing inside a line. No row is placed in ``nd_tap.v``, ``nd_timestamp.v``
+or ``nd_fabric_debug.v``. On that RTL ``regs/dbg_reset`` fails on the
+unchanged design (``a_no_ready_in_reset`` at cycle 2193 for seed 1), so its
+verdict says nothing about a mutant. M02, M08 and M27 therefore name
+``regs/apb_basic``, which passes on the design and kills M02 and M08.
+
+Earlier RTL changes moved other rows, which were run again at their new
+lines with the same outcomes: the shell rows (M06, M28), the encoder rows
+(M15, M30, M32, M33) and the monitor rows M21 and M26, which moved with the
+filter evaluation to ``nd_port_monitor_match.v``.
 
 The draws placed no row in tap, event_unit or the top level, and one in
 the funnel (M34).
@@ -1197,10 +1218,10 @@ the funnel (M34).
    * - Mutant
      - Fault
      - Outcome
-   * - M08 (regs)
-     - reset polarity in the single-stage branch of ``nd_sync``
-     - Line gone. The single-stage branch was removed, because one flop is
-       no synchronizer, and the row is kept as a record.
+   * - M16 (shell)
+     - AW handshake of ``nd_shell`` with ``|`` instead of ``&``
+     - Line gone. The handshake is now formed from the offered AW
+       (``sh_aw_offer``), and the row is kept as a record.
    * - M29 (monitor)
      - the per-ID head read for a new AR in ``nd_port_monitor``
      - Line gone. That read was dropped when the monitor was made smaller,
@@ -1211,9 +1232,19 @@ the funnel (M34).
        decision, and the row is kept as a record.
    * - M27 (regs)
      - reset value of ``cfg_own_rdata_s1_q`` in ``nd_config_regs``
-     - Equivalent. The value reaches the response mux only in a cycle in
-       which no access is in its second bus cycle, so no output loads it.
-       eqy proves ``nd_config_regs`` equivalent at its ports.
+     - Equivalent. The ones reach ``cfg_own_rdata_s2_q`` and the response
+       OR for one cycle after the debug reset's pin net is released. The
+       request side is released from ``dbg_rst_n_clk`` one edge later and
+       needs two more edges to bring an access to bus cycle 2, so no
+       response flop loads them. eqy proves the register block equivalent at
+       its ports behind ``nd_rst_sync`` (``dv/mutants/M27.eqy`` with the
+       wrapper ``dv/mutants/nd_config_regs_reset.v``), starting from the
+       state after a debug reset and with further resets at any time. The
+       block is proven behind the synchronizer because at its own ports the
+       two reset nets would be independent inputs. Yosys sat proved all
+       1,182 partitions in about seven minutes. Run without the bus stages
+       and the synchronizer inside the partitions, the same file fails on
+       ``cfg_prdata_q``, so the proof rests on the order of the reset nets.
    * - M24 (monitor)
      - reset value of ``desc_ahead_q`` in ``nd_port_monitor_early``
      - Waived. A descriptor slot is read only while it is between head and
