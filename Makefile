@@ -33,12 +33,24 @@ coverage:
 DRIVER_CHECK := read_slang -f $(FLIST) --top $(TOP) --unroll-limit=100000 $(SMALL); \
   hierarchy -check -top $(TOP); proc; flatten; check
 
+# The SDC gives the slice_flop_names inputs a short input delay, so each must still come
+# straight from a flop of the port slice. The slice is read at the size its units are laid
+# out. Only opt_clean runs, because opt turns a flop that always holds its reset value
+# (the write bit of mon_cplr) into a constant.
+SLICE_CHECK := read_slang -f $(FLIST) --top nd_port_slice --unroll-limit=100000 --keep-hierarchy \
+  -GNUM_OUTSTANDING=4 -GWAHEAD_BEATS=16; hierarchy -check -top nd_port_slice; \
+  write_json $(BUILD)/elab/slice_hier.json; proc; flatten; opt_clean; write_json $(BUILD)/elab/slice_flat.json
+
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	yosys -q -l $(BUILD)/elab/drivers.log -p "$(DRIVER_CHECK)" 2>$(BUILD)/elab/drivers.err || \
 	  { tail -n 20 $(BUILD)/elab/drivers.err; exit 1; }
 	python3 syn/elab_check.py $(BUILD)/elab/drivers.log
+	rm -f $(BUILD)/elab/slice_hier.json $(BUILD)/elab/slice_flat.json
+	yosys -q -l $(BUILD)/elab/slice.log -p "$(SLICE_CHECK)" 2>$(BUILD)/elab/slice.err || \
+	  { tail -n 20 $(BUILD)/elab/slice.err; exit 1; }
+	python3 syn/slice_flop_check.py syn/constraint.sdc $(BUILD)/elab/slice_hier.json $(BUILD)/elab/slice_flat.json
 
 # deliberate one-line faults in copies of rtl/, for units whose own tests pass
 # every mutant build uses two cores
