@@ -792,6 +792,24 @@ and continue in the same cycle, and backpressure on B and R. Larger sizes
 (more IDs, more outstanding transactions, longer bursts, writes and reads
 both at two outstanding in one model) are not part of the run.
 
+Elaboration checks
+------------------
+
+``make elab`` reads the whole design into Yosys and fails on a latch, a
+combinational loop, or an undriven or multiply driven net. It then flattens
+the two-port design and fails on any conflicting driver.
+
+The same target also checks the inputs that ``syn/constraint.sdc`` lists in
+``slice_flop_names``. These unit inputs get a short input delay when a unit
+is laid out alone, which holds only while the port slice drives them
+straight from a flop. The script reads the list from the SDC, elaborates
+the slice at its layout size and flattens it, and every bit of each listed
+input must then come from the Q output of a flop with nothing but wires in
+between. A gate, a constant or a slice input in that place fails the target
+and names the input, and so does a listed unit or port that is not found in
+the slice. With bit 0 of ``cfg_filter`` inverted in a copy of ``rtl/``, the
+check failed on the three units that take ``cfg_filter``.
+
 Formal proofs
 -------------
 

@@ -60,7 +60,7 @@ issues in `doc/verification.rst`. Software sees the register map through
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the two-port build |
-| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets, then flattens the two-port design and fails on any conflicting driver (for example a loop variable shared by two always blocks) |
+| `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets, then flattens the two-port design and fails on any conflicting driver (for example a loop variable shared by two always blocks), and checks in the flattened port slice that every unit input of `slice_flop_names` in `syn/constraint.sdc` is driven straight by a flop |
 | `make test` | every unit and top-level test listed in `dv/tests/cases`, with assertions and coverage counters on |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the bound checkers, from the data of the last `make test` |
 | `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy of `rtl/` built without coverage counters, against the test named for it, longest first |
