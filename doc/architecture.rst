@@ -296,27 +296,26 @@ way it is made safe.
    * - Shell run control (``sh_*_q`` on ``dbg_rst_n_clk``)
      - shell tracking
      - Clocked flops, ordinary clocked path.
-   * - ``cfg_gran`` (``pr_rc_q[1:0]`` of the port registers), cleared at the
-       fall of the debug reset
+   * - ``cfg_gran`` (``pr_gran_q`` of the port registers, clocked)
      - ``sh_gran_cfg_q``
-     - One shell flop per register bit, normalized behind the flop. Every
-       mix of old and new bits is a legal granularity, and run control is
-       reset at edge 2.
+     - Ordinary clocked path. The shell uses its flop in the cycle after the
+       edge that loads it, for the stop or step of that cycle, so the
+       register must never change in mid-cycle.
    * - ``dbg_en`` (``cfg_dbg_en_q``) and ``cfg_stop_en``
        (``rc_port_en_q``)
      - ``sh_active_q`` of every shell
      - Both take ``dbg_rst_n_clk`` (reset pin and synchronous clear), and so
        does every flop in their cone, so all sixteen shells load the same
-       value at every edge and leave a stop in the same cycle.
+       value at every edge and leave a stop in the same cycle. The cone
+       starts at the APB inputs, which change at the fall because the
+       requester shares the debug reset: the register block holds the
+       payload from the first edge of a transfer and one flop samples PSEL
+       and PENABLE an edge later, so a payload taken at the fall is never
+       granted.
 
-Reset crossings
----------------
-
-Every path from a flop in one reset into a flop outside it is listed here
-with what keeps its sampling flops from disagreeing or, where nothing does
-yet, why the path is still open. "Pin" means a flop cleared at the fall of
-the input, "clocked" a flop that takes ``dbg_rst_n_clk`` or ``fn_rst_n_clk``
-at a clock edge.
+The tables below cover the other units. "Pin" means a flop cleared at the
+fall of the input, "clocked" a flop that takes ``dbg_rst_n_clk`` or
+``fn_rst_n_clk`` at a clock edge.
 
 .. list-table:: Encoder, stop network and event unit
    :header-rows: 1
@@ -377,11 +376,9 @@ at a clock edge.
    * - Shell status (``sh_stopped``, ``sh_settled``, ``sh_step_pending``,
        ``sh_quiescent``)
      - Stop network read data ``rc_rdata_s1_q`` (debug pin)
-     - Only the addressed register loads, one flop per bit, so a read in the
-       cycle of a functional reset's fall returns each bit from before or
-       after it. Through the shell's tracking flops this path starts at the
-       asynchronous ``fn_rst_n`` unless the shell moves them to
-       ``fn_rst_n_clk``.
+     - Only the addressed register loads, one flop per bit. The shell's
+       tracking takes ``fn_rst_n_clk``, so the status changes only just
+       after clock edges and this is an ordinary clocked path.
    * - ``rc_halt_req_q``, ``rc_irq_q`` (clocked, synchronous clear)
      - ``halt_req`` and ``irq`` outside the block
      - They load only from clocked flops (``rc_stop_g_q``,
@@ -453,8 +450,8 @@ at a clock edge.
      - All are cleared at edge 2. What they take at edges 0 and 1 can at most
        start the one AW at edge 0 or 1 that the debug reset allows, and
        every beat fetched from edge 0 goes out with WSTRB zero.
-   * - ``ram_open_q`` and ``rb_valid``, cleared at the fall of the debug
-       reset
+   * - ``ram_open_q``, cleared at the fall of the debug reset, and
+       ``rb_valid`` (clocked)
      - The trace buffer RAM macros (enables and address)
      - Not timed at the fall. Nothing in the RAM is used after a debug reset
        (the buffer starts again, and beats fetched from edge 0 go out with

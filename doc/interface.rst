@@ -245,9 +245,10 @@ table.
        flops outside the pin net sample them. ``dbg_en`` and
        ``sec_dbg_en`` are low from cycle 1. The time is 0 from cycle 1. An
        access granted on the bus at edge 0 or 1 reaches only targets that
-       still run (the sink's register stage), and its response is lost. An
-       APB transfer still waiting is granted again from edge L+3 and then
-       completes normally.
+       still run (the sink's register stage, DBG_CTRL, the clocked stop
+       network registers), and its response is lost. An APB transfer still
+       waiting is held again from edge L+3 and completes with PREADY in
+       cycle L+8.
      - loads from edge L+3
    * - ``fn_rst_req`` (DBG_CTRL), ``halt_req``, ``irq``
      - Leave the block, so they change only at clock edges. They can still
@@ -343,8 +344,11 @@ table.
 
 A debug reset asserted in cycle R discards every match whose count would
 reach the event unit in cycle R or later (a handshake in cycle R-3 or
-later), so it neither counts nor fires. Matches from earlier handshakes count
-and fire as usual, and the reset then clears the counters, the trigger
+later), so it neither counts nor fires. Matches from a handshake in cycle
+R-5 or earlier count and fire as usual. A match from cycle R-4 counts, but
+its trigger flop is cleared by the fall before the stop network takes it,
+so its action is lost unless the input falls within a setup time of the
+next edge. The reset then clears the counters, the trigger
 status, the statistics and the signature. After a debug reset every filter,
 trace and histogram register and every snapshot register reads its reset
 value until software writes it or takes a new snapshot. A transaction that
@@ -612,9 +616,8 @@ changes only just after clock edges and is low from cycle 1, so a stop in
 force stays in force through cycle 1 and every stopped port passes from
 cycle 2, all in the same cycle. A downstream VALID raised before the reset
 stays raised until its handshake.
-Each bit of ``cfg_gran`` goes to one flop and is normalized behind it, so a
-register that clears just before the edge gives a legal granularity whatever
-mix of old and new bits the flops take. The shell leaves the reset with beat
+GRAN is cleared just after edge 1 of a debug reset, like ``dbg_en``, so the
+shell never samples it in mid-change. The shell leaves the reset with beat
 granularity latched. Counters and waiting flags keep tracking through a
 debug reset.
 
@@ -1638,7 +1641,8 @@ k-3, the register holds the new value from cycle k-2, the effective ``dbg_en``
 follows in cycle k-1, and an ``RC_CMD`` stop blocks the shells from cycle k. The request is on the bus in the
 cycle after the grant, every target answers two cycles later, and the ORed answer is
 registered once. For APB this means a transfer whose setup phase finds the bus free ends
-with PREADY in the fourth access cycle (three wait states). A transfer that loses the
+with PREADY in the sixth access cycle (five wait states): the payload is held at the end of
+the setup phase, the request one edge later, and the grant follows. A transfer that loses the
 bus to a TAP access waits four more cycles.
 
 .. list-table:: APB4 behaviour
@@ -1647,9 +1651,12 @@ bus to a TAP access waits four more cycles.
    * - Item
      - Rule
    * - Start
-     - A transfer is taken on PSEL. PENABLE is not needed to start it, so a transfer that
-       was already in its access phase when the debug reset ended is served normally, as
-       if its setup phase were the first cycle after release (PREADY four cycles later).
+     - The payload (PADDR, PWRITE, PWDATA, PSTRB, PPROT) is held at the first edge with
+       PSEL high, and the transfer waits for the bus from the next edge at which PSEL and
+       PENABLE are high. The requester shares the debug reset, so its outputs can change
+       at the fall, and a payload held at that edge is never granted. A transfer that was
+       already in its access phase when the debug reset ended is served as if its setup
+       phase were cycle L+2 (PREADY in cycle L+8).
    * - PADDR
      - 16-bit byte address. Bits 1:0 are ignored.
    * - PSTRB

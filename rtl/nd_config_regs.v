@@ -7,7 +7,10 @@
 // Flops that other units sample outside the debug reset's pin net (the
 // request side of the bus, the debug enables and everything they load from)
 // take the clocked reset net, so they change only just after clock edges. The
-// responses stay on the pin net, so PREADY is low from the fall.
+// responses stay on the pin net, so PREADY is low from the fall. The APB
+// requester shares the debug reset, so its outputs can change at the fall: a
+// transfer is taken one edge after its payload, and only one flop samples
+// PSEL and PENABLE for the arbitration.
 module nd_config_regs #(
     parameter integer NUM_PORTS    = 16,
     parameter integer NUM_TARGETS  = NUM_PORTS + 3,
@@ -62,10 +65,9 @@ module nd_config_regs #(
 
   // APB4 slave
   input psel;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // An access starts on PSEL alone, so PENABLE, the byte address bits and
-  // PPROT[0]/[2] carry no information here.
   input penable;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // byte address bits and PPROT[0]/[2], ignored
   input pwrite;
   input [ND_RB_ADDR_W-1:0] paddr;
   input [ND_RB_DATA_W-1:0] pwdata;
@@ -144,6 +146,15 @@ module nd_config_regs #(
   reg cfg_tap_active_q;
   reg cfg_apb_done_q;
 
+  // APB front end
+  reg cfg_apb_held_q;
+  reg cfg_apb_req_q;
+  reg cfg_apb_write_q;
+  reg [ND_RB_ADDR_W-1:0] cfg_apb_addr_q;
+  reg [ND_RB_DATA_W-1:0] cfg_apb_wdata_q;
+  reg [ND_RB_STRB_W-1:0] cfg_apb_wstrb_q;
+  reg cfg_apb_secure_q;
+
   // Responses
   reg cfg_pready_q;
   reg cfg_pslverr_q;
@@ -153,7 +164,7 @@ module nd_config_regs #(
   reg [ND_RB_DATA_W-1:0] cfg_tap_rsp_rdata_q;
 
   // Arbitration
-  wire cfg_apb_wait = psel & ~cfg_apb_active_q;
+  wire cfg_apb_wait = cfg_apb_req_q & ~cfg_apb_active_q;
   wire cfg_tap_wait = tap_req_valid & ~cfg_tap_active_q;
   wire cfg_bus_free = ~(cfg_rb_valid_q | cfg_bus_s1_q | cfg_bus_s2_q);
   wire cfg_grant_tap = cfg_bus_free & cfg_tap_wait & (~cfg_apb_wait | ~cfg_last_tap_q);
@@ -174,6 +185,31 @@ module nd_config_regs #(
     for (target = 0; target < NUM_TARGETS; target = target + 1) begin
       cfg_rsp_hit   = cfg_rsp_hit | rb_hit_all[target];
       cfg_rsp_rdata = cfg_rsp_rdata | rb_rdata_all[target*ND_RB_DATA_W+:ND_RB_DATA_W];
+    end
+  end
+
+  // The payload is held from the first edge of a transfer, and the request
+  // flop sees PSEL one edge later, so a payload cleared by the requester's
+  // reset is never taken.
+  always @(posedge clk or negedge dbg_rst_n_clk) begin
+    if (!dbg_rst_n_clk) begin
+      cfg_apb_held_q   <= 1'b0;
+      cfg_apb_req_q    <= 1'b0;
+      cfg_apb_write_q  <= 1'b0;
+      cfg_apb_addr_q   <= {ND_RB_ADDR_W{1'b0}};
+      cfg_apb_wdata_q  <= {ND_RB_DATA_W{1'b0}};
+      cfg_apb_wstrb_q  <= {ND_RB_STRB_W{1'b0}};
+      cfg_apb_secure_q <= 1'b0;
+    end else begin
+      cfg_apb_held_q <= psel & ~cfg_apb_done_q;
+      cfg_apb_req_q  <= psel & penable & cfg_apb_held_q & ~cfg_apb_done_q;
+      if (psel && !cfg_apb_held_q) begin
+        cfg_apb_write_q  <= pwrite;
+        cfg_apb_addr_q   <= {paddr[ND_RB_ADDR_W-1:2], 2'b00};
+        cfg_apb_wdata_q  <= pwdata;
+        cfg_apb_wstrb_q  <= pwrite ? pstrb : {ND_RB_STRB_W{1'b0}};
+        cfg_apb_secure_q <= ~pprot[ND_PROT_NONSECURE_BIT];
+      end
     end
   end
 
@@ -200,11 +236,11 @@ module nd_config_regs #(
       cfg_bus_s2_q   <= cfg_bus_s1_q;
 
       if (cfg_grant_apb) begin
-        cfg_rb_write_q   <= pwrite;
-        cfg_rb_addr_q    <= {paddr[ND_RB_ADDR_W-1:2], 2'b00};
-        cfg_rb_wdata_q   <= pwdata;
-        cfg_rb_wstrb_q   <= pwrite ? pstrb : {ND_RB_STRB_W{1'b0}};
-        cfg_rb_secure_q  <= ~pprot[ND_PROT_NONSECURE_BIT];
+        cfg_rb_write_q   <= cfg_apb_write_q;
+        cfg_rb_addr_q    <= cfg_apb_addr_q;
+        cfg_rb_wdata_q   <= cfg_apb_wdata_q;
+        cfg_rb_wstrb_q   <= cfg_apb_wstrb_q;
+        cfg_rb_secure_q  <= cfg_apb_secure_q;
         cfg_owner_tap_q  <= 1'b0;
         cfg_last_tap_q   <= 1'b0;
         cfg_apb_active_q <= 1'b1;

@@ -6,6 +6,7 @@
 module nd_port_regs (
     clk,
     dbg_rst_n,
+    dbg_rst_n_clk,
     port_index,
     rb_valid,
     rb_write,
@@ -42,6 +43,7 @@ module nd_port_regs (
 
   input clk;
   input dbg_rst_n;
+  input dbg_rst_n_clk;
   input [ND_PORT_IDX_W-1:0] port_index;
 
   // Register bus target
@@ -88,7 +90,6 @@ module nd_port_regs (
   // Writable bits
   localparam [31:0] PR_FLT_CTRL_MASK = 32'h3F3F_777F;
   localparam [31:0] PR_FLT_ACTION_MASK = 32'h0000_000F;
-  localparam [31:0] PR_RC_MASK = 32'h0000_0003;
   localparam [31:0] PR_TRACE_MASK = 32'h0000_00FF;
   localparam [31:0] PR_HIST_MASK = 32'h000F_FFFF;
   localparam [7:0] PR_FLT_LAST = ND_REG_FLT_ACTION[7:0];
@@ -103,22 +104,30 @@ module nd_port_regs (
   wire [7:0] pr_offset = rb_addr[7:0];
 
   // Port registers
-  reg [31:0] pr_rc_q;
+  reg [ND_GRAN_W-1:0] pr_gran_q;
   reg [31:0] pr_trace_sh_q;
   reg [31:0] pr_hist_sh_q;
+
+  // Every shell samples GRAN, so it takes the clocked reset net and changes
+  // only just after clock edges.
+  always @(posedge clk or negedge dbg_rst_n_clk) begin
+    if (!dbg_rst_n_clk) begin
+      pr_gran_q <= {ND_GRAN_W{1'b0}};
+    end else if (pr_write && pr_offset == ND_REG_PORT_RC[7:0] && rb_wstrb[0]) begin
+      pr_gran_q <= rb_wdata[ND_GRAN_W-1:0];
+    end
+  end
 
   // Each byte lane is a flop enable, so no bit needs a merge mux. A bit that
   // is not writable is written with zero and stays at its reset value.
   always @(posedge clk or negedge dbg_rst_n) begin
     if (!dbg_rst_n) begin
-      pr_rc_q       <= 32'd0;
       pr_trace_sh_q <= 32'd0;
       pr_hist_sh_q  <= 32'd0;
     end else if (pr_write) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         if (rb_wstrb[lane]) begin
           case (pr_offset)
-            ND_REG_PORT_RC[7:0]: pr_rc_q[lane*8+:8] <= rb_wdata[lane*8+:8] & PR_RC_MASK[lane*8+:8];
             ND_REG_PORT_TRACE[7:0]:
             pr_trace_sh_q[lane*8+:8] <= rb_wdata[lane*8+:8] & PR_TRACE_MASK[lane*8+:8];
             ND_REG_PORT_HIST[7:0]:
@@ -272,7 +281,7 @@ module nd_port_regs (
     end
   end
 
-  assign cfg_gran          = pr_rc_q[ND_GRAN_W-1:0];
+  assign cfg_gran          = pr_gran_q;
   assign cfg_filter        = pr_act_filter_q;
   assign cfg_trace_data    = pr_act_trace_data_q;
   assign cfg_stat_filt_en  = pr_act_stat_en_q;
@@ -322,7 +331,7 @@ module nd_port_regs (
       pr_rdata_s1 = pr_flt_rdata[pr_flt_index_s1_q*32+:32];
     end else begin
       case (pr_offset_s1_q)
-        ND_REG_PORT_RC[7:0]: pr_rdata_s1 = pr_rc_q;
+        ND_REG_PORT_RC[7:0]: pr_rdata_s1[ND_GRAN_W-1:0] = pr_gran_q;
         ND_REG_PORT_STATUS[7:0]: pr_rdata_s1 = pr_status_value;
         ND_REG_PORT_TRACE[7:0]: pr_rdata_s1 = pr_trace_sh_q;
         ND_REG_PORT_HIST[7:0]: pr_rdata_s1 = pr_hist_sh_q;

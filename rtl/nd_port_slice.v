@@ -473,6 +473,7 @@ module nd_port_slice #(
   nd_port_regs u_regs (
       .clk                (clk),
       .dbg_rst_n          (dbg_rst_n),
+      .dbg_rst_n_clk      (dbg_rst_n_clk),
       .port_index         (port_index),
       .rb_valid           (rb_valid),
       .rb_write           (rb_write),

@@ -231,14 +231,19 @@ module nd_tap #(
   always @(posedge tck or negedge tck_dbg_rst_n) begin
     if (!tck_dbg_rst_n) begin
       tck_req_toggle_q <= 1'b0;
-      tck_req_write_q  <= 1'b0;
-      tck_req_addr_q   <= {ND_RB_ADDR_W{1'b0}};
-      tck_req_wdata_q  <= {ND_RB_DATA_W{1'b0}};
     end else if (tap_issue) begin
       tck_req_toggle_q <= ~tck_req_toggle_q;
-      tck_req_write_q  <= tap_dr_shift_q[DR_WRITE];
-      tck_req_addr_q   <= tap_dr_shift_q[DR_ADDR_LSB+:ND_RB_ADDR_W];
-      tck_req_wdata_q  <= tap_dr_shift_q[DR_DATA_LSB+:ND_RB_DATA_W];
+    end
+  end
+
+  // The payload has no reset, because the clk side may sample it at the edge
+  // where the debug reset falls. It is read only after a toggle, which the
+  // reset clears, so its value after power-up is never used.
+  always @(posedge tck) begin
+    if (tap_issue) begin
+      tck_req_write_q <= tap_dr_shift_q[DR_WRITE];
+      tck_req_addr_q  <= tap_dr_shift_q[DR_ADDR_LSB+:ND_RB_ADDR_W];
+      tck_req_wdata_q <= tap_dr_shift_q[DR_DATA_LSB+:ND_RB_DATA_W];
     end
   end
 

@@ -45,6 +45,7 @@ module tb_regs;
     nd_port_regs u_port_regs (
         .clk                (clk),
         .dbg_rst_n          (dbg_rst_n),
+        .dbg_rst_n_clk      (dbg_rst_n_clk),
         .port_index         (4'(p)),
         .rb_valid           (rb_valid),
         .rb_write           (rb_write),
