@@ -1426,40 +1426,44 @@ seed 12. These are the open points, each with its reason.
        (see the sink layout). Every other path of the block meets setup and
        hold at both corners before placement.
    * - Reset crossings left with one sampling flop
-     - The crossings at the first edge of a functional reset are fixed: every
-       functional-domain flop that a flop outside the reset reads now takes
-       ``fn_rst_n_clk`` (see "Reset crossings" in ``doc/architecture.rst``).
-       A few paths still start at a flop cleared at the fall of a reset, each
-       with exactly one sampling flop, so the block cannot disagree with
-       itself, but that flop can take the old or the new value: the sink's
-       BRESP take flop when the memory side's BRESP changes at the fall (an
+     - Every flop that a flop outside the debug reset samples, and every
+       output that the debug reset clears, now changes only just after a
+       clock edge, except the APB response, which the specification puts in
+       the same reset as the requester (PRESETn). A few paths still start at
+       a flop cleared at the fall of a reset and have exactly one sampling
+       flop, which can take the old or the new value and is read a cycle
+       later: the stop network's merge flops and interrupt status (from the
+       event units' triggers and the command flops), and the sink's BRESP
+       take flop, whose source is the memory side's reset and not ours (an
        error response at that edge can be read as OKAY, and every counter
-       sees the same answer), the sink's ``rb_valid`` into its fetch flag at
-       the debug reset, and ``halt_req`` and ``irq``, which leave the block
-       cleared at the fall and must be taken as asynchronous inputs. The two
-       items below are the open ones where one source reaches many flops.
-       Simulation cannot show any of them, because Verilator takes one value
-       for every flop.
-   * - Every shell and monitor samples ``dbg_en`` at the fall of the debug
-       reset
-     - ``dbg_en`` comes from ``cfg_dbg_en_q`` in the register block, which is
-       cleared at the fall of the debug reset, and every shell samples it in
-       ``sh_active_q`` and every monitor in ``dbg_en_s1``. When the fall is
-       within a setup time of edge 0, one shell can leave a stop in cycle 0
-       and another in cycle 1. No count or pointer is affected, and from
-       cycle 1 no port blocks. The fix belongs at the source, which must
-       change only at clock edges. ``RC_PORT_EN`` and ``RC_STEP_MASK``
-       already take the debug reset at a clock edge. Simulation cannot show
-       it.
-   * - The monitor's ISSUE time can mix bits at a debug reset
-     - The time base (``ts_port_q`` in ``nd_timestamp``) is cleared at the
-       fall of the debug reset, and the monitor samples it into 48 flops
-       without that reset (``time_s1``). When the fall comes within a setup
-       time of edge 0, a command taken in cycle -1 can store an ISSUE time
-       that is neither the old nor the cleared value. No count depends on
-       it, only the latency and signature input of that one transaction if
-       it completes after debug is enabled again. Simulation cannot show it.
-       Clearing the time base at a clock edge would remove it.
+       sees the same answer). Simulation cannot show any of them, because
+       Verilator takes one value for every flop.
+   * - The sink's memory port closes in mid-cycle at a functional reset
+     - ``snk_awvalid``, ``snk_wvalid`` and ``snk_bready`` are gated by
+       ``fn_rst_n_gate``, which falls with the functional reset input at any
+       point of the cycle. The memory side is not in that reset, so a raised
+       AWVALID or WVALID can drop without its handshake (which AXI forbids)
+       and a memory flop can sample it as it falls. Found by the design
+       review of the debug-reset change; the fix is to drive the port from
+       clocked flops only and finish a raised AW or W burst with WSTRB zero
+       before the sink leaves the port. Not fixed in this release, so this
+       is not release 1.0.
+   * - Latency of a transaction tracked through a debug reset
+     - The time base restarts at 0, and a transaction that stays tracked
+       through a debug reset keeps its ISSUE time from before it. If debug
+       is enabled again before it completes, its latency (DONE minus ISSUE)
+       wraps and enters the statistics and the histogram as a very large
+       value. Found by the design review; the monitor would have to mark
+       such entries and leave them out of the latency statistics.
+   * - Late fall of the debug reset at the sink (minor)
+     - When the input falls within a setup time of edge 0, the trace buffer
+       RAM is closed at edge 0 (pin net) while the writer's WSTRB-zero rule
+       starts at edge 3, so a beat fetched at edge 0 can go to memory with
+       its strobes and the held RAM output. With L = 1 and such a fall the
+       encoder can take the sink's sync request from before the reset at
+       edge 3 and send one extra sync record. Both were found by the design
+       review and concern trace words written during a debug reset, which
+       the reset discards.
    * - Pre-placement timing rests on the flow's buffering
      - The synthesized netlist is timed after ``remove_buffers`` and
        ``repair_design -pre_placement``, which add 367,966 buffers to the
