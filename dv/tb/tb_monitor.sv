@@ -36,6 +36,7 @@ module tb_monitor #(
     int issue_at;
     int resp_at;
     int cmd_cycle;
+    bit [T-1:0] issue_time;
     int last_w_cycle;
     int w_sent;
     int r_sent;
@@ -64,6 +65,7 @@ module tb_monitor #(
 
   logic clk = 1'b0;
   logic dbg_rst_n = 1'b0;
+  logic dbg_pin_q = 1'b0;
   logic fn_rst_n = 1'b0;
   logic fn_rst_n_clk = 1'b0;
   logic aw_valid = 0, aw_ready = 0;
@@ -109,7 +111,7 @@ module tb_monitor #(
       .WAHEAD_BEATS   (WAHEAD)
   ) dut (
       .clk                 (clk),
-      .dbg_rst_n           (dbg_rst_n),
+      .dbg_rst_n           (dbg_pin_q),
       .fn_rst_n_clk        (fn_rst_n_clk),
       .aw_valid            (aw_valid),
       .aw_ready            (aw_ready),
@@ -184,6 +186,54 @@ module tb_monitor #(
   always @(posedge clk) begin
     fn_clk_meta_q <= fn_sync_q | sync_late;
     fn_rst_n_clk  <= fn_clk_meta_q;
+  end
+
+  // Debug reset nets in the same way. The monitor takes the pin net, and the
+  // clocked net only reaches it through the time base and the enables.
+  logic dbg_sync_q = 1'b0;
+  logic dbg_clk_meta_q = 1'b0;
+  logic dbg_rst_n_clk = 1'b0;
+  logic dbg_out_live = 1'b0;
+  bit dbg_sync_late = 1'b0;
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      dbg_sync_q <= 1'b0;
+      dbg_pin_q  <= 1'b0;
+    end else begin
+      dbg_sync_q <= 1'b1;
+      dbg_pin_q  <= dbg_sync_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    dbg_clk_meta_q <= dbg_sync_q | dbg_sync_late;
+    dbg_rst_n_clk  <= dbg_clk_meta_q;
+  end
+
+  // monitor outputs hold their reset until the first edge after the pin net rises
+  always @(posedge clk or negedge dbg_pin_q) begin
+    if (!dbg_pin_q) dbg_out_live <= 1'b0;
+    else dbg_out_live <= 1'b1;
+  end
+
+  // Global time as the timestamp unit keeps it, on the clocked net's reset
+  // pin. It counts at edges 0 and 1, reads 0 from cycle 1 to cycle L+2 and 1
+  // in cycle L+3, and changes only just after clock edges.
+  always @(posedge clk or negedge dbg_rst_n_clk) begin
+    if (!dbg_rst_n_clk) ts_time <= '0;
+    else ts_time <= ts_time + 1'b1;
+  end
+
+  // DBG_CTRL is on the clocked net too, so the enables drop just after edge 1
+  // (edge 2 when late). Only the tests that play software's part use this.
+  bit enables_follow_reset = 1'b0;
+
+  always @(negedge dbg_rst_n_clk) begin
+    if (enables_follow_reset) begin
+      dbg_en = 1'b0;
+      sec_dbg_en = 1'b0;
+    end
   end
 
   always #5 clk = ~clk;
@@ -324,6 +374,7 @@ module tb_monitor #(
 
   bit dbg_hist[int];
   bit sec_hist[int];
+  bit [T-1:0] time_hist[int];
   bit hs_any  [int];
   bit hs_out  [int];
 
@@ -473,8 +524,8 @@ module tb_monitor #(
       v[ND_CPL_PROT_LSB+:3] = t.prot;
       v[ND_CPL_ADDR_LSB+:32] = t.addr;
       v[ND_CPL_DATA_LSB+:64] = t.data[0];
-      v[ND_CPL_ISSUE_LSB+:T] = T'(t.cmd_cycle);
-      v[ND_CPL_DONE_LSB+:T] = T'(c);
+      v[ND_CPL_ISSUE_LSB+:T] = t.issue_time;
+      v[ND_CPL_DONE_LSB+:T] = time_hist[c];
     end
     return v;
   endfunction
@@ -650,7 +701,7 @@ module tb_monitor #(
     bit   want_idle;
     touch(h);
     e = expect_q[h];
-    if (!dbg_rst_n) begin
+    if (!dbg_out_live) begin
       untr_count = 0;
       if (mon_match_count !== '0 || mon_beat || mon_cplw_valid || mon_cplr_valid ||
           mon_untracked_lost != 0 || mon_untracked_count != 0 || mon_fnrst_lost_valid)
@@ -695,7 +746,7 @@ module tb_monitor #(
 
     // idle: nothing open, no handshake in the last two cycles, no output busy
     want_idle = (model_open == 0) && (last_hs <= cyc - 2) && !hs_any.exists(cyc) &&
-        !hs_any.exists(cyc - 1) && !(hs_out.exists(h) && dbg_rst_n);
+        !hs_any.exists(cyc - 1) && !(hs_out.exists(h) && dbg_out_live);
     foreach (held[i]) if (held[i].done_cycle < 0 || held[i].done_cycle > h) want_idle = 0;
     if (fn_rst_n && mon_idle != want_idle)
       fail($sformatf("mon_idle expected %0d seen %0d", want_idle, mon_idle));
@@ -723,12 +774,14 @@ module tb_monitor #(
     if (aw_q.size() != 0 && aw_q[0].issue_at <= c && outstanding < out_limit && chance(p_cmd)) begin
       aw_t = aw_q.pop_front();
       aw_t.cmd_cycle = c;
+      aw_t.issue_time = time_hist[c];
       outstanding++;
       wr_open[aw_t.id].push_back(aw_t);
     end
     if (ar_q.size() != 0 && ar_q[0].issue_at <= c && outstanding < out_limit && chance(p_cmd)) begin
       ar_t = ar_q.pop_front();
       ar_t.cmd_cycle = c;
+      ar_t.issue_time = time_hist[c];
       outstanding++;
       rd_open[ar_t.id].push_back(ar_t);
     end
@@ -839,7 +892,8 @@ module tb_monitor #(
       int c;
       c = cyc + 1;  // cycle whose handshakes are driven now
       check_outputs();
-      ts_time <= T'(c);
+      time_hist[c] = ts_time;
+      time_hist.delete(c - 400000);
       // enables of cycle c
       if (toggle_enables && chance(2)) dbg_en = ~dbg_en;
       if (toggle_enables && chance(2)) sec_dbg_en = ~sec_dbg_en;
