@@ -69,7 +69,7 @@ Unit testbenches
    * - monitor
      - ``b2b_beats``, ``single_read``, ``reuse``, ``full32``, ``overflow``,
        ``id_reuse``, ``wlead256``, ``fnrst``, ``fnrst_untraced``, ``dbgrst``,
-       ``random``,
+       ``dbgrst_issue``, ``random``,
        ``random_lead``, ``random_overflow``, ``random_enables``
      - Every match count, completion bundle and untracked count compared
        each cycle with an independent model of beat addresses, attribution
@@ -77,12 +77,24 @@ Unit testbenches
        immediate reuse of a freed entry, exactly 32 outstanding with reissue
        in the next cycle, overflow and resumption, ID reuse around an
        overflow, a 256-beat write whose data leads its address, functional
-       and debug resets. The bench makes the reset nets as ``nd_rst_sync``
-       does, with the gates closed from the fall to cycle L+1. ``fnrst``
-       places eight resets per seed, half of them next to a traced
+       and debug resets. The bench makes the reset nets of both resets as
+       ``nd_rst_sync`` does, with the gates closed from the fall to cycle
+       L+1, and the global time comes from a flop on ``dbg_rst_n_clk``, so it
+       reads 0 from cycle 1 to L+2 of a debug reset and 1 in cycle L+3.
+       ``fnrst`` places eight resets per seed, half of them next to a traced
        completion, and covers each of the four ways a fall near edge 0 can
        resolve (gates or clocked net one edge late), checking the lost count
        and every output around the reset against the model.
+       ``dbgrst_issue`` places eight debug resets per seed, half with the
+       clocked net one edge late and L from 1 to 6, with an AW and an AR
+       handshake in every cycle from -4 to L+4. ``dbg_en`` follows DBG_CTRL
+       (low from cycle 1) and is set again from cycle L+3 before the
+       transactions complete. The ISSUE and DONE fields of every completion
+       are checked against the reset rule (the running time up to cycle 0,
+       0 through cycle L+2), a value that is neither is reported as such,
+       a filter without conditions must show in MATCH exactly when
+       ``dbg_en`` was high at the command, and a completion must appear
+       exactly when ``dbg_en`` was high at its B or last R handshake.
    * - monitor_small
      - ``random_lead``, ``random_overflow``
      - The monitor bench with ``WAHEAD_BEATS`` at 16, where early bursts

@@ -886,11 +886,13 @@ module tb_monitor #(
   // Main loop
 
   bit run_on = 1'b0;
+  bit issue_watch = 1'b0;
 
   always @(negedge clk) begin
     if (run_on) begin
       int c;
       c = cyc + 1;  // cycle whose handshakes are driven now
+      if (issue_watch) watch_issue();
       check_outputs();
       time_hist[c] = ts_time;
       time_hist.delete(c - 400000);
@@ -1449,6 +1451,254 @@ module tb_monitor #(
     expect_true(model_tracked_done > done_before + 100, "too little traffic after the debug reset");
   endtask
 
+  // Debug resets around command handshakes. Each reset has an AW and an AR
+  // handshake in every cycle from -4 to L+4, all still open at the release,
+  // and debug is enabled again after the release as software would do it.
+  // The filters stay programmed through the reset, so the matches taken
+  // before it are known. The ISSUE and DONE fields of every completion seen
+  // are checked against the time the reset rules give, not the bench's own
+  // time source, and that source is checked against the same rule.
+
+  localparam int DR_FIRST = -4;
+  localparam int DR_LAST = 4;
+  localparam int DR_RESETS = 8;
+
+  bit dr_on = 1'b0;
+  int dr_from;
+  int dr_edge0;
+  int dr_hold;
+  bit dr_late;
+  int dr_origin;
+  int dr_enable;
+  Txn dr_txns[$];
+  int dr_seen[int];
+  int dr_checked[2][DR_LAST-DR_FIRST+1];
+
+  // Bench cycles count the edge that ends them, reset cycles the edge that
+  // starts them, so the handshake taken at edge 0 is in cycle -1.
+  function automatic int dr_cycle(int c);
+    return c - dr_edge0 - 1;
+  endfunction
+
+  function automatic bit [T-1:0] dr_running(int c);
+    return T'(c - dr_origin);
+  endfunction
+
+  function automatic bit [T-1:0] dr_time(int c);
+    int k = dr_cycle(c);
+    if (k < (dr_late ? 2 : 1)) return dr_running(c);
+    if (k <= dr_hold + 2) return '0;
+    return T'(k - dr_hold - 2);
+  endfunction
+
+  function automatic bit dr_enabled(int c);
+    return (dr_cycle(c) < (dr_late ? 2 : 1)) || (c >= dr_enable);
+  endfunction
+
+  function automatic string dr_round();
+    return $sformatf("L=%0d, clocked net %s", dr_hold, dr_late ? "late" : "on time");
+  endfunction
+
+  // inside the reset only the running time and 0 are possible
+  function automatic string dr_kind(bit [T-1:0] value, int c);
+    if (dr_cycle(c) > dr_hold + 2) return "";
+    if (value == dr_running(c)) return " (the running time)";
+    if (value == 0) return " (0)";
+    return $sformatf(" (neither the running time %0d nor 0)", dr_running(c));
+  endfunction
+
+  task automatic watch_completion(bit write, bit [ND_CPL_W-1:0] cpl, int h);
+    bit [T-1:0] issue = cpl[ND_CPL_ISSUE_LSB+:T];
+    bit [T-1:0] done = cpl[ND_CPL_DONE_LSB+:T];
+    foreach (dr_txns[i]) begin
+      Txn t = dr_txns[i];
+      int k = dr_cycle(t.cmd_cycle);
+      if (t.write != write || t.id != cpl[ND_CPL_ID_LSB+:6] || t.done_cycle != h) continue;
+
+      // an untracked bundle is left to the model compare
+      if (!cpl[ND_CPL_TRACKED]) return;
+      if (issue != dr_time(t.cmd_cycle))
+        fail($sformatf(
+             "%s handshake in cycle %0d of a debug reset (%s): ISSUE expected %0d seen %0d%s",
+             write ? "AW" : "AR",
+             k,
+             dr_round(),
+             dr_time(t.cmd_cycle),
+             issue,
+             dr_kind(issue, t.cmd_cycle)
+             ));
+      // filter 0 has no condition, so only dbg_en at the command decides it
+      if (cpl[ND_CPL_MATCH_LSB] != dr_enabled(t.cmd_cycle))
+        fail($sformatf(
+             "%s handshake in cycle %0d of a debug reset (%s): filter 0 match expected %0d seen %0d",
+             write ? "AW" : "AR",
+             k,
+             dr_round(),
+             dr_enabled(t.cmd_cycle),
+             cpl[ND_CPL_MATCH_LSB]
+             ));
+      if (done != dr_time(h))
+        fail($sformatf(
+             "%s completion in cycle %0d of a debug reset (%s): DONE expected %0d seen %0d",
+             write ? "B" : "R",
+             dr_cycle(h),
+             dr_round(),
+             dr_time(h),
+             done
+             ));
+      dr_seen[t.uid] = dr_seen.exists(t.uid) ? dr_seen[t.uid] + 1 : 1;
+      if (k >= DR_FIRST && k <= DR_LAST) dr_checked[write][k-DR_FIRST]++;
+      return;
+    end
+  endtask
+
+  // Runs at every falling edge before the model compare. The time base and
+  // the enables of the cycle that has just ended are checked first, so a
+  // fault of the bench is never reported as one of the monitor.
+  task automatic watch_issue();
+    int h = cyc - 2;
+    int k = dr_cycle(cyc);
+    if (!dr_on || cyc < dr_from) return;
+    if (time_hist[cyc] != dr_time(cyc))
+      fail($sformatf(
+           "bench time base in cycle %0d of a debug reset (%s) expected %0d seen %0d",
+           k,
+           dr_round(),
+           dr_time(cyc),
+           time_hist[cyc]
+           ));
+    if (dbg_hist[cyc] != dr_enabled(cyc))
+      fail($sformatf(
+           "bench dbg_en in cycle %0d of a debug reset (%s) expected %0d seen %0d",
+           k,
+           dr_round(),
+           dr_enabled(cyc),
+           dbg_hist[cyc]
+           ));
+    if (!dbg_out_live) return;
+    if (mon_cplw_valid) watch_completion(1'b1, mon_cplw, h);
+    if (mon_cplr_valid) watch_completion(1'b0, mon_cplr, h);
+  endtask
+
+  task automatic dbgrst_issue_round(int hold, bit late);
+    int fall_cyc = cyc + $urandom_range(20, 40);
+    int slot = 0;
+    Txn t;
+
+    // plan the reset and the running time before it
+    dr_edge0 = fall_cyc + 1;
+    dr_hold = hold;
+    dr_late = late;
+    dr_origin = cyc - int'(time_hist[cyc]);
+    dr_enable = dr_edge0 + 1 + hold + 3 + $urandom_range(0, 12);
+    dr_from = cyc;
+    dr_seen.delete();
+    dr_txns = {};
+    dr_on = 1;
+
+    // one AW and one AR in every cycle from -4 to L+4
+    for (int k = DR_FIRST; k <= hold + 4; k++) begin
+      int at = dr_edge0 + 1 + k;
+      for (int write = 1; write >= 0; write--) begin
+        int resp = dr_enable + $urandom_range(1, 24);
+        if (k > DR_LAST && at + 1 < dr_enable && chance(40))
+          resp = $urandom_range(at + 1, dr_enable - 1);
+        t = make(write, 6'(write ? slot : 32 + slot), 32'h1000_0000 + 64 * (2 * slot + write),
+                 $urandom_range(0, 3), 3, ND_BURST_INCR, at, resp);
+        if (chance(30)) t.prot[1] = 1'b0;
+        queue_txn(t);
+        dr_txns.push_back(t);
+      end
+      slot++;
+    end
+
+    // fall in cycle -1, input high again at edge L
+    do @(negedge clk); while (cyc != fall_cyc);
+    #1;
+    dbg_sync_late = late;
+    dbg_rst_n = 0;
+    @(posedge clk);
+    #1;
+    dbg_sync_late = 0;
+    do @(negedge clk); while (cyc != dr_edge0 + hold - 1);
+    #1;
+    dbg_rst_n = 1;
+
+    // DBG_CTRL written again
+    do begin
+      @(posedge clk);
+      #1;
+    end while (cyc != dr_enable - 1);
+    dbg_en = 1;
+    sec_dbg_en = 1;
+    wait_drained();
+
+    foreach (dr_txns[i]) begin
+      int k;
+      int seen;
+      t = dr_txns[i];
+      k = dr_cycle(t.issue_at);
+      seen = dr_seen.exists(t.uid) ? dr_seen[t.uid] : 0;
+      if (t.cmd_cycle != t.issue_at)
+        fail($sformatf("%s planned for cycle %0d of a debug reset (%s) came in cycle %0d",
+                       t.write ? "AW" : "AR", k, dr_round(), dr_cycle(t.cmd_cycle)));
+      if (!t.tracked)
+        fail($sformatf("%s in cycle %0d of a debug reset (%s) was not tracked",
+                       t.write ? "AW" : "AR", k, dr_round()));
+      if (seen != int'(dbg_hist[t.done_cycle]))
+        fail($sformatf(
+             "%s from cycle %0d of a debug reset (%s) done in cycle %0d with dbg_en %0d: %0d completions seen",
+             t.write ? "AW" : "AR",
+             k,
+             dr_round(),
+             dr_cycle(t.done_cycle),
+             dbg_hist[t.done_cycle],
+             seen
+             ));
+    end
+    dr_on = 0;
+  endtask
+
+  task automatic test_dbgrst_issue();
+    int late_order[$];
+    for (int i = 0; i < DR_RESETS; i++) late_order.push_back(i % 2);
+    late_order.shuffle();
+
+    // every command, part of the addresses, some data beats, a quarter of the IDs
+    clear_filters();
+    f_en[0] = 1;
+    f_trace[0] = 1;
+    addr_filter(1, 32'h1000_0000, 32'h1000_0000 + 64 * 20);
+    data_filter(2, {$urandom, $urandom}, 64'(1) << $urandom_range(0, 63));
+    f_trace[2] = 1;
+    f_en[3] = 1;
+    f_id_en[3] = 1;
+    f_id_val[3] = 6'($urandom);
+    f_id_mask[3] = 6'h03;
+    pack_filters();
+    handshake_rates(100, 100, 100, 100);
+    out_limit = 64;
+    enables_follow_reset = 1;
+    issue_watch = 1;
+
+    foreach (late_order[i]) begin
+      wait_cycles($urandom_range(5, 30));
+      dbgrst_issue_round($urandom_range(1, 6), late_order[i]);
+    end
+
+    // every offset seen once per reset in both directions
+    for (int write = 0; write < 2; write++)
+    for (int k = DR_FIRST; k <= DR_LAST; k++)
+    if (dr_checked[write][k-DR_FIRST] != DR_RESETS)
+      fail($sformatf(
+           "ISSUE of an %s in cycle %0d checked %0d times over %0d resets",
+           write ? "AW" : "AR",
+           k,
+           dr_checked[write][k-DR_FIRST],
+           DR_RESETS
+           ));
+  endtask
+
   task automatic test_random();
     p_cmd = $urandom_range(30, 100);
     p_w = $urandom_range(30, 100);
@@ -1529,6 +1779,7 @@ module tb_monitor #(
       "fnrst": test_fnrst();
       "fnrst_untraced": test_fnrst_untraced();
       "dbgrst": test_dbgrst();
+      "dbgrst_issue": test_dbgrst_issue();
       "random": test_random();
       "random_lead": test_random_lead();
       "random_overflow": test_random_overflow();
