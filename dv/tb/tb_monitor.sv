@@ -1496,7 +1496,8 @@ module tb_monitor #(
   endfunction
 
   function automatic string dr_round();
-    return $sformatf("L=%0d, clocked net %s", dr_hold, dr_late ? "late" : "on time");
+    if (dr_late) return $sformatf("L=%0d, clocked net late", dr_hold);
+    return $sformatf("L=%0d, clocked net on time", dr_hold);
   endfunction
 
   // inside the reset only the running time and 0 are possible
