@@ -88,8 +88,8 @@ Unit testbenches
        ``dbgrst_issue`` places eight debug resets per seed, half with the
        clocked net one edge late and L from 1 to 6, with an AW and an AR
        handshake in every cycle from -4 to L+4. ``dbg_en`` follows DBG_CTRL
-       (low from cycle 1) and is set again from cycle L+3 before the
-       transactions complete. The ISSUE and DONE fields of every completion
+       (low from cycle 1) and is set again from cycle L+3, before the
+       transactions from cycles -4 to 4 complete. The ISSUE and DONE fields of every completion
        are checked against the reset rule (the running time up to cycle 0,
        0 through cycle L+2), a value that is neither is reported as such,
        a filter without conditions must show in MATCH exactly when
