@@ -1177,7 +1177,11 @@ Results
 ~~~~~~~
 
 These figures were measured with ``make mutants`` on the RTL in which the
-debug-domain sources change only at clock edges, and the proof of M27 with
+debug-domain sources change only at clock edges. When the APB front end of
+the register block then took each transfer an edge after its payload, the
+four rows on ``nd_config_regs.v`` and ``nd_port_regs.v`` (M02, M18, M19,
+M27) moved and were run again with ``run.py --ids``, together with M08, and
+the proof of M27 was run again with
 ``python3 dv/mutants/run.py --ids M27 --prove``. Thirty-two rows were run,
 and none had a build error or a time-out.
 
@@ -1229,10 +1233,12 @@ their debug-domain flops to ``dbg_rst_n_clk``, the rows on
 M31) were moved to their new lines and run again. The realigned reset
 branches of the register block are why ``run.py`` no longer compares the
 spacing inside a line. No row is placed in ``nd_tap.v``, ``nd_timestamp.v``
-or ``nd_fabric_debug.v``. On that RTL ``regs/dbg_reset`` fails on the
-unchanged design (``a_no_ready_in_reset`` at cycle 2193 for seed 1), so its
-verdict says nothing about a mutant. M02, M08 and M27 therefore name
-``regs/apb_basic``, which passes on the design and kills M02 and M08.
+or ``nd_fabric_debug.v``. On the current RTL ``regs/dbg_reset``,
+``regs/apb_basic`` and ``regs/arb`` fail on the unchanged design (for
+example ``a_no_ready_in_reset`` at cycle 2193 of ``dbg_reset`` seed 1, and a
+transfer of seven cycles in ``apb_basic``), so their verdicts say nothing
+about a mutant. M02, M08 and M27 therefore name ``regs/random``, which
+passes on the design.
 
 Earlier RTL changes moved other rows, which were run again at their new
 lines with the same outcomes: the shell rows (M06, M28), the encoder rows
@@ -1272,7 +1278,7 @@ the funnel (M34).
        state after a debug reset and with further resets at any time. The
        block is proven behind the synchronizer because at its own ports the
        two reset nets would be independent inputs. Yosys sat proved all
-       1,182 partitions in about seven minutes. Run without the bus stages
+       1,189 partitions in about seven minutes. Run without the bus stages
        and the synchronizer inside the partitions, the same file fails on
        ``cfg_prdata_q``, so the proof rests on the order of the reset nets.
    * - M24 (monitor)
