@@ -5,15 +5,30 @@
   always #5.208 clk = ~clk;
 
   logic dbg_rst_raw_n;
-  wire  dbg_rst_n;
+  logic dbg_rst_late = 1'b0;
+  wire  dbg_rst_n, dbg_rst_n_clk, dbg_rst_n_clk_next, dbg_rst_mismatch;
 
-  nd_rst_sync u_rst_sync (
+  nd_tb_dbg_reset u_dbg_reset (
       .clk           (clk),
       .rst_n_in      (dbg_rst_raw_n),
-      .rst_n_out     (dbg_rst_n),
-      .rst_n_gate_out(),
-      .rst_n_clk_out ()
+      .late          (dbg_rst_late),
+      .rst_n         (dbg_rst_n),
+      .rst_n_clk     (dbg_rst_n_clk),
+      .rst_n_clk_next(dbg_rst_n_clk_next),
+      .mismatch      (dbg_rst_mismatch)
   );
+
+  // Reset input changes stay off the rising edges, where they would race the synchronizer
+  function automatic bit at_rising_edge();
+    real phase = $realtime * 1000.0 - 5208.0;
+    phase = phase - 10416.0 * $floor(phase / 10416.0 + 0.5);
+    return phase > -0.5 && phase < 0.5;
+  endfunction
+
+  task automatic drive_dbg_reset(bit value);
+    if (at_rising_edge()) #1ps;
+    dbg_rst_raw_n = value;
+  endtask
 
   // APB
   logic psel = 0, penable = 0, pwrite = 0;
@@ -40,6 +55,7 @@
   ) u_regs (
       .clk           (clk),
       .dbg_rst_n     (dbg_rst_n),
+      .dbg_rst_n_clk (dbg_rst_n_clk),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),
