@@ -100,7 +100,9 @@ module tb_regs;
   bit [NP-1:0] m_pending, m_pulse;
   bit [NF*FW-1:0] m_act_filter[NP];
   bit [31:0] m_act_trace[NP], m_act_hist[NP];
-  bit m_dbg_at[int], m_sec_at[int], m_dbgen_at[int], m_spiden_at[int], m_fnact_at[int];
+  bit m_dbg_at[int], m_sec_at[int];
+  bit [2:0] m_sync_first, m_sync_out;
+  bit m_ctrl_dbg_prev, m_ctrl_sec_prev;
   int last_owner_tap;
   int completions;
   bit fill_port_read;
@@ -115,11 +117,10 @@ module tb_regs;
     return (old_value & ~m) | (value & m);
   endfunction
 
+  // State on the reset pin net. DBG_CTRL, the enables and the pin synchronizers take the
+  // clocked net and are modelled in the cycle model.
   function automatic void model_reset();
     m_stub.delete();
-    m_ctrl_dbg = 0;
-    m_ctrl_sec = 0;
-    m_ctrl_fn = 0;
     m_pending = '0;
     m_pulse = '0;
     for (int p = 0; p < NP; p++) begin
@@ -191,8 +192,7 @@ module tb_regs;
         8'h00: d = ND_ID_VALUE;
         8'h04: d = PARAMS_EXPECT;
         8'h08: d = {29'd0, m_ctrl_fn, m_ctrl_sec, m_ctrl_dbg};
-        8'h0C:
-        d = {27'd0, m_fnact_at[c-2], m_sec_at[c], m_dbg_at[c], m_spiden_at[c-2], m_dbgen_at[c-2]};
+        8'h0C: d = {27'd0, m_sync_out[2], m_sec_at[c], m_dbg_at[c], m_sync_out[1], m_sync_out[0]};
         8'h14: d = {{(32 - NP) {1'b0}}, m_pending};
         default: d = 0;
       endcase
@@ -227,7 +227,9 @@ module tb_regs;
     end
   endfunction
 
-  function automatic void model_write(bit [15:0] a, bit [31:0] wd, bit [3:0] ws, bit sec);
+  // With pin_reset set only DBG_CTRL, which runs on at edges 0 and 1, takes the write
+  function automatic void model_write(bit [15:0] a, bit [31:0] wd, bit [3:0] ws, bit sec,
+                                      bit pin_reset);
     bit [7:0] off;
     int p, f, r;
     a[1:0] = 0;
@@ -237,7 +239,10 @@ module tb_regs;
         m_ctrl_fn  = wd[2];
         if (sec) m_ctrl_sec = wd[1];
       end
+      if (pin_reset) return;
       if (a[7:0] == 8'h10) m_pulse = wd[NP-1:0] & lanes(ws);
+    end else if (pin_reset) begin
+      return;
     end else if (a[15:8] >= 8'h01 && a[15:8] <= 8'h04) begin
       m_stub[a] = merge(m_stub.exists(a) ? m_stub[a] : 0, wd, ws, 32'hFFFF_FFFF);
     end else begin
@@ -269,43 +274,50 @@ module tb_regs;
           u_regs.cfg_bus_free
       );
 
-  // Cycle model and per-cycle output checks
+  // Cycle model and per-cycle output checks. At edge e the clocked reset net is read as it
+  // was in cycle e-1 (before) and as it will be in cycle e (after). A flop with the net on its
+  // reset pin loads only when both are high, and a flop that samples it clears when the first
+  // is low.
   always @(posedge clk) begin
+    bit clk_before, clk_after, clk_keep;
     cycle++;
     if (cycle > WATCHDOG) fail("watchdog");
-    m_dbgen_at[cycle]  = dbg_rst_n ? dbgen : 1'b0;
-    m_spiden_at[cycle] = dbg_rst_n ? spiden : 1'b0;
-    m_fnact_at[cycle]  = dbg_rst_n ? fn_rst_active : 1'b0;
+    if (dbg_rst_mismatch) fail("bench copy of the clocked reset net differs from nd_rst_sync");
+    clk_before = dbg_rst_n_clk;
+    clk_after  = dbg_rst_n_clk_next;
+    clk_keep   = clk_before && clk_after;
+
+    // Clocked outputs, checked through the reset
+    if (dbg_en !== m_dbg_at[cycle])
+      fail($sformatf("dbg_en %b expected %b", dbg_en, m_dbg_at[cycle]));
+    if (sec_dbg_en !== m_sec_at[cycle])
+      fail($sformatf("sec_dbg_en %b expected %b", sec_dbg_en, m_sec_at[cycle]));
+    if (fn_rst_req !== m_ctrl_fn) fail($sformatf("fn_rst_req %b expected %b", fn_rst_req, m_ctrl_fn));
+
+    // Pin-net state is cleared from the fall
     if (!dbg_rst_n) begin
       model_reset();
       expect_q.delete();
       last_owner_tap = 0;
       fill_port_read = 0;
-      m_dbg_at[cycle] = 0;
-      m_sec_at[cycle] = 0;
-      m_dbg_at[cycle+1] = 0;
-      m_sec_at[cycle+1] = 0;
-    end else begin
-      // Outputs of this cycle
-      if (commit !== m_pulse) fail($sformatf("commit %b expected %b", commit, m_pulse));
-      if (commit_pending !== m_pending)
-        fail($sformatf("commit_pending %b expected %b", commit_pending, m_pending));
-      if (dbg_en !== m_dbg_at[cycle])
-        fail($sformatf("dbg_en %b expected %b", dbg_en, m_dbg_at[cycle]));
-      if (sec_dbg_en !== m_sec_at[cycle])
-        fail($sformatf("sec_dbg_en %b expected %b", sec_dbg_en, m_sec_at[cycle]));
-      if (fn_rst_req !== m_ctrl_fn) fail("fn_rst_req");
-      for (int p = 0; p < NP; p++) begin
-        if (cfg_gran[p] !== m_rc[p][1:0]) fail($sformatf("cfg_gran[%0d]", p));
-        if (cfg_filter[p] !== m_act_filter[p]) fail($sformatf("cfg_filter[%0d] differs", p));
-        if (cfg_trace_data[p] !== m_act_trace[p][4]) fail($sformatf("cfg_trace_data[%0d]", p));
-        if (cfg_stat_filt_en[p] !== m_act_trace[p][5]) fail($sformatf("cfg_stat_filt_en[%0d]", p));
-        if (cfg_stat_filt_sel[p] !== m_act_trace[p][7:6])
-          fail($sformatf("cfg_stat_filt_sel[%0d]", p));
-        if (cfg_hist_base[p] !== m_act_hist[p][15:0]) fail($sformatf("cfg_hist_base[%0d]", p));
-        if (cfg_hist_shift[p] !== m_act_hist[p][19:16]) fail($sformatf("cfg_hist_shift[%0d]", p));
-      end
+    end
 
+    // Outputs of this cycle
+    if (commit !== m_pulse) fail($sformatf("commit %b expected %b", commit, m_pulse));
+    if (commit_pending !== m_pending)
+      fail($sformatf("commit_pending %b expected %b", commit_pending, m_pending));
+    for (int p = 0; p < NP; p++) begin
+      if (cfg_gran[p] !== m_rc[p][1:0]) fail($sformatf("cfg_gran[%0d]", p));
+      if (cfg_filter[p] !== m_act_filter[p]) fail($sformatf("cfg_filter[%0d] differs", p));
+      if (cfg_trace_data[p] !== m_act_trace[p][4]) fail($sformatf("cfg_trace_data[%0d]", p));
+      if (cfg_stat_filt_en[p] !== m_act_trace[p][5]) fail($sformatf("cfg_stat_filt_en[%0d]", p));
+      if (cfg_stat_filt_sel[p] !== m_act_trace[p][7:6])
+        fail($sformatf("cfg_stat_filt_sel[%0d]", p));
+      if (cfg_hist_base[p] !== m_act_hist[p][15:0]) fail($sformatf("cfg_hist_base[%0d]", p));
+      if (cfg_hist_shift[p] !== m_act_hist[p][19:16]) fail($sformatf("cfg_hist_shift[%0d]", p));
+    end
+
+    if (dbg_rst_n) begin
       // Port registers sample their status inputs one cycle into the access
       if (fill_port_read) begin
         bit hit;
@@ -326,9 +338,12 @@ module tb_regs;
         if (m_pulse[p]) m_pending[p] = 1'b1;
       end
       m_pulse = '0;
+    end
 
-      // Bus request of this cycle
-      if (rb_valid) begin
+    // Bus request of this cycle. During the pin reset no answer comes back, but DBG_CTRL
+    // still takes a write up to edge 1.
+    if (rb_valid) begin
+      if (dbg_rst_n) begin
         access_t e;
         bit hit;
         bit [31:0] d;
@@ -342,18 +357,49 @@ module tb_regs;
         e.err   = !hit;
         expect_q.push_back(e);
         fill_port_read = !rb_write && rb_addr >= 16'h1000;
-        if (rb_write) model_write(rb_addr, rb_wdata, rb_wstrb, rb_secure);
       end
-
-      // Enables after the pin synchronizer and the output flop
-      m_dbg_at[cycle+1] = m_ctrl_dbg_prev & m_dbgen_at[cycle-2];
-      m_sec_at[cycle+1] = m_ctrl_dbg_prev & m_dbgen_at[cycle-2] & m_ctrl_sec_prev & m_spiden_at[cycle-2];
+      if (rb_write) model_write(rb_addr, rb_wdata, rb_wstrb, rb_secure, !dbg_rst_n);
     end
+
+    // DBG_CTRL after this edge, FN_RST_REQ by a synchronous clear
+    if (!clk_keep) begin
+      m_ctrl_dbg = 0;
+      m_ctrl_sec = 0;
+    end
+    if (!clk_before) m_ctrl_fn = 0;
+
+    // Enables and the pin synchronizers after this edge
+    m_dbg_at[cycle+1] = clk_keep && m_ctrl_dbg_prev && m_sync_out[0];
+    m_sec_at[cycle+1] = clk_keep && m_ctrl_dbg_prev && m_sync_out[0] && m_ctrl_sec_prev &&
+        m_sync_out[1];
+    m_sync_out = clk_keep ? m_sync_first : 3'b000;
+    m_sync_first = clk_keep ? {fn_rst_active, spiden, dbgen} : 3'b000;
     m_ctrl_dbg_prev = m_ctrl_dbg;
     m_ctrl_sec_prev = m_ctrl_sec;
   end
 
-  bit m_ctrl_dbg_prev, m_ctrl_sec_prev;
+  // Clocked outputs change only at clock edges, never at the fall of the reset
+  always @(dbg_en or sec_dbg_en or fn_rst_req)
+    if (cycle > 2 && !at_rising_edge())
+      fail($sformatf("dbg_en, sec_dbg_en or fn_rst_req changed between edges at %0t", $realtime));
+
+  always @(rb_valid or rb_write or rb_addr or rb_wdata or rb_wstrb or rb_secure)
+    if (cycle > 2 && !at_rising_edge())
+      fail($sformatf("register bus request changed between edges at %0t", $realtime));
+
+  // Mid-cycle samples, kept while a test asks for them
+  bit record_mid;
+  bit mid_dbg_en[int], mid_sec_dbg_en[int], mid_fn_rst_req[int], mid_rb_valid[int];
+  bit [15:0] mid_rb_addr[int];
+
+  always @(negedge clk)
+    if (record_mid) begin
+      mid_dbg_en[cycle] = dbg_en;
+      mid_sec_dbg_en[cycle] = sec_dbg_en;
+      mid_fn_rst_req[cycle] = fn_rst_req;
+      mid_rb_valid[cycle] = rb_valid;
+      mid_rb_addr[cycle] = rb_addr;
+    end
 
   // Completion check against the access recorded at the bus
   task automatic check_completion(bit tap, bit write, bit [15:0] addr, bit [31:0] wdata,
@@ -828,12 +874,12 @@ module tb_regs;
         end
         begin
           wait_cycles($urandom_range(0, 4));
-          #($urandom_range(0, 9000) * 1ps);
+          #($urandom_range(1, 9000) * 1ps);
           dbg_rst_raw_n = 1'b0;
           #1ns;
           if (pready !== 1'b0) fail("PREADY during debug reset");
           repeat (reset_len) @(posedge clk);
-          #($urandom_range(0, 9000) * 1ps);
+          #($urandom_range(1, 9000) * 1ps);
           dbg_rst_raw_n = 1'b1;
         end
       join
@@ -854,6 +900,140 @@ module tb_regs;
       join
       if (d !== 0) fail("DBG_CTRL not reset");
     end
+  endtask
+
+  function automatic logic [57:0] clocked_outputs();
+    return {dbg_en, sec_dbg_en, fn_rst_req, rb_valid, rb_write, rb_secure, rb_wstrb, rb_addr, rb_wdata};
+  endfunction
+
+  // Debug resets that fall at points across cycle -1 while an APB transfer, and sometimes a TAP
+  // access, waits. In every fourth round the fall comes in the bus cycle of a DBG_CTRL write, and
+  // in the next one the write is on the bus in cycle 0.
+  task automatic test_dbg_reset_edge(int rounds);
+    real offsets[8] = '{0.001, 0.1, 1.0, 2.6, 5.2, 7.8, 10.3, 10.415};
+    int late_rounds = 0;
+    int write_at_fall = 0;
+    for (int round = 0; round < rounds; round++) begin
+      int kind = (round % 4 < 2) ? 0 : $urandom_range(0, 4);
+      int shift = (round % 4 == 0) ? 1 : (round % 4 == 1) ? 0 : $urandom_range(-2, 4);
+      real fall_offset = offsets[$urandom_range(0, 7)];
+      int length = $urandom_range(1, 6);
+      bit with_tap = round % 4 >= 2 && $urandom_range(0, 2) == 0;
+      bit late = fall_offset > 10.0 && $urandom_range(0, 1);
+      bit [31:0] wdata = {29'd0, 3'($urandom)};
+      bit [15:0] apb_addr;
+      logic [57:0] before_fall, after_fall;
+      int fall_cycle, first_low, first_bus;
+
+      case (kind)
+        0: apb_addr = ND_REG_DBG_CTRL;
+        1: apb_addr = ND_REG_DBG_STATUS;
+        2: apb_addr = ND_REG_ID;
+        3: apb_addr = 16'h0104;
+        default: apb_addr = ND_REG_DBG_CTRL;
+      endcase
+
+      // enables and FN_RST_REQ settle from a random DBG_CTRL
+      apb_write(ND_REG_DBG_CTRL, {29'd0, 3'($urandom)});
+      wait_cycles(5);
+      mid_dbg_en.delete();
+      mid_sec_dbg_en.delete();
+      mid_fn_rst_req.delete();
+      mid_rb_valid.delete();
+      mid_rb_addr.delete();
+      record_mid = 1;
+
+      fork
+        begin
+          bit [31:0] d;
+          bit err;
+          wait_cycles(3);
+          apb_access(kind == 0 || kind == 3, apb_addr, wdata, 4'hF, 3'b000, d, err);
+        end
+        if (with_tap) begin
+          bit [31:0] d;
+          bit err;
+          wait_cycles(3);
+          tap_access(0, ND_REG_PARAMS, 0, d, err);
+          if (d !== PARAMS_EXPECT) fail($sformatf("TAP read across the reset gave %h", d));
+        end
+        begin
+          wait_cycles(3 + shift);
+          #(fall_offset * 1ns);
+          before_fall = clocked_outputs();
+          fall_cycle = cycle;
+          if (round % 4 == 0 && before_fall[54] === 1'b1 && rb_addr === ND_REG_DBG_CTRL &&
+              rb_write === 1'b1)
+            write_at_fall++;
+          dbg_rst_late  = late;
+          dbg_rst_raw_n = 1'b0;
+          #1ps;
+          after_fall = clocked_outputs();
+          if (after_fall !== before_fall)
+            fail($sformatf("clocked outputs changed at the fall: %h before, %h after", before_fall,
+                           after_fall));
+          if (pready !== 1'b0) fail("PREADY high after the fall");
+          @(posedge clk);
+          #1ps dbg_rst_late = 1'b0;
+          repeat (length - 1) @(posedge clk);
+          #($urandom_range(1, 10000) * 1ps);
+          dbg_rst_raw_n = 1'b1;
+        end
+      join
+      wait_cycles(2);
+      record_mid = 0;
+      late_rounds += late;
+
+      // Cycle k of the reset is bench cycle fall_cycle + 1 + k
+      first_low = late ? 2 : 1;
+      for (int k = first_low; k <= length + 2; k++) begin
+        int c = fall_cycle + 1 + k;
+        if (mid_dbg_en[c] !== 1'b0 || mid_sec_dbg_en[c] !== 1'b0)
+          fail($sformatf("dbg_en %b sec_dbg_en %b in cycle %0d of the reset", mid_dbg_en[c],
+                         mid_sec_dbg_en[c], k));
+        if (mid_rb_valid[c] !== 1'b0) fail($sformatf("rb_valid in cycle %0d of the reset", k));
+        if (k > first_low && mid_fn_rst_req[c] !== 1'b0)
+          fail($sformatf("fn_rst_req in cycle %0d of the reset", k));
+      end
+      for (int k = 0; k < first_low; k++) begin
+        if (kind != 0 && mid_dbg_en[fall_cycle+1+k] !== before_fall[57])
+          fail($sformatf("dbg_en %b in cycle %0d of the reset, %b before the fall",
+                         mid_dbg_en[fall_cycle+1+k], k, before_fall[57]));
+      end
+      if (round % 4 == 1 && !(mid_rb_valid[fall_cycle+1] === 1'b1 &&
+                              mid_rb_addr[fall_cycle+1] === ND_REG_DBG_CTRL))
+        fail("DBG_CTRL write was not on the bus in cycle 0, the case was missed");
+
+      // The waiting accesses are granted again from edge L+3, the TAP first
+      first_bus = 0;
+      for (int k = first_low; k <= length + 12; k++) begin
+        if (mid_rb_valid[fall_cycle+1+k] === 1'b1) begin
+          first_bus = k;
+          break;
+        end
+      end
+      if (first_bus != length + 3)
+        fail($sformatf("first access after the reset in cycle %0d, expected L+3 = %0d", first_bus,
+                       length + 3));
+      if (mid_rb_addr[fall_cycle+1+first_bus] !== (with_tap ? ND_REG_PARAMS : apb_addr))
+        fail($sformatf("%h granted first after the reset", mid_rb_addr[fall_cycle+1+first_bus]));
+      if (with_tap && !(mid_rb_valid[fall_cycle+1+first_bus+4] === 1'b1 &&
+                        mid_rb_addr[fall_cycle+1+first_bus+4] === apb_addr))
+        fail("APB transfer not granted four cycles after the TAP access");
+
+      // registers read as reset, a stub write lands once
+      begin
+        bit [31:0] d;
+        apb_read(ND_REG_DBG_CTRL, d);
+        if (kind == 3) apb_read(16'h0104, d);
+      end
+    end
+    $display("debug resets %0d, late at edge 0 %0d, with a DBG_CTRL write on the bus at the fall %0d",
+             rounds, late_rounds, write_at_fall);
+    if (write_at_fall != (rounds + 3) / 4)
+      fail($sformatf("DBG_CTRL write on the bus at the fall in %0d of %0d rounds", write_at_fall,
+                     (rounds + 3) / 4));
+    if (late_rounds == 0) fail("no fall resolved late at edge 0");
   endtask
 
   // ---------------------------------------------------------------------
@@ -884,7 +1064,7 @@ module tb_regs;
     build_pool();
     dbg_rst_raw_n = 0;
     repeat (5) @(posedge clk);
-    dbg_rst_raw_n = 1;
+    #1ps dbg_rst_raw_n = 1;
     while (dbg_rst_n !== 1'b1) @(posedge clk);
     @(posedge clk);
     case (test_name)
@@ -896,6 +1076,7 @@ module tb_regs;
       "dbg_reset": test_dbg_reset();
       "port_map": test_port_map();
       "commit_all": test_commit_all();
+      "dbg_reset_edge": test_dbg_reset_edge(64);
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
