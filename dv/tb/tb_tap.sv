@@ -47,6 +47,7 @@ module tb_tap;
       .tdo_en       (tdo_en),
       .clk          (clk),
       .dbg_rst_n    (dbg_rst_n),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
       .tap_req_valid(tap_req_valid),
       .tap_req_write(tap_req_write),
       .tap_req_addr (tap_req_addr),
@@ -63,15 +64,25 @@ module tb_tap;
   int open_under_trst;
   bit last_req_valid;
 
+  int watch_hits;
+  bit [15:0] watch_addr = 16'hFFFF;
+
   always @(posedge clk) begin
     cycle++;
     if ($realtime > WATCHDOG_NS) fail("watchdog");
+    if (dbg_rst_mismatch) fail("bench copy of the clocked reset net differs from nd_rst_sync");
+    if (rb_valid && dbg_rst_n && rb_addr == watch_addr) watch_hits++;
     if (tap_req_valid && !last_req_valid) clk_requests++;
     last_req_valid = tap_req_valid;
     if (tap_req_valid && tap_rsp_valid) clk_responses++;
     if (rb_valid && rb_write) bus_writes[rb_addr] = bus_writes.exists(rb_addr) ? bus_writes[rb_addr] + 1 : 1;
     if (!trst_n && dbg_rst_n && tap_issued != clk_responses) open_under_trst++;
   end
+
+  // The clk side of the crossing changes only at clock edges
+  always @(tap_req_valid or tap_req_write or tap_req_addr or tap_req_wdata or u_tap.clk_ack_toggle_q)
+    if (cycle > 2 && !at_rising_edge())
+      fail($sformatf("clk-side request or acknowledge changed between edges at %0t", $realtime));
 
   // ---------------------------------------------------------------------
   // JTAG driver. TMS and TDI change while TCK is low, TDO is sampled before the rising edge.
@@ -445,7 +456,7 @@ module tb_tap;
         end
         begin
           #(($urandom_range(2000, 2500)) * 1ns);
-          dbg_rst_raw_n = 0;
+          drive_dbg_reset(0);
         end
       join
       repeat ($urandom_range(1, 10)) @(posedge clk);
@@ -458,7 +469,7 @@ module tb_tap;
         if (clk_requests != 0) fail("request issued during debug reset");
       end
       #(($urandom_range(0, 50)) * 1ns);
-      dbg_rst_raw_n = 1;
+      drive_dbg_reset(1);
       model_reset();
       // Clocks run on, the tck side leaves reset after two TCK edges.
       repeat (4) jtag_tms(0);
@@ -471,6 +482,82 @@ module tb_tap;
       window_collect();
       if (clk_requests != tap_issued) fail("requests after debug reset");
     end
+  endtask
+
+
+  // An access whose Update-DR comes from 60 ns before to 260 ns after the fall of the debug
+  // reset. The first scan after the reset reports an error with zero data or the right result of
+  // that access, and nothing from before the reset reaches the bus after it.
+  task automatic test_dbg_reset_access(int rounds);
+    bit [3:0] captured;
+    int errors = 0, results = 0;
+    scan_ir(IR_ACCESS, captured);
+    for (int round = 0; round < rounds; round++) begin
+      bit [15:0] a = 16'h0100 + 16'($urandom_range(0, 15) * 4);
+      bit write = $urandom_range(0, 1);
+      bit [31:0] old_value = $urandom;
+      bit [31:0] new_value = $urandom;
+      real update_after = 54 * 2 * tck_half;
+      int offset_ps = $urandom_range(0, 320000) - 60000;
+      bit [63:0] out;
+      bit busy, err;
+      bit [31:0] rdata;
+
+      window_write(a, old_value);
+      window_collect();
+
+      fork
+        begin
+          scan_dr({14'd0, new_value, a, write, 1'b1}, 50, 0, out);
+          if (out[0] !== 1'b0 || out[1] !== 1'b0) fail("scan before the reset not accepted");
+          jtag_tms(0);
+          in_update = 0;
+        end
+        begin
+          #(update_after * 1ns + offset_ps * 1ps);
+          drive_dbg_reset(0);
+        end
+      join
+
+      // release after 1 to 10 edges, then let the tck side leave its reset
+      repeat ($urandom_range(1, 10)) @(posedge clk);
+      #($urandom_range(1, 10000) * 1ps);
+      drive_dbg_reset(1);
+      while (dbg_rst_n !== 1'b1) @(posedge clk);
+      watch_addr = a;
+      watch_hits = 0;
+      repeat (5) jtag_tms(0);
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+      model_reset();
+      clk_requests = 0;
+      tap_issued   = 0;
+
+      // collect without GO
+      scan_dr(64'd0, 50, RTI_CYCLES, out);
+      busy  = out[0];
+      err   = out[1];
+      rdata = out[49:18];
+      if (busy) fail("busy after the debug reset");
+      if (err) begin
+        errors++;
+        if (rdata !== 0) fail($sformatf("error after the debug reset with data %h", rdata));
+      end else begin
+        results++;
+        if (rdata !== (write ? 32'd0 : old_value))
+          fail($sformatf("%s of %h across the debug reset returned %h, expected %h",
+                         write ? "write" : "read", a, rdata, write ? 32'd0 : old_value));
+      end
+      if (watch_hits != 0) fail($sformatf("%h reached the bus %0d times after the reset", a, watch_hits));
+      issued_err   = err;
+      issued_rdata = rdata;
+
+      // the register is back at its reset value
+      window_read(a);
+      window_collect();
+      watch_addr = 16'hFFFF;
+      random_gap();
+    end
+    $display("accesses across a debug reset %0d: error %0d, result %0d", rounds, errors, results);
   endtask
 
   // ---------------------------------------------------------------------
@@ -487,7 +574,7 @@ module tb_tap;
     trst_n = 0;
     #($urandom_range(0, 41667) * 1ps);
     repeat (4) @(posedge clk);
-    dbg_rst_raw_n = 1;
+    #1ps dbg_rst_raw_n = 1;
     #(($urandom_range(0, 40)) * 1ns);
     trst_n = 1;
     jtag_tms(1);
@@ -501,6 +588,7 @@ module tb_tap;
       "trst_phantom": test_trst_phantom();
       "trst_in_flight": test_trst_in_flight();
       "dbg_reset": test_dbg_reset();
+      "dbg_reset_access": test_dbg_reset_access(40);
       default: fail({"unknown test ", test_name});
     endcase
     repeat (10) @(posedge clk);
