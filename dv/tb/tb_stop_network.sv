@@ -18,9 +18,9 @@ module tb_stop_network;
   logic clk = 1'b0;
   always #5.208 clk = ~clk;
 
-  logic dbg_rst_n;
-  logic dbg_rst_n_meta = 1'b0;
-  logic dbg_rst_n_clk = 1'b0;
+  logic dbg_rst_raw_n;
+  logic dbg_rst_late = 1'b0;
+  wire dbg_rst_n, dbg_rst_n_clk, dbg_rst_n_clk_next, dbg_rst_mismatch;
   logic [NP-1:0] ev_trig_stop, ev_trig_halt, ev_trig_irq, ev_trig_trace;
   logic [NC-1:0] halt_in;
   logic dbg_req;
@@ -37,11 +37,15 @@ module tb_stop_network;
   wire rb_hit;
   wire [31:0] rb_rdata;
 
-  // clocked copy of the debug reset, asserted two edges late as in nd_rst_sync
-  always @(posedge clk) begin
-    dbg_rst_n_meta <= dbg_rst_n;
-    dbg_rst_n_clk  <= dbg_rst_n_meta;
-  end
+  nd_tb_dbg_reset u_dbg_reset (
+      .clk           (clk),
+      .rst_n_in      (dbg_rst_raw_n),
+      .late          (dbg_rst_late),
+      .rst_n         (dbg_rst_n),
+      .rst_n_clk     (dbg_rst_n_clk),
+      .rst_n_clk_next(dbg_rst_n_clk_next),
+      .mismatch      (dbg_rst_mismatch)
+  );
 
   nd_stop_network #(
       .NUM_PORTS   (NP),
@@ -89,11 +93,14 @@ module tb_stop_network;
     $fatal(1);
   endtask
 
-  // Time base of the bench
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) ts_time <= '0;
+  // Time base as nd_timestamp makes it, on the clocked reset net
+  always @(posedge clk or negedge dbg_rst_n_clk) begin
+    if (!dbg_rst_n_clk) ts_time <= '0;
     else ts_time <= ts_time + 1;
   end
+
+  // dbg_en from nd_config_regs is low from the cycle in which the clocked net falls
+  always @(negedge dbg_rst_n_clk) dbg_en = 1'b0;
 
   // ---------------------------------------------------------------------
   // Model. Index k is the cycle that ends at rising edge k.
@@ -126,18 +133,25 @@ module tb_stop_network;
   } read_t;
   read_t read_q[$];
 
+  // State on the reset pin net, cleared at the fall
   function automatic void model_reset();
     m_src_en = '1;
-    m_halt_on_stop = '0;
-    m_halt_on_trig = '1;
-    m_halt_req = '0;
-    m_irq_en = '0;
-    m_irq_status = '0;
     m_trace_fired = 0;
     m_stopped = 0;
     m_stop_src = '0;
     m_stop_time = '0;
     m_time_hi = '0;
+  endfunction
+
+  // State that runs on at edges 0 and 1 and is cleared at edge 2
+  function automatic void model_clear();
+    m_port_en = '1;
+    m_step_mask = '1;
+    m_halt_on_stop = '0;
+    m_halt_on_trig = '1;
+    m_irq_en = '0;
+    m_irq_status = '0;
+    m_halt_req = '0;
     m_irq = 0;
   endfunction
 
@@ -172,18 +186,26 @@ module tb_stop_network;
   endfunction
 
   bit [NP-1:0] exp_stop, exp_cont, exp_step;
-  bit reset_low_before = 1'b1;
-  int pulses_at_fall = 0;
-  bit [NC-1:0] exp_halt_req;
-  bit exp_irq, exp_trace;
+  bit exp_trace;
+  bit fan_loads[int];
+  int edges_low;
+  int pulses_in_reset, halts_in_reset, irqs_in_reset;
 
   always @(posedge clk) begin
+    bit [NP-1:0] trig_stop;
+    bit [NC-1:0] halt_rise;
+    bit pin_rise, stop, cont, step, trig_en, first_stop, clk_before;
+    int k;
+
     cycle++;
+    k = cycle;
+    clk_before = dbg_rst_n_clk;
     if ($test$plusargs("trace"))
       $display(
-          "c%0d rst=%b trig=%h rbv=%b a=%h w=%b stop=%h pen=%h mpen=%h den=%b",
+          "c%0d rst=%b/%b trig=%h rbv=%b a=%h w=%b stop=%h pen=%h mpen=%h den=%b halt=%h irq=%b",
           cycle,
           dbg_rst_n,
+          dbg_rst_n_clk,
           ev_trig_stop,
           rb_valid,
           rb_addr,
@@ -191,152 +213,185 @@ module tb_stop_network;
           rc_stop,
           rc_port_en,
           m_port_en,
-          dbg_en
+          dbg_en,
+          halt_req,
+          irq
       );
     if (cycle > WATCHDOG) fail("watchdog");
+    if (dbg_rst_mismatch) fail("bench copy of the clocked reset net differs from nd_rst_sync");
+    edges_low = dbg_rst_n ? 0 : edges_low + 1;
+
+    // Outputs of this cycle against the decisions two cycles back, through the reset
+    exp_stop = (d_stop.exists(k - 2) && d_stop[k-2] && e_dbg_en[k-1] && fan_loads[k-1]) ?
+        e_port_en[k-1] : '0;
+    exp_cont = (d_cont.exists(k - 2) && d_cont[k-2] && e_dbg_en[k-1] && fan_loads[k-1]) ?
+        e_port_en[k-1] : '0;
+    exp_step = (d_step.exists(k - 2) && d_step[k-2] && e_dbg_en[k-1] && fan_loads[k-1]) ?
+        (e_port_en[k-1] & e_step_mask[k-1]) : '0;
+    exp_trace = d_trace.exists(k - 1) && d_trace[k-1];
+    if (rc_stop !== exp_stop) fail($sformatf("rc_stop %h expected %h", rc_stop, exp_stop));
+    if (rc_continue !== exp_cont)
+      fail($sformatf("rc_continue %h expected %h", rc_continue, exp_cont));
+    if (rc_step !== exp_step) fail($sformatf("rc_step %h expected %h", rc_step, exp_step));
+    if (rc_port_en !== m_port_en)
+      fail($sformatf("rc_port_en %h expected %h", rc_port_en, m_port_en));
+    if (trace_trigger !== exp_trace) fail($sformatf("trace_trigger %b expected %b", trace_trigger, exp_trace));
+    if (halt_req !== m_halt_req) fail($sformatf("halt_req %b expected %b", halt_req, m_halt_req));
+    if (irq !== m_irq) fail($sformatf("irq %b expected %b", irq, m_irq));
+    if (|rc_stop) stops_seen++;
+    if (|rc_continue) continues_seen++;
+    if (|rc_step) steps_seen++;
+    if (|halt_req) halts_seen++;
+
+    // cycles 0 and 1 of a debug reset
+    if (edges_low == 2 || edges_low == 3) begin
+      if (|{rc_stop, rc_continue, rc_step, trace_trigger}) pulses_in_reset++;
+      if (|halt_req) halts_in_reset++;
+      if (irq) irqs_in_reset++;
+    end
+
     if (!dbg_rst_n) begin
-      // From edge 0 no pulse leaves, and the port masks change only at edge 2
-      if (reset_low_before) begin
-        if (rc_stop !== '0 || rc_continue !== '0 || rc_step !== '0 || trace_trigger !== 1'b0)
-          fail($sformatf("pulse during the debug reset: stop %h continue %h step %h trace %b",
-                         rc_stop, rc_continue, rc_step, trace_trigger));
-      end else begin
-        if (u_dut.rc_stop_g_q || u_dut.rc_continue_g_q || u_dut.rc_step_g_q) pulses_at_fall++;
-      end
-      if (halt_req !== '0 || irq !== 1'b0) fail("halt request or interrupt after the fall");
-      if (rc_port_en !== m_port_en)
-        fail($sformatf("rc_port_en %h expected %h during the debug reset", rc_port_en, m_port_en));
       model_reset();
       read_q.delete();
-    end else begin
-      bit [NP-1:0] trig_stop;
-      bit [NC-1:0] halt_rise;
-      bit pin_rise, stop, cont, step, trig_en, first_stop;
-      int k;
+    end
 
-      k = cycle;
+    // Register read of this cycle sees the state of this cycle. The answer is on the pin net.
+    if (dbg_rst_n && rb_valid && rb_addr[15:8] == 8'h01) begin
+      read_t r;
+      r.write = rb_write;
+      r.addr  = rb_addr;
+      r.rdata = rb_write ? 0 : model_read(rb_addr, k);
+      read_q.push_back(r);
+      if (!rb_write && rb_addr == ND_REG_TIME_LO) m_time_hi = ts_time[47:32];
+    end
 
-      // Outputs of this cycle against the decisions two cycles back
-      exp_stop = (d_stop.exists(k - 2) && d_stop[k-2] && e_dbg_en[k-1]) ? e_port_en[k-1] : '0;
-      exp_cont = (d_cont.exists(k - 2) && d_cont[k-2] && e_dbg_en[k-1]) ? e_port_en[k-1] : '0;
-      exp_step = (d_step.exists(k - 2) && d_step[k-2] && e_dbg_en[k-1]) ?
-          (e_port_en[k-1] & e_step_mask[k-1]) : '0;
-      exp_trace = d_trace.exists(k - 1) && d_trace[k-1];
-      if (rc_stop !== exp_stop) fail($sformatf("rc_stop %h expected %h", rc_stop, exp_stop));
-      if (rc_continue !== exp_cont)
-        fail($sformatf("rc_continue %h expected %h", rc_continue, exp_cont));
-      if (rc_step !== exp_step) fail($sformatf("rc_step %h expected %h", rc_step, exp_step));
-      if (rc_port_en !== m_port_en) fail("rc_port_en");
-      if (trace_trigger !== exp_trace) fail("trace_trigger");
-      if (halt_req !== m_halt_req) fail($sformatf("halt_req %b expected %b", halt_req, m_halt_req));
-      if (irq !== m_irq) fail($sformatf("irq %b expected %b", irq, m_irq));
-      if (|rc_stop) stops_seen++;
-      if (|rc_continue) continues_seen++;
-      if (|rc_step) steps_seen++;
-      if (|halt_req) halts_seen++;
+    // Stop time is the first cycle the shells see the stop
+    if (dbg_rst_n && record_time_at.exists(k) && record_time_at[k] && ts_time !== m_stop_time)
+      fail($sformatf("stop recorded for time %0d, shells blocked at %0d", m_stop_time, ts_time));
 
-      // Register read of this cycle sees the state of this cycle
-      if (rb_valid && rb_addr[15:8] == 8'h01) begin
-        read_t r;
-        r.write = rb_write;
-        r.addr  = rb_addr;
-        r.rdata = rb_write ? 0 : model_read(rb_addr, k);
-        read_q.push_back(r);
-        if (!rb_write && rb_addr == ND_REG_TIME_LO) m_time_hi = ts_time[47:32];
-      end
+    // Halt requests for the next cycle, from last cycle's decisions
+    if (!dbg_en) m_halt_req = '0;
+    else begin
+      if (d_cont.exists(k - 1) && d_cont[k-1]) m_halt_req = '0;
+      if (d_stop.exists(k - 1) && d_stop[k-1]) m_halt_req |= m_halt_on_stop;
+      if (d_halt.exists(k - 1) && d_halt[k-1]) m_halt_req |= m_halt_on_trig;
+    end
 
-      // Stop time is the first cycle the shells see the stop
-      if (record_time_at.exists(k) && record_time_at[k] && ts_time !== m_stop_time)
-        fail($sformatf("stop recorded for time %0d, shells blocked at %0d", m_stop_time, ts_time));
+    // Interrupt for the next cycle
+    m_irq = dbg_en && |(m_irq_status & m_irq_en);
 
-      // Halt requests for the next cycle, from last cycle's decisions
-      if (!dbg_en) m_halt_req = '0;
-      else begin
-        if (d_cont.exists(k - 1) && d_cont[k-1]) m_halt_req = '0;
-        if (d_stop.exists(k - 1) && d_stop[k-1]) m_halt_req |= m_halt_on_stop;
-        if (d_halt.exists(k - 1) && d_halt[k-1]) m_halt_req |= m_halt_on_trig;
-      end
-
-      // Interrupt for the next cycle
-      m_irq = dbg_en && |(m_irq_status & m_irq_en);
-
-      // Merge decision of this cycle
-      trig_en = dbg_en && m_src_en[0];
-      trig_stop = trig_en ? ev_trig_stop : '0;
+    // Merge decision of this cycle. Triggers, commands and the pin synchronizers are on the
+    // pin net, so nothing new is merged from the fall.
+    trig_en = dbg_rst_n && dbg_en && m_src_en[0];
+    trig_stop = trig_en ? ev_trig_stop : '0;
+    halt_rise = '0;
+    pin_rise = 0;
+    if (dbg_rst_n) begin
       pin_sampled[k] = {dbg_req, halt_in};
-      halt_rise = '0;
-      pin_rise = 0;
       if (pin_sampled.exists(k - 2) && pin_sampled.exists(k - 3)) begin
         halt_rise = pin_sampled[k-2][NC-1:0] & ~pin_sampled[k-3][NC-1:0] & m_src_en[NC:1];
         pin_rise  = pin_sampled[k-2][NC] & ~pin_sampled[k-3][NC] & m_src_en[NC+1];
       end
-      stop = dbg_en && (|trig_stop || |halt_rise || pin_rise || (c_stop.exists(k) && c_stop[k]));
-      cont = dbg_en && !stop && c_cont.exists(k) && c_cont[k];
-      step = dbg_en && !stop && !(c_cont.exists(k) && c_cont[k]) && c_step.exists(k) && c_step[k];
-      d_stop[k] = stop;
-      d_cont[k] = cont;
-      d_step[k] = step;
-      d_halt[k] = trig_en && |ev_trig_halt;
-      d_trace[k] = trig_en && |ev_trig_trace;
-      e_port_en[k] = m_port_en;
-      e_step_mask[k] = m_step_mask;
-      e_dbg_en[k] = dbg_en;
-      first_stop = stop && !m_stopped;
-      if (first_stop) begin
-        m_stop_src = '0;
-        m_stop_src[NP-1:0] = trig_stop;
-        m_stop_src[19:16] = halt_rise;
-        m_stop_src[20] = pin_rise;
-        m_stop_src[21] = c_stop.exists(k) && c_stop[k];
-        m_stop_time = ts_time + 2;
-        record_time_at[k+2] = 1;
-        m_irq_status[1] = 1;
-      end
-      if (trig_en && |ev_trig_irq) m_irq_status[0] = 1;
-      if (d_trace[k]) m_trace_fired = 1;
-      if (!dbg_en) m_stopped = 0;
-      else if (stop) m_stopped = 1;
-      else if (cont) m_stopped = 0;
+    end else begin
+      c_stop[k] = 0;
+      c_cont[k] = 0;
+      c_step[k] = 0;
+    end
+    stop = dbg_en && (|trig_stop || |halt_rise || pin_rise || (c_stop.exists(k) && c_stop[k]));
+    cont = dbg_en && !stop && c_cont.exists(k) && c_cont[k];
+    step = dbg_en && !stop && !(c_cont.exists(k) && c_cont[k]) && c_step.exists(k) && c_step[k];
+    d_stop[k] = stop;
+    d_cont[k] = cont;
+    d_step[k] = step;
+    d_halt[k] = trig_en && |ev_trig_halt;
+    d_trace[k] = trig_en && |ev_trig_trace;
+    e_port_en[k] = m_port_en;
+    e_step_mask[k] = m_step_mask;
+    e_dbg_en[k] = dbg_en;
+    fan_loads[k] = clk_before;
+    first_stop = stop && !m_stopped;
+    if (first_stop) begin
+      m_stop_src = '0;
+      m_stop_src[NP-1:0] = trig_stop;
+      m_stop_src[19:16] = halt_rise;
+      m_stop_src[20] = pin_rise;
+      m_stop_src[21] = c_stop.exists(k) && c_stop[k];
+      m_stop_time = ts_time + 2;
+      record_time_at[k+2] = 1;
+      m_irq_status[1] = 1;
+    end
+    if (trig_en && |ev_trig_irq) m_irq_status[0] = 1;
+    if (d_trace[k]) m_trace_fired = 1;
+    if (!dbg_en) m_stopped = 0;
+    else if (stop) m_stopped = 1;
+    else if (cont) m_stopped = 0;
 
-      // Register access of this cycle
-      if (rb_valid && rb_addr[15:8] == 8'h01) begin
-        bit [31:0] lanes, wbits;
-        lanes = {{8{rb_wstrb[3]}}, {8{rb_wstrb[2]}}, {8{rb_wstrb[1]}}, {8{rb_wstrb[0]}}};
-        wbits = rb_wdata & lanes;
-        if (rb_write) begin
-          case (rb_addr)
-            ND_REG_RC_CMD: begin
-              c_stop[k+1] = wbits[0];
-              c_cont[k+1] = wbits[1];
-              c_step[k+1] = wbits[2];
-            end
-            ND_REG_RC_PORT_EN: m_port_en = (m_port_en & ~lanes[NP-1:0]) | wbits[NP-1:0];
-            ND_REG_RC_STEP_MASK: m_step_mask = (m_step_mask & ~lanes[NP-1:0]) | wbits[NP-1:0];
-            ND_REG_RC_SRC_EN: m_src_en = (m_src_en & ~lanes[NC+1:0]) | wbits[NC+1:0];
-            ND_REG_RC_HALT_CTRL: begin
-              m_halt_on_stop = (m_halt_on_stop & ~lanes[NC-1:0]) | wbits[NC-1:0];
-              m_halt_on_trig = (m_halt_on_trig & ~lanes[8+:NC]) | wbits[8+:NC];
-            end
-            ND_REG_RC_IRQ_EN: m_irq_en = (m_irq_en & ~lanes[1:0]) | wbits[1:0];
-            ND_REG_RC_IRQ_STATUS: begin
-              // A new event in the same cycle wins
-              if (wbits[0] && !(trig_en && |ev_trig_irq)) m_irq_status[0] = 0;
-              if (wbits[1] && !first_stop) m_irq_status[1] = 0;
-            end
-            ND_REG_RC_STATUS: if (wbits[4] && !d_trace[k]) m_trace_fired = 0;
-            default: ;
-          endcase
-        end
+    // Register access of this cycle
+    if (dbg_rst_n && rb_valid && rb_addr[15:8] == 8'h01) begin
+      bit [31:0] lanes, wbits;
+      lanes = {{8{rb_wstrb[3]}}, {8{rb_wstrb[2]}}, {8{rb_wstrb[1]}}, {8{rb_wstrb[0]}}};
+      wbits = rb_wdata & lanes;
+      if (rb_write) begin
+        case (rb_addr)
+          ND_REG_RC_CMD: begin
+            c_stop[k+1] = wbits[0];
+            c_cont[k+1] = wbits[1];
+            c_step[k+1] = wbits[2];
+          end
+          ND_REG_RC_PORT_EN: m_port_en = (m_port_en & ~lanes[NP-1:0]) | wbits[NP-1:0];
+          ND_REG_RC_STEP_MASK: m_step_mask = (m_step_mask & ~lanes[NP-1:0]) | wbits[NP-1:0];
+          ND_REG_RC_SRC_EN: m_src_en = (m_src_en & ~lanes[NC+1:0]) | wbits[NC+1:0];
+          ND_REG_RC_HALT_CTRL: begin
+            m_halt_on_stop = (m_halt_on_stop & ~lanes[NC-1:0]) | wbits[NC-1:0];
+            m_halt_on_trig = (m_halt_on_trig & ~lanes[8+:NC]) | wbits[8+:NC];
+          end
+          ND_REG_RC_IRQ_EN: m_irq_en = (m_irq_en & ~lanes[1:0]) | wbits[1:0];
+          ND_REG_RC_IRQ_STATUS: begin
+            // A new event in the same cycle wins
+            if (wbits[0] && !(trig_en && |ev_trig_irq)) m_irq_status[0] = 0;
+            if (wbits[1] && !first_stop) m_irq_status[1] = 0;
+          end
+          ND_REG_RC_STATUS: if (wbits[4] && !d_trace[k]) m_trace_fired = 0;
+          default: ;
+        endcase
       end
     end
 
-    // the port masks take the debug reset at a clock edge
-    if (!dbg_rst_n_clk) begin
-      m_port_en = '1;
-      m_step_mask = '1;
+    // Logic that samples the clocked net clears at edges 2 to L+2
+    if (!clk_before) begin
+      model_clear();
+      d_stop[k]  = 0;
+      d_cont[k]  = 0;
+      d_step[k]  = 0;
+      d_halt[k]  = 0;
+      d_trace[k] = 0;
     end
-    reset_low_before = !dbg_rst_n;
   end
+
+  // Outputs change only at clock edges
+  function automatic bit at_rising_edge();
+    real phase = $realtime * 1000.0 - 5208.0;
+    phase = phase - 10416.0 * $floor(phase / 10416.0 + 0.5);
+    return phase > -0.5 && phase < 0.5;
+  endfunction
+
+  always @(rc_stop or rc_continue or rc_step or rc_port_en or halt_req or irq or trace_trigger)
+    if (cycle > 2 && !at_rising_edge())
+      fail($sformatf("network output changed between edges at %0t", $realtime));
+
+  // Mid-cycle samples, kept while a test asks for them
+  bit record_mid;
+  bit [NP-1:0] mid_pulses[int], mid_port_en[int];
+  bit [NC-1:0] mid_halt_req[int];
+  bit mid_irq[int];
+
+  always @(negedge clk)
+    if (record_mid) begin
+      mid_pulses[cycle] = rc_stop | rc_continue | rc_step | {NP{trace_trigger}};
+      mid_port_en[cycle] = rc_port_en;
+      mid_halt_req[cycle] = halt_req;
+      mid_irq[cycle] = irq;
+    end
 
   // ---------------------------------------------------------------------
   // Register bus master, entered just after a rising edge
@@ -555,8 +610,8 @@ module tb_stop_network;
     end
   endtask
 
-  // Edge at which the debug reset was released, time 0 runs until the next one
-  int release_edge;
+  // Last cycle of time 0 after the first reset (cycle L+2)
+  int time_zero_cycle;
 
   task automatic test_time_hi_first();
     bit [31:0] lo, hi;
@@ -570,8 +625,8 @@ module tb_stop_network;
       wait_cycles($urandom_range(0, 40));
       read_edge = edge_now();
       rb_read_reg(ND_REG_TIME_LO, lo);
-      if (lo !== 32'(read_edge - release_edge))
-        fail($sformatf("TIME_LO %0d expected %0d", lo, read_edge - release_edge));
+      if (lo !== 32'(read_edge - time_zero_cycle))
+        fail($sformatf("TIME_LO %0d expected %0d", lo, read_edge - time_zero_cycle));
       rb_read_reg(ND_REG_TIME_HI, hi);
       if (hi !== 32'd0) fail($sformatf("TIME_HI %h expected 0", hi));
     end
@@ -661,10 +716,12 @@ module tb_stop_network;
   endtask
 
   // Debug resets that fall and rise just before or just after a clock edge while triggers and
-  // commands are on their way to the shells. At the fall the bench clears what the debug reset
-  // clears outside the network: dbg_en, the trigger flops and the register request.
+  // commands are on their way to the shells. At the fall the bench clears the trigger flops,
+  // which belong to the event units. dbg_en falls with the clocked net.
   task automatic test_dbg_reset_edge(int count);
     real offsets[5] = '{0.002, 0.01, 0.1, 1.0, 5.0};
+    int late_count = 0;
+    pulses_in_reset = 0;
     for (int i = 0; i < count; i++) begin
       bit stop_drive = 0;
       int lead = $urandom_range(0, 4);
@@ -673,6 +730,7 @@ module tb_stop_network;
       real rise_offset = offsets[$urandom_range(0, 4)];
       bit fall_late = $urandom_range(0, 1);
       bit rise_late = $urandom_range(0, 1);
+      bit late = fall_late && fall_offset < 0.5 && $urandom_range(0, 2) == 0;
 
       rb_write_reg(ND_REG_RC_PORT_EN, $urandom);
       rb_write_reg(ND_REG_RC_STEP_MASK, $urandom);
@@ -709,28 +767,161 @@ module tb_stop_network;
       if (fall_late) #(PERIOD - fall_offset);
       else #(fall_offset);
       stop_drive = 1;
-      dbg_rst_n = 0;
-      dbg_en = 0;
-      rb_valid = 0;
+      dbg_rst_late = late;
+      dbg_rst_raw_n = 0;
       ev_trig_stop = '0;
       ev_trig_halt = '0;
       ev_trig_irq = '0;
       ev_trig_trace = '0;
+      late_count += late;
+
+      fork
+        begin
+          @(posedge clk);
+          #1ps dbg_rst_late = 0;
+        end
+      join_none
 
       // release just before or just after an edge
       @(posedge clk);
       repeat (length - 1) @(posedge clk);
       if (rise_late) #(PERIOD - rise_offset);
       else #(rise_offset);
-      dbg_rst_n = 1;
+      dbg_rst_raw_n = 1;
       wait_cycles(5);
       #1ps dbg_en = 1;
       @(posedge clk);
     end
-    $display("debug resets %0d, with a pulse in the merge flops at the fall %0d", count, pulses_at_fall);
-    if (pulses_at_fall < count / 4)
-      fail($sformatf("only %0d of %0d resets fell with a pulse in the merge flops", pulses_at_fall,
-                     count));
+    $display("debug resets %0d, late at edge 0 %0d, cycles 0 and 1 with a pulse %0d", count,
+             late_count, pulses_in_reset);
+    if (pulses_in_reset < count / 4)
+      fail($sformatf("a pulse in cycle 0 or 1 in only %0d of %0d resets", pulses_in_reset, count));
+    if (late_count == 0) fail("no fall resolved late at edge 0");
+  endtask
+
+  // Debug resets with halt requests, the interrupt and the port masks set, and with triggers and
+  // a command reaching the merge up to the fall. The fall comes at points across cycle -1.
+  task automatic test_dbg_reset_hold(int rounds);
+    real offsets[8] = '{0.001, 0.1, 1.0, 2.6, 5.2, 7.8, 10.3, 10.415};
+    int late_rounds = 0, irq_held = 0, halt_set = 0, halt_held = 0;
+    pulses_in_reset = 0;
+    for (int round = 0; round < rounds; round++) begin
+      real fall_offset = offsets[$urandom_range(0, 7)];
+      bit late = fall_offset > 10.0 && $urandom_range(0, 1);
+      int length = $urandom_range(1, 6);
+      int command_cycle = -int'($urandom_range(2, 4));
+      int fall_cycle, first_clear;
+      bit [NP-1:0] port_en = 16'($urandom) | 16'h1;
+      logic [2*NP+NC+1:0] before_fall, after_fall;
+
+      rb_write_reg(ND_REG_RC_PORT_EN, 32'(port_en));
+      rb_write_reg(ND_REG_RC_STEP_MASK, $urandom);
+      rb_write_reg(ND_REG_RC_HALT_CTRL, $urandom);
+      rb_write_reg(ND_REG_RC_IRQ_EN, $urandom_range(1, 3));
+      case ($urandom_range(0, 2))
+        0: pulse_triggers(16'h1 << $urandom_range(0, NP - 1), '0, 16'h2);
+        1: pulse_triggers('0, 16'h4, 16'h8);
+        default: ;
+      endcase
+      wait_cycles(3);
+
+      mid_pulses.delete();
+      mid_port_en.delete();
+      mid_halt_req.delete();
+      mid_irq.delete();
+      record_mid = 1;
+
+      // trigger pulses in cycles -4 to -2 and a command on the bus in one of them
+      fork
+        begin
+          for (int c = -4; c <= -2; c++) begin
+            #1ps;
+            ev_trig_stop  = ($urandom_range(0, 2) == 0) ? 16'($urandom) : '0;
+            ev_trig_halt  = ($urandom_range(0, 2) == 0) ? 16'($urandom) : '0;
+            ev_trig_irq   = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
+            ev_trig_trace = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
+            rb_valid = c == command_cycle;
+            rb_write = 1;
+            rb_addr  = ND_REG_RC_CMD;
+            rb_wdata = 32'h1 << $urandom_range(0, 2);
+            rb_wstrb = 4'hF;
+            @(posedge clk);
+          end
+          #1ps;
+          rb_valid = 0;
+          ev_trig_stop = '0;
+          ev_trig_halt = '0;
+          ev_trig_irq = '0;
+          ev_trig_trace = '0;
+        end
+        begin
+          repeat (3) @(posedge clk);
+          #(fall_offset * 1ns);
+          before_fall = {rc_stop | rc_continue | rc_step, trace_trigger, rc_port_en, halt_req, irq};
+          fall_cycle = cycle;
+          dbg_rst_late = late;
+          dbg_rst_raw_n = 0;
+          ev_trig_stop = '0;
+          ev_trig_halt = '0;
+          ev_trig_irq = '0;
+          ev_trig_trace = '0;
+          #1ps;
+          after_fall = {rc_stop | rc_continue | rc_step, trace_trigger, rc_port_en, halt_req, irq};
+          if (after_fall !== before_fall)
+            fail($sformatf("outputs changed at the fall: %h before, %h after", before_fall,
+                           after_fall));
+          @(posedge clk);
+          #1ps dbg_rst_late = 0;
+          repeat (length - 1) @(posedge clk);
+          #($urandom_range(1, 10000) * 1ps);
+          dbg_rst_raw_n = 1;
+        end
+      join
+      wait_cycles(6);
+      record_mid = 0;
+      late_rounds += late;
+
+      // Cycle k of the reset is bench cycle fall_cycle + 1 + k. Edge 2 clears.
+      first_clear = late ? 3 : 2;
+      for (int k = 0; k <= length + 2; k++) begin
+        int c = fall_cycle + 1 + k;
+        if (k < first_clear) begin
+          if (mid_port_en[c] !== port_en)
+            fail($sformatf("rc_port_en %h in cycle %0d of the reset, %h before", mid_port_en[c], k,
+                           port_en));
+          if (before_fall[0] && mid_irq[c] !== 1'b1)
+            fail($sformatf("irq dropped in cycle %0d of the reset", k));
+        end else begin
+          if (mid_pulses[c] !== '0) fail($sformatf("pulse in cycle %0d of the reset", k));
+          if (mid_halt_req[c] !== '0 || mid_irq[c] !== 1'b0)
+            fail($sformatf("halt_req %b irq %b in cycle %0d of the reset", mid_halt_req[c],
+                           mid_irq[c], k));
+          if (mid_port_en[c] !== '1)
+            fail($sformatf("rc_port_en %h in cycle %0d of the reset", mid_port_en[c], k));
+        end
+      end
+      if (before_fall[0]) irq_held++;
+      if (|before_fall[NC:1] && |mid_halt_req[fall_cycle+first_clear]) halt_held++;
+      for (int k = 0; k < first_clear; k++) begin
+        if (|(mid_halt_req[fall_cycle+1+k] & ~(k == 0 ? before_fall[NC:1] : mid_halt_req[fall_cycle+k])))
+          halt_set++;
+      end
+
+      // registers read as reset
+      #1ps dbg_en = 1;
+      begin
+        bit [31:0] d;
+        rb_read_reg(ND_REG_RC_PORT_EN, d);
+        rb_read_reg(ND_REG_RC_STEP_MASK, d);
+        rb_read_reg(ND_REG_RC_HALT_CTRL, d);
+        rb_read_reg(ND_REG_RC_IRQ_EN, d);
+        rb_read_reg(ND_REG_RC_IRQ_STATUS, d);
+      end
+    end
+    $display("debug resets %0d, late %0d, irq held %0d, halt held %0d, halt set at edge 0 or 1 %0d, cycles 0 and 1 with a pulse %0d",
+             rounds, late_rounds, irq_held, halt_held, halt_set, pulses_in_reset);
+    if (late_rounds == 0 || irq_held == 0 || halt_held == 0 || halt_set == 0 || pulses_in_reset == 0)
+      fail("a case of the reset was not reached");
   endtask
 
   initial begin
@@ -738,7 +929,7 @@ module tb_stop_network;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     void'($urandom(seed));
-    dbg_rst_n = 0;
+    dbg_rst_raw_n = 0;
     ev_trig_stop = '0;
     ev_trig_halt = '0;
     ev_trig_irq = '0;
@@ -756,8 +947,8 @@ module tb_stop_network;
     rb_wdata = 0;
     rb_wstrb = 0;
     repeat (3) @(posedge clk);
-    #1ps dbg_rst_n = 1;
-    release_edge = edge_now();
+    #1ps dbg_rst_raw_n = 1;
+    time_zero_cycle = edge_now() + 3;
     repeat (4) @(posedge clk);
     #1ps dbg_en = 1;
     @(posedge clk);
@@ -773,6 +964,7 @@ module tb_stop_network;
       "dbg_en_low": test_dbg_en_low();
       "random": test_random(1500);
       "dbg_reset_edge": test_dbg_reset_edge(300);
+      "dbg_reset_hold": test_dbg_reset_hold(80);
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);
