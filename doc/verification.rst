@@ -144,7 +144,7 @@ Unit testbenches
        interface tables.
    * - regs
      - ``apb_basic``, ``arb``, ``commit``, ``secure``, ``dbg_reset``,
-       ``random``, ``port_map``, ``commit_all``
+       ``dbg_reset_edge``, ``random``, ``port_map``, ``commit_all``
      - The register block with all 16 port blocks. APB4 protocol with wait
        states, PSLVERR, PSTRB, secure and non-secure writes of ``SEC_EN``,
        shadow registers and commit at the idle boundary, APB and TAP
@@ -154,26 +154,62 @@ Unit testbenches
        (no target in this bench), in 0x0500 to 0x0FFF and in every 0x200
        block from 0x3000 up give an error. ``commit_all`` commits many
        ports at once and lets each port copy when its own idle inputs
-       rise, in random order.
+       rise, in random order. The bench takes the pin net from
+       ``nd_rst_sync`` and makes the clocked net beside it, checked
+       against ``nd_rst_sync`` except where a fall just before edge 0 is
+       made to reach it one edge late. Its model runs ``DBG_CTRL``, the pin
+       synchronizers and the enables on the clocked net, and checks
+       ``dbg_en``, ``sec_dbg_en`` and ``fn_rst_req`` at every edge through
+       the reset. These three and every register bus request signal may
+       change only at a rising edge of ``clk``. ``dbg_reset_edge`` places
+       the fall at eight points across cycle -1, from 1 ps after the edge
+       to 1 ps before edge 0, while an APB transfer and in some rounds a
+       TAP read wait. The outputs must be the same 1 ps before and after
+       the fall. From samples in the middle of every cycle, ``dbg_en`` and
+       ``sec_dbg_en`` must be low and the bus idle from cycle 1 to L+2,
+       ``fn_rst_req`` low from cycle 2, and the waiting accesses granted
+       again at edge L+3 (the TAP first, the APB transfer four cycles
+       later) with the right data. In every fourth round a ``DBG_CTRL``
+       write is on the bus in the cycle of the fall, and in the next one
+       in cycle 0.
    * - tap
      - ``idcode``, ``bypass``, ``window``, ``busy``, ``dbg_reset``,
-       ``trst_phantom``, ``trst_in_flight``
+       ``dbg_reset_access``, ``trst_phantom``, ``trst_in_flight``
      - The TAP at 24 MHz TCK against the 96 MHz clock: IDCODE, BYPASS,
        window reads and writes, busy on an early scan, the stated
        Run-Test/Idle count, a TAP reset alone after an odd number of
        accesses with a scan right after it, a debug reset during an access.
+       ``dbg_reset_access`` lets the debug reset fall from 60 ns before to
+       260 ns after the Update-DR of a read or write. The first scan after
+       the reset must report an error with zero data or the right result
+       of that access, its address must not reach the register bus after
+       the release, and the register must then read its reset value. The
+       clock-side request and acknowledge may change only at a rising edge
+       of ``clk``.
    * - stop_network
      - ``latency``, ``two_triggers``, ``stop_continue``, ``halt_pin``,
        ``step_mask``, ``irq``, ``time``, ``time_hi_first``, ``dbg_en_low``,
-       ``random``, ``dbg_reset_edge``
+       ``random``, ``dbg_reset_edge``, ``dbg_reset_hold``
      - Trigger to ``rc_stop`` latency on every port, two triggers in one
        cycle, stop and continue in one cycle, halt inputs and the pin
        through their synchronizers, step masks, interrupt status, stop time.
+       The debug reset comes through ``nd_rst_sync`` and a copy of its
+       clocked net, as in the regs bench. The time base and ``dbg_en`` are
+       made as the other units make them, so time counts on in cycle 0 and
+       ``dbg_en`` falls with the clocked net. The model keeps the merge and
+       fan-out flops, ``RC_PORT_EN``, ``RC_STEP_MASK``, ``RC_HALT_CTRL``,
+       ``RC_IRQ_EN``, ``RC_IRQ_STATUS``, ``halt_req`` and ``irq`` to edge 2
+       and clears them there, and merges nothing new from the fall. Every
+       output may change only at a rising edge of ``clk``.
        ``dbg_reset_edge`` lets the debug reset fall and rise just before or
-       after an edge while triggers and a command are in flight, and checks
-       that no pulse leaves from cycle 0, that the halt requests and the
-       interrupt are low from the fall and that the port masks change at
-       edge 2.
+       after an edge while triggers and a command are in flight.
+       ``dbg_reset_hold`` places the fall at eight points across cycle -1
+       with the interrupt and halt requests set, triggers in cycles -4 to
+       -2 and a command on the bus in one of them. The outputs must be the
+       same 1 ps before and after the fall, and samples in the middle of
+       every cycle must show ``rc_port_en`` and a raised ``irq`` held
+       through cycle 1, and no pulse, halt request or interrupt and every
+       port enabled from cycle 2 to L+2.
    * - openocd
      - ``flow``, ``reset_values``, ``trst_phantom``
      - OpenOCD 0.12 over remote_bitbang on the real top level (two ports):
