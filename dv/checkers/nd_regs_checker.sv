@@ -2,6 +2,7 @@
 module nd_regs_checker (
     input        clk,
     input        dbg_rst_n,
+    input        dbg_rst_n_clk,
     input        psel,
     input        penable,
     input        pwrite,
@@ -14,6 +15,9 @@ module nd_regs_checker (
     input        tap_req_valid,
     input        tap_rsp_valid,
     input        rb_valid,
+    input        dbg_en,
+    input        sec_dbg_en,
+    input        fn_rst_req,
     input        apb_active,
     input        tap_active,
     input        apb_wait,
@@ -58,6 +62,17 @@ module nd_regs_checker (
   a_tap_fixed_latency :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) $rose(tap_active) |-> ##3 tap_rsp_valid);
 
+  // Request side cleared just after edge 1 of a debug reset, FN_RST_REQ at edge 2
+  logic armed = 1'b0;
+  always @(posedge clk) if (dbg_rst_n) armed <= 1'b1;
+
+  a_request_side_in_reset :
+  assert property (@(posedge clk) armed && (!dbg_rst_n_clk || $past(!dbg_rst_n_clk)) |->
+                   !rb_valid && !dbg_en && !sec_dbg_en);
+
+  a_fn_rst_req_in_reset :
+  assert property (@(posedge clk) armed && $past(!dbg_rst_n_clk) |-> !fn_rst_req);
+
   // cover points
   c_apb_tap_same_cycle :
   cover property (@(posedge clk) disable iff (!dbg_rst_n) apb_wait && tap_wait);
@@ -72,6 +87,7 @@ endmodule
 bind nd_config_regs nd_regs_checker u_regs_checker (
     .clk          (clk),
     .dbg_rst_n    (dbg_rst_n),
+    .dbg_rst_n_clk(dbg_rst_n_clk),
     .psel         (psel),
     .penable      (penable),
     .pwrite       (pwrite),
@@ -84,6 +100,9 @@ bind nd_config_regs nd_regs_checker u_regs_checker (
     .tap_req_valid(tap_req_valid),
     .tap_rsp_valid(tap_rsp_valid),
     .rb_valid     (rb_valid),
+    .dbg_en       (dbg_en),
+    .sec_dbg_en   (sec_dbg_en),
+    .fn_rst_req   (fn_rst_req),
     .apb_active   (cfg_apb_active_q),
     .tap_active   (cfg_tap_active_q),
     .apb_wait     (cfg_apb_wait),

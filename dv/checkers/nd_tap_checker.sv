@@ -3,6 +3,7 @@ module nd_tap_checker (
     input        tck,
     input        clk,
     input        dbg_rst_n,
+    input        dbg_rst_n_clk,
     input        tck_dbg_rst_n,
     input        tck_busy,
     input        tck_req_toggle,
@@ -59,6 +60,14 @@ module nd_tap_checker (
       tck_req_payload
   ));
 
+  // clk side cleared just after edge 1 of a debug reset
+  logic armed = 1'b0;
+  always @(posedge clk) if (dbg_rst_n) armed <= 1'b1;
+
+  a_clk_side_in_reset :
+  assert property (@(posedge clk) armed && (!dbg_rst_n_clk || $past(!dbg_rst_n_clk)) |->
+                   !tap_req_valid && !clk_ack_toggle);
+
   // cover points, tck-side state sampled on clk
   c_busy_scan :
   cover property (@(posedge clk) disable iff (!dbg_rst_n) busy_capture);
@@ -72,6 +81,7 @@ bind nd_tap nd_tap_checker u_tap_checker (
     .tck            (tck),
     .clk            (clk),
     .dbg_rst_n      (dbg_rst_n),
+    .dbg_rst_n_clk  (dbg_rst_n_clk),
     .tck_dbg_rst_n  (tck_dbg_rst_n),
     .tck_busy       (tck_busy),
     .tck_req_toggle (tck_req_toggle_q),
