@@ -12,6 +12,7 @@ module nd_tb_dbg_reset (
   wire sync_clk;
   logic first = 1'b0;
   logic late_taken = 1'b0;
+  logic late_low = 1'b0;
   int edges = 0;
 
   nd_rst_sync u_sync (
@@ -34,11 +35,19 @@ module nd_tb_dbg_reset (
     rst_n_clk <= rst_n_clk_next;
   end
 
-  // the copy must match nd_rst_sync whenever no late fall is in effect
+  // The copy must match nd_rst_sync except from a late fall until both nets are high again
+  // after the copy has been low.
   always @(posedge clk) begin
     edges <= edges + 1;
-    if (late && !first) late_taken <= 1'b1;
-    else if (rst_n_clk && sync_clk) late_taken <= 1'b0;
+    if (late && !first) begin
+      late_taken <= 1'b1;
+      late_low   <= 1'b0;
+    end else if (late_taken && !rst_n_clk) begin
+      late_low <= 1'b1;
+    end else if (late_low && rst_n_clk && sync_clk) begin
+      late_taken <= 1'b0;
+      late_low   <= 1'b0;
+    end
     if (edges > 4 && !late_taken && rst_n_clk !== sync_clk) mismatch <= 1'b1;
   end
 

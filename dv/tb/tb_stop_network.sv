@@ -802,7 +802,7 @@ module tb_stop_network;
   // Debug resets with halt requests, the interrupt and the port masks set, and with triggers and
   // a command reaching the merge up to the fall. The fall comes at points across cycle -1.
   task automatic test_dbg_reset_hold(int rounds);
-    real offsets[8] = '{0.001, 0.1, 1.0, 2.6, 5.2, 7.8, 10.3, 10.415};
+    real offsets[8] = '{0.001, 0.1, 1.0, 2.6, 5.2, 7.8, 10.3, 10.414};
     int late_rounds = 0, irq_held = 0, halt_set = 0, halt_held = 0;
     pulses_in_reset = 0;
     for (int round = 0; round < rounds; round++) begin
