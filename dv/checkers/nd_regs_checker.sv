@@ -14,6 +14,8 @@ module nd_regs_checker (
     input        pslverr,
     input        tap_req_valid,
     input        tap_rsp_valid,
+    input        tap_rsp_err,
+    input [31:0] tap_rsp_rdata,
     input        rb_valid,
     input        dbg_en,
     input        sec_dbg_en,
@@ -27,7 +29,11 @@ module nd_regs_checker (
 
   // Slave side
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !dbg_rst_n |-> !pready && !tap_rsp_valid);
+  assert property (@(posedge clk) !dbg_rst_n |-> !pready);
+
+  // The TAP response flop runs on at edges 0 and 1, and its error and data are cleared
+  a_tap_error_in_reset :
+  assert property (@(posedge clk) !dbg_rst_n && tap_rsp_valid |-> tap_rsp_err && tap_rsp_rdata == '0);
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) pslverr |-> pready);
@@ -99,6 +105,8 @@ bind nd_config_regs nd_regs_checker u_regs_checker (
     .pslverr      (pslverr),
     .tap_req_valid(tap_req_valid),
     .tap_rsp_valid(tap_rsp_valid),
+    .tap_rsp_err  (tap_rsp_err),
+    .tap_rsp_rdata(tap_rsp_rdata),
     .rb_valid     (rb_valid),
     .dbg_en       (dbg_en),
     .sec_dbg_en   (sec_dbg_en),
