@@ -465,20 +465,39 @@ module tb_regs;
     check_completion(0, write, addr, wdata, write ? strb : 4'b0, ~prot[1], rdata, err);
   endtask
 
+  // The master behaves as the TAP's clk side. It takes a response in cycles 0 and 1 of a debug
+  // reset, which must be an error, and it drops the request when the clocked net falls. Either
+  // way the access is lost, and tap_lost tells the test.
+  bit tap_lost;
+
   task automatic tap_access(bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                             output bit err);
+    bit answered;
     #1ps;
     tap_req_valid = 1'b1;
     tap_req_write = write;
     tap_req_addr  = addr;
     tap_req_wdata = wdata;
-    do @(posedge clk); while (!(tap_rsp_valid && dbg_rst_n));
-    rdata = tap_rsp_rdata;
-    err   = tap_rsp_err;
+    do begin
+      @(posedge clk);
+      answered = tap_rsp_valid;
+    end while (!answered && dbg_rst_n_clk_next);
+    rdata = answered ? tap_rsp_rdata : 32'h0;
+    err   = answered ? tap_rsp_err : 1'b1;
+    tap_lost = !dbg_rst_n;
+    if (!answered && dbg_rst_n) fail("TAP request dropped outside a debug reset");
+    if ($test$plusargs("verbose"))
+      $display("%0d TAP %s %h %h err=%b%s", cycle, write ? "W" : "R", addr, write ? wdata : rdata,
+               err, answered ? "" : " dropped");
     #1ps;
     tap_req_valid  = 1'b0;
     tap_done_cycle = edge_count();
-    check_completion(1, write, addr, wdata, write ? 4'hF : 4'h0, 1'b0, rdata, err);
+    if (tap_lost) begin
+      if (answered && (!err || rdata !== 0))
+        fail($sformatf("TAP response during the debug reset: error %b data %h", err, rdata));
+    end else begin
+      check_completion(1, write, addr, wdata, write ? 4'hF : 4'h0, 1'b0, rdata, err);
+    end
   endtask
 
   // Checked accesses with the expected outcome given by the test
@@ -561,10 +580,10 @@ module tb_regs;
     apb_read(ND_REG_ID, d);
     if (d !== ND_ID_VALUE) fail("ID");
     apb_read(ND_REG_PARAMS, d);
-    // Bus free: setup plus exactly four access cycles
+    // Bus free: setup plus exactly six access cycles
     start = edge_count();
     apb_access(1, 16'h0400, 32'hA5A5_0F0F, 4'hF, 3'b000, d, err);
-    if (apb_done_cycle - start != 5)
+    if (apb_done_cycle - start != 7)
       fail($sformatf("transfer took %0d cycles", apb_done_cycle - start));
     // Back-to-back transfers
     for (int i = 0; i < 20; i++) begin
@@ -720,6 +739,8 @@ module tb_regs;
         begin
           bit [31:0] d;
           bit err;
+          // the APB request reaches the arbiter two edges after PSEL
+          wait_cycles(2);
           tap_access(1, tap_addr, $urandom, d, err);
         end
       join
@@ -909,23 +930,28 @@ module tb_regs;
 
   // Debug resets that fall at points across cycle -1 while an APB transfer, and sometimes a TAP
   // access, waits. In every fourth round the fall comes in the bus cycle of a DBG_CTRL write, and
-  // in the next one the write is on the bus in cycle 0.
+  // in the next one the write is on the bus in cycle 0. An APB transfer alone reaches the bus
+  // three cycles after its setup cycle.
   task automatic test_dbg_reset_edge(int rounds);
-    real offsets[8] = '{0.001, 0.1, 1.0, 2.6, 5.2, 7.8, 10.3, 10.415};
+    real offsets[8] = '{0.001, 0.1, 1.0, 2.6, 5.2, 7.8, 10.3, 10.414};
     int late_rounds = 0;
     int write_at_fall = 0;
+    int tap_lost_rounds = 0;
     for (int round = 0; round < rounds; round++) begin
       int kind = (round % 4 < 2) ? 0 : $urandom_range(0, 4);
-      int shift = (round % 4 == 0) ? 1 : (round % 4 == 1) ? 0 : $urandom_range(-2, 4);
+      int shift = (round % 4 == 0) ? 3 : (round % 4 == 1) ? 2 : int'($urandom_range(0, 8)) - 2;
       real fall_offset = offsets[$urandom_range(0, 7)];
       int length = $urandom_range(1, 6);
-      bit with_tap = round % 4 >= 2 && $urandom_range(0, 2) == 0;
+      bit with_tap = round % 4 >= 2 && shift <= 4 && $urandom_range(0, 2) == 0;
       bit late = fall_offset > 10.0 && $urandom_range(0, 1);
       bit [31:0] wdata = {29'd0, 3'($urandom)};
       bit [15:0] apb_addr;
       logic [57:0] before_fall, after_fall;
       int fall_cycle, first_low, first_bus;
 
+      if ($test$plusargs("verbose"))
+        $display("%0d round %0d kind %0d shift %0d fall %.3f late %b length %0d tap %b", cycle,
+                 round, kind, shift, fall_offset, late, length, with_tap);
       case (kind)
         0: apb_addr = ND_REG_DBG_CTRL;
         1: apb_addr = ND_REG_DBG_STATUS;
@@ -956,7 +982,7 @@ module tb_regs;
           bit err;
           wait_cycles(3);
           tap_access(0, ND_REG_PARAMS, 0, d, err);
-          if (d !== PARAMS_EXPECT) fail($sformatf("TAP read across the reset gave %h", d));
+          if (!tap_lost) fail($sformatf("TAP read across the reset completed with %h", d));
         end
         begin
           wait_cycles(3 + shift);
@@ -1005,7 +1031,8 @@ module tb_regs;
                               mid_rb_addr[fall_cycle+1] === ND_REG_DBG_CTRL))
         fail("DBG_CTRL write was not on the bus in cycle 0, the case was missed");
 
-      // The waiting accesses are granted again from edge L+3, the TAP first
+      // The waiting APB transfer is taken again from edge L+3 and reaches the bus at L+5. A TAP
+      // access never outlives the reset, because the TAP's clk side drops it.
       first_bus = 0;
       for (int k = first_low; k <= length + 12; k++) begin
         if (mid_rb_valid[fall_cycle+1+k] === 1'b1) begin
@@ -1013,14 +1040,12 @@ module tb_regs;
           break;
         end
       end
-      if (first_bus != length + 3)
-        fail($sformatf("first access after the reset in cycle %0d, expected L+3 = %0d", first_bus,
-                       length + 3));
-      if (mid_rb_addr[fall_cycle+1+first_bus] !== (with_tap ? ND_REG_PARAMS : apb_addr))
+      if (first_bus != length + 5)
+        fail($sformatf("first access after the reset in cycle %0d, expected L+5 = %0d", first_bus,
+                       length + 5));
+      if (mid_rb_addr[fall_cycle+1+first_bus] !== apb_addr)
         fail($sformatf("%h granted first after the reset", mid_rb_addr[fall_cycle+1+first_bus]));
-      if (with_tap && !(mid_rb_valid[fall_cycle+1+first_bus+4] === 1'b1 &&
-                        mid_rb_addr[fall_cycle+1+first_bus+4] === apb_addr))
-        fail("APB transfer not granted four cycles after the TAP access");
+      tap_lost_rounds += with_tap;
 
       // registers read as reset, a stub write lands once
       begin
@@ -1029,8 +1054,8 @@ module tb_regs;
         if (kind == 3) apb_read(16'h0104, d);
       end
     end
-    $display("debug resets %0d, late at edge 0 %0d, with a DBG_CTRL write on the bus at the fall %0d",
-             rounds, late_rounds, write_at_fall);
+    $display("debug resets %0d, late at edge 0 %0d, with a DBG_CTRL write on the bus at the fall %0d, TAP access lost %0d",
+             rounds, late_rounds, write_at_fall, tap_lost_rounds);
     if (write_at_fall != (rounds + 3) / 4)
       fail($sformatf("DBG_CTRL write on the bus at the fall in %0d of %0d rounds", write_at_fall,
                      (rounds + 3) / 4));
