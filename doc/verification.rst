@@ -167,11 +167,13 @@ Unit testbenches
        TAP read wait. The outputs must be the same 1 ps before and after
        the fall. From samples in the middle of every cycle, ``dbg_en`` and
        ``sec_dbg_en`` must be low and the bus idle from cycle 1 to L+2,
-       ``fn_rst_req`` low from cycle 2, and the waiting accesses granted
-       again at edge L+3 (the TAP first, the APB transfer four cycles
-       later) with the right data. In every fourth round a ``DBG_CTRL``
-       write is on the bus in the cycle of the fall, and in the next one
-       in cycle 0.
+       ``fn_rst_req`` low from cycle 2, and the waiting APB transfer on
+       the bus again in cycle L+5 with the right data. The bench's TAP
+       master acts as the TAP's clock side, so a TAP read that waits at the
+       fall is lost, either answered with an error in cycle 0 or 1 or
+       dropped when the clocked net falls. In every fourth round a
+       ``DBG_CTRL`` write is on the bus in the cycle of the fall, and in
+       the next one in cycle 0.
    * - tap
      - ``idcode``, ``bypass``, ``window``, ``busy``, ``dbg_reset``,
        ``dbg_reset_access``, ``trst_phantom``, ``trst_in_flight``
