@@ -484,7 +484,6 @@ module tb_tap;
     end
   endtask
 
-
   // An access whose Update-DR comes from 60 ns before to 260 ns after the fall of the debug
   // reset. The first scan after the reset reports an error with zero data or the right result of
   // that access, and nothing from before the reset reaches the bus after it.
