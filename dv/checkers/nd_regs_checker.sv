@@ -2,6 +2,7 @@
 module nd_regs_checker (
     input        clk,
     input        dbg_rst_n,
+    input        dbg_rst_n_clk,
     input        psel,
     input        penable,
     input        pwrite,
@@ -13,7 +14,12 @@ module nd_regs_checker (
     input        pslverr,
     input        tap_req_valid,
     input        tap_rsp_valid,
+    input        tap_rsp_err,
+    input [31:0] tap_rsp_rdata,
     input        rb_valid,
+    input        dbg_en,
+    input        sec_dbg_en,
+    input        fn_rst_req,
     input        apb_active,
     input        tap_active,
     input        apb_wait,
@@ -23,7 +29,11 @@ module nd_regs_checker (
 
   // Slave side
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !dbg_rst_n |-> !pready && !tap_rsp_valid);
+  assert property (@(posedge clk) !dbg_rst_n |-> !pready);
+
+  // The TAP response flop runs on at edges 0 and 1, and its error and data are cleared
+  a_tap_error_in_reset :
+  assert property (@(posedge clk) !dbg_rst_n && tap_rsp_valid |-> tap_rsp_err && tap_rsp_rdata == '0);
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) pslverr |-> pready);
@@ -58,6 +68,17 @@ module nd_regs_checker (
   a_tap_fixed_latency :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) $rose(tap_active) |-> ##3 tap_rsp_valid);
 
+  // Request side cleared just after edge 1 of a debug reset, FN_RST_REQ at edge 2
+  logic armed = 1'b0;
+  always @(posedge clk) if (dbg_rst_n) armed <= 1'b1;
+
+  a_request_side_in_reset :
+  assert property (@(posedge clk) armed && (!dbg_rst_n_clk || $past(!dbg_rst_n_clk)) |->
+                   !rb_valid && !dbg_en && !sec_dbg_en);
+
+  a_fn_rst_req_in_reset :
+  assert property (@(posedge clk) armed && $past(!dbg_rst_n_clk) |-> !fn_rst_req);
+
   // cover points
   c_apb_tap_same_cycle :
   cover property (@(posedge clk) disable iff (!dbg_rst_n) apb_wait && tap_wait);
@@ -72,6 +93,7 @@ endmodule
 bind nd_config_regs nd_regs_checker u_regs_checker (
     .clk          (clk),
     .dbg_rst_n    (dbg_rst_n),
+    .dbg_rst_n_clk(dbg_rst_n_clk),
     .psel         (psel),
     .penable      (penable),
     .pwrite       (pwrite),
@@ -83,7 +105,12 @@ bind nd_config_regs nd_regs_checker u_regs_checker (
     .pslverr      (pslverr),
     .tap_req_valid(tap_req_valid),
     .tap_rsp_valid(tap_rsp_valid),
+    .tap_rsp_err  (tap_rsp_err),
+    .tap_rsp_rdata(tap_rsp_rdata),
     .rb_valid     (rb_valid),
+    .dbg_en       (dbg_en),
+    .sec_dbg_en   (sec_dbg_en),
+    .fn_rst_req   (fn_rst_req),
     .apb_active   (cfg_apb_active_q),
     .tap_active   (cfg_tap_active_q),
     .apb_wait     (cfg_apb_wait),
