@@ -238,8 +238,8 @@ table.
      - Cleared at the fall. Monitor outputs and ``pready`` are low.
      - loads from edge L+2
    * - Register bus request side (arbitration and ``rb_*``), DBG_CTRL,
-       ``dbg_en``, ``sec_dbg_en``, the ``dbgen`` and ``spiden``
-       synchronizers, the TAP crossing's clk side (request, acknowledge
+       ``dbg_en``, ``sec_dbg_en``, the ``dbgen``, ``spiden`` and
+       ``fn_rst_active`` synchronizers, the TAP crossing's clk side (request, acknowledge
        toggle, response), the time base
      - Run on at edges 0 and 1 and are cleared just after edge 1, because
        flops outside the pin net sample them. ``dbg_en`` and
