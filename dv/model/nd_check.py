@@ -59,6 +59,7 @@ ID_VALUE = 0x4E440100
 # register bus request is in k - 3, a write acts on the inputs of k - 2, dbg_en
 # follows DBG_CTRL in k - 1 and an RC_CMD stop blocks the shells from k.
 REG_DELAY = -2
+REG_BUS_DELAY = -3
 DBG_EN_DELAY = -1
 COMMIT_DELAY = -1
 CMD_STOP_DELAY = 0
@@ -213,7 +214,8 @@ class Checker:
         self.dbg_reset_cycle = 0
         self.dbg_resets = []
         self.settle_seq = 0
-        self.time_origins = []
+        self.dbg_windows = []       # [fall, release or None, fall on an edge] per debug reset
+        self.env.time_of = self.time_of
         self.commit_noted = {}
         self.fn_windows = []
         self.fn_releases = []
@@ -224,12 +226,49 @@ class Checker:
         self.checked[what] = self.checked.get(what, 0) + n
 
     def time_of(self, cycle):
+        """Global time of a log cycle.
+
+        Time runs on through cycle 0 of a debug reset (log fall + 1), reads 0 from
+        cycle 1 to cycle L+2 and 1 in cycle L+3 (log release + 4). A fall on an edge
+        may leave one more running value in cycle 1, which is not modelled.
+        """
         zero = 2
-        for release, start in self.time_origins:
-            if release > cycle:
+        for fall, release, _ in self.dbg_windows:
+            if cycle <= fall + 1:
                 break
-            zero = start
+            if release is None or cycle <= release + 3:
+                return 0
+            zero = release + 3
         return (cycle - zero) & m.TIME_MASK
+
+    def reset_hold(self, fall):
+        """Last log cycle in which shells, stop network and dbg_en still run on after a fall."""
+        for start, _, edge in self.dbg_windows:
+            if start == fall:
+                return fall + 2 + int(edge)
+        return None
+
+    def shell_release(self, when):
+        """First free cycle after dbg_en falls in cycle when, by a write or by a debug reset."""
+        hold = self.reset_hold(when)
+        return when + 1 if hold is None else hold + 1
+
+    def network_enabled(self, cycle):
+        """dbg_en as the clocked debug logic sees it: high up to cycle 0 of a debug reset."""
+        if self.debug_enabled(cycle):
+            return True
+        for fall, _, edge in self.dbg_windows:
+            if fall <= cycle <= fall + 1 + int(edge):
+                return self.debug_enabled(fall - 1)
+        return False
+
+    def reset_drops(self, block_cycle):
+        """Stop network pulses from before a fall end with the run-control reset at edge 2."""
+        for fall, release, edge in self.dbg_windows:
+            last = release + 3 if release is not None else 1 << 62
+            if fall + 3 + int(edge) <= block_cycle <= last:
+                return True
+        return False
 
     # log replay
 
@@ -359,6 +398,13 @@ class Checker:
             secure = op == "APBW" and not (prot >> 1) & 1
             self.writes_seen.append((cycle, addr))
             self._reg_write(cycle, at, addr, data, mask, secure)
+        elif op == "APBCUT":
+            # a write the debug reset caught in flight, logged at its PREADY cycle had it completed
+            addr, data = parse_int(fields[2]), parse_int(fields[3])
+            if addr == REG_RC_CMD:
+                for bit, kind in ((1, "stop"), (2, "continue"), (4, "step")):
+                    if data & bit:
+                        self._request(cycle + CMD_STOP_DELAY, 21, kind, None)
         elif op in ("APBR", "TAPR"):
             addr = parse_int(fields[2])
             data = parse_int(fields[3])
@@ -370,10 +416,14 @@ class Checker:
             which, level = fields[2], int(fields[3])
             if which == "DBG":
                 if level == 0:
+                    self.dbg_windows.append([cycle, None, len(fields) > 4 and fields[4] == "edge"])
                     self._set_dbg(cycle, self._debug_reset)
                 else:
-                    self.time_zero = cycle + 2
-                    self.time_origins.append((cycle, cycle + 2))
+                    self.time_zero = cycle + 3
+                    if self.dbg_windows and self.dbg_windows[-1][1] is None:
+                        self.dbg_windows[-1][1] = cycle
+                    else:
+                        self.dbg_windows.append([cycle, cycle, False])
             elif which == "FN":
                 if level == 1:
                     self.fn_windows.append((self.fn_resets[-1] if self.fn_resets else 0, cycle + 2))
@@ -401,7 +451,7 @@ class Checker:
         """A stop network request from an enabled source; the enable is sampled when it fires."""
         if enable_bit is not None and not (self.env.rc_src_en >> enable_bit) & 1:
             return
-        if not self.debug_enabled(block_cycle - 2):
+        if not self.network_enabled(block_cycle - 2):
             return
         self.stop_requests.append((block_cycle, bit, kind, None))
 
@@ -426,7 +476,10 @@ class Checker:
         self.dbg_reset_cycle = reset
         self.dbg_resets.append(reset)
         self.env.reset_regs()
-        self.port_en_changes.append((reset, 0xFFFF))
+        # RC_PORT_EN keeps its value until edge 2
+        self.port_en_changes.append((reset + 3, 0xFFFF))
+        self.enable_changes.setdefault(REG_RC_IRQ_EN, []).append((reset + 3, 0))
+        self.enable_changes.setdefault(REG_RC_HALT_CTRL, []).append((reset + 3, 0xF00))
         for changes in self.gran_changes:
             changes.append((reset, 0))
         for port in self.ports:
@@ -602,10 +655,8 @@ class Checker:
         elif addr == REG_RC_SRC_EN and not self._recent_write(cycle, addr):
             expect = ("exact", self.env.rc_src_en)
         elif addr == REG_TIME_LO:
-            # sampled on the register bus a few cycles before PREADY
-            low, high = self.time_of(cycle - 6), self.time_of(cycle)
-            if low >> 32 == high >> 32:
-                expect = ("range", low & m.MASK32, high & m.MASK32)
+            # the time of the cycle in which the request is on the register bus
+            expect = ("exact", self.time_of(cycle + REG_BUS_DELAY) & m.MASK32)
         elif addr in (REG_RC_STOP_SRC, REG_RC_STOP_TIME_LO, REG_RC_STOP_TIME_HI):
             self.settle(cycle - READ_SETTLE, 3, lambda: self._set_expect(index, self._stop_source_expect(cycle, addr)))
         elif REG_PORT <= addr < REG_PORT + NUM_PORTS * PORT_STRIDE:
@@ -680,7 +731,8 @@ class Checker:
 
     def _last_transition(self, cycle, requests):
         """Block cycle of the last stop that found the network running, since the debug reset."""
-        releases = [(when + 1, 21, "continue", None) for when, enabled in self.dbg_changes if not enabled]
+        releases = [(self.shell_release(when), 21, "continue", None) for when, enabled in self.dbg_changes
+                    if not enabled]
         state = False
         last = None
         by_cycle = {}
@@ -1093,7 +1145,7 @@ def predicted_halt(chk):
         edits.append((when, 1, (value_at(halt_ctrl, when - 1, 0xF00) >> 8) & 0xF))
     for when, enabled in chk.dbg_changes:
         if not enabled:
-            edits.append((when, 0, 0xF))
+            edits.append((chk.shell_release(when), 0, 0xF))
     value = 0
     changes = []
     by_cycle = {}
@@ -1139,6 +1191,17 @@ def check_outputs(chk, failures):
     if not any(f[1] == "top" for f in chk.port_lines):
         return
     want = predicted_halt(chk)
+
+    # Stop pulses from before a debug reset may or may not arrive in its cycles 0 and 1, so
+    # changes up to the clear at edge 2 are not paired. From cycle 2 the request must be low.
+    windows = [(fall + 1, chk.reset_hold(fall) + 1) for fall, _, _ in chk.dbg_windows]
+    for low, high in windows:
+        if value_at(seen_halt, high) != 0:
+            failures.append((high, "halt_req 0 from cycle 2 of the debug reset", "%x" % value_at(seen_halt, high)))
+            return
+    want = [x for x in want if not any(low <= x[0] <= high for low, high in windows)]
+    seen_halt = [x for x in seen_halt if not any(low <= x[0] <= high for low, high in windows)]
+
     # one cycle of slack each way on every change
     chk.count("halt request changes", len(want))
     for index in range(max(len(want), len(seen_halt))):
@@ -1165,7 +1228,7 @@ def port_intervals(chk, decisions):
         for port in range(NUM_PORTS):
             if (before >> port) & 1 and not (mask >> port) & 1:
                 releases.setdefault(port, set()).add(when + 1)
-    dbg_releases = {when + 1 for when, enabled in chk.dbg_changes if not enabled}
+    dbg_releases = {chk.shell_release(when) for when, enabled in chk.dbg_changes if not enabled}
     out = []
     for port in range(NUM_PORTS):
         cycles = sorted(set(decisions) | releases.get(port, set()) | dbg_releases)
@@ -1190,8 +1253,9 @@ def port_intervals(chk, decisions):
 def check_stops(chk, failures):
     """Shell blocking against the predicted stop and continue points."""
     # a fall of dbg_en releases every shell and clears the stop
-    releases = [(when + 1, 21, "continue", None) for when, enabled in chk.dbg_changes if not enabled]
-    requests = sorted(chk.stop_requests + releases, key=lambda x: x[0])
+    releases = [(chk.shell_release(when), 21, "continue", None) for when, enabled in chk.dbg_changes if not enabled]
+    kept = [x for x in chk.stop_requests if not chk.reset_drops(x[0])]
+    requests = sorted(kept + releases, key=lambda x: x[0])
     by_cycle = {}
     for cycle, bit, kind, src in requests:
         by_cycle.setdefault(cycle, []).append((bit, kind, src))
@@ -1228,7 +1292,7 @@ def check_stops(chk, failures):
         legal = any(start <= cycle < end for start, end in chk.port_stop_intervals[port])
         # Nothing is withheld from the cycle after dbg_en or the port's enable falls, so the fall cycle
         # itself may still block.
-        enabled = chk.debug_enabled(cycle) or chk.debug_enabled(cycle - 1)
+        enabled = chk.network_enabled(cycle) or chk.network_enabled(cycle - 1)
         port_on = chk.port_enabled(port, cycle) or chk.port_enabled(port, cycle - 1)
         legal = legal and port_on and enabled
         if not legal:

@@ -192,6 +192,7 @@ class Txn:
     match_cycle: list = field(default_factory=lambda: [None] * NUM_FILTERS)
     traced: bool = False
     lost: bool = False
+    clock: object = field(default=None, repr=False, compare=False)
 
     @property
     def secure(self):
@@ -217,7 +218,10 @@ class Txn:
 
     @property
     def latency(self):
-        return min(self.done - self.issue, MASK32)
+        # DONE and ISSUE are global times, which a debug reset holds at 0 for a while
+        if self.clock is None:
+            return min(self.done - self.issue, MASK32)
+        return min((self.clock(self.done) - self.clock(self.issue)) & TIME_MASK, MASK32)
 
     def describe(self):
         return "%s id=%x addr=%08x len=%d size=%d burst=%d prot=%d issue=%d done=%d" % (
@@ -323,7 +327,8 @@ class PortModel:
 
     def _new_txn(self, cycle, write, ident, addr, length, size, burst, prot):
         self.seq += 1
-        txn = Txn(self.port, write, ident, addr, length, size, burst, prot, cycle, seq=self.seq)
+        txn = Txn(self.port, write, ident, addr, length, size, burst, prot, cycle, seq=self.seq,
+                  clock=getattr(self.env, "time_of", None))
         self.all_txns.append(txn)
         self.last_activity = cycle
         return txn

@@ -519,8 +519,8 @@ class Checker(unittest.TestCase):
         "40 0 W 0000000000001234 ff 1",
         "45 0 B 01 0",
     ]
-    # time 0 is cycle 5: the read completes at time 32 and the write at 40
-    TRACE = [0xAB030202, 32, 0x0000000700001000, 0x402B000901, 0x0000000500001000]
+    # time 0 is cycle 6: the read completes at time 31 and the write at 39
+    TRACE = [0xAB030202, 31, 0x0000000700001000, 0x402B000901, 0x0000000500001000]
     CRC = zlib.crc32(bytes([0x00, 0x10, 0, 0, 0x05, 0x03, 0x0B, 0x01, 0xAA, 0xAA, 0, 0, 0, 0, 0, 0,
                             0x00, 0x20, 0, 0, 0x01, 0x00, 0x2B, 0x01, 0x34, 0x12, 0, 0, 0, 0, 0, 0]))
 
@@ -597,7 +597,7 @@ class Checker(unittest.TestCase):
 
     def test_stop_source_and_time(self):
         cmds = self.cmds()[:8] + ["11 APBW 105c 00000001 f 2 0", "11 APBW 1060 00000001 f 2 0",
-                                  "70 APBR 0118 00000001 2 0", "75 APBR 011c 0000001f 2 0"]
+                                  "70 APBR 0118 00000001 2 0", "75 APBR 011c 0000001e 2 0"]
         cmds.sort(key=lambda line: int(line.split()[0]))
         status, out = self.run_checker(cmds, self.PORTS, self.TRACE)
         self.assertEqual(status, 0, out)
@@ -605,7 +605,7 @@ class Checker(unittest.TestCase):
         wrong = [line.replace("0118 00000001", "0118 00200000") for line in cmds]
         status, out = self.run_checker(wrong, self.PORTS, self.TRACE)
         self.assertNotEqual(status, 0, out)
-        late = [line.replace("011c 0000001f", "011c 00000020") for line in cmds]
+        late = [line.replace("011c 0000001e", "011c 0000001f") for line in cmds]
         status, out = self.run_checker(late, self.PORTS, self.TRACE)
         self.assertNotEqual(status, 0, out)
 
@@ -746,7 +746,7 @@ class RandomTraffic(unittest.TestCase):
         for port in range(4):
             txns = per_port[port]
             drops = set(i for i in range(len(txns)) if rng.random() < 0.05)
-            streams.append(spec_records(port, txns, drops, 5))
+            streams.append(spec_records(port, txns, drops, 6))
         words = []
         queues = [list(s) for s in streams]
         while any(queues):

@@ -9,7 +9,7 @@
   // ------------------------------------------------------------------
   // pins and resets, applied between two edges and logged for the next one
 
-  // cycle of the last debug reset release as logged; time t of cycle k is k - dbg_release - 2
+  // cycle of the last debug reset release as logged; time t of cycle k is k - dbg_release - 3
   int unsigned dbg_release = 0;
 
   task automatic set_dbg_rst(input logic level);
@@ -20,7 +20,7 @@
   endtask
 
   function automatic longint unsigned time_of(int unsigned cycle);
-    return longint'(cycle) - longint'(dbg_release) - 2;
+    return longint'(cycle) - longint'(dbg_release) - 3;
   endfunction
 
   task automatic set_fn_rst(input logic level);
@@ -753,8 +753,9 @@
     set_dbg_rst(1'b1);
     rel = now();
     wait fork;
-    if (done != rel + 6)
-      fail($sformatf("read waiting through the debug reset completed in cycle %0d, expected %0d", done, rel + 6));
+    // regranted from edge L+3, so PREADY comes one cycle after that of a read set up in cycle L+1
+    if (done != rel + 7)
+      fail($sformatf("read waiting through the debug reset completed in cycle %0d, expected %0d", done, rel + 7));
     if (value > 4) fail($sformatf("TIME_LO %0d in the first access after the debug reset", value));
     $display("resets: debug reset released at %0d, waiting read completed at %0d with TIME_LO %0d", rel, done, value);
     reg_read(ND_REG_DBG_CTRL, value);
@@ -1306,6 +1307,8 @@
           "fn_reset_edge_dir": test_fn_reset_edge_dir();
           "fn_reset_edge_clear": test_fn_reset_edge_clear();
           "dbg_reset_edge": test_dbg_reset_edge();
+          "dbg_reset_stop_cut": test_dbg_reset_stop_cut();
+          "dbg_reset_time": test_dbg_reset_time();
           "port_en_change": test_port_en_change();
           default: fail($sformatf("unknown test %s", test_name));
         endcase

@@ -53,11 +53,16 @@
     end
   end
 
-  // Run control must not move between edges after a debug reset is asserted. The models only
-  // change at rising edges, so any change of these signals inside the cycle comes from the block.
+  function automatic bit on_edge();
+    return (($time - CLK_HALF_PS) % CLK_PERIOD_PS) == 0;
+  endfunction
+
+  // Run control must not move between edges around a debug reset. The models only change at
+  // rising edges, so any change of these signals inside the cycle comes from the block.
   bit mid_cycle_watch = 1'b0;
   always @(a_m_awvalid or a_m_wvalid or a_m_arvalid or a_s_awready or a_s_wready or a_s_arready) begin
-    if (mid_cycle_watch) fail("shell VALID or READY changed between clock edges after the debug reset was asserted");
+    if (mid_cycle_watch && !on_edge())
+      fail("shell VALID or READY changed between clock edges around a debug reset");
   end
 
   // ------------------------------------------------------------------
@@ -296,13 +301,11 @@
     end
     edge_carried_valids += $countones(waiting);
 
-    // block bits hold until the edge, nothing is withheld after it
+    // a stop stays in force through cycle 1 and nothing is withheld from cycle 2
     dbg_rst_n = 1'b0;
     log_cmd("RST DBG 0");
     mid_cycle_watch = 1'b1;
-    #(CLK_PERIOD_PS - offset - 1);
-    mid_cycle_watch = 1'b0;
-    @(posedge clk);
+    repeat (3) @(posedge clk);
     #1;
     run_state = RUN_FREE;
 
@@ -312,13 +315,15 @@
     dbg_rst_at(1'b1, offset);
     release_cycle = now();
 
-    // setup phase in the first cycle after release, PREADY after three wait states
+    // Setup phase in the first cycle after release. The bus request side leaves the reset at edge
+    // L+3, so PREADY comes five cycles later.
     addr = stopped ? ND_REG_RC_STOPPED : ND_REG_TIME_LO;
     @(posedge clk);
     timed_read(addr, value, done);
-    if (done != release_cycle + 6)
+    mid_cycle_watch = 1'b0;
+    if (done != release_cycle + 7)
       fail($sformatf("read of %04h set up in the first cycle after the debug reset completed in cycle %0d, expected %0d",
-                     addr, done, release_cycle + 6));
+                     addr, done, release_cycle + 7));
     if (stopped && value != 0) fail($sformatf("RC_STOPPED %08h after the debug reset", value));
     if (!stopped && value > 4) fail($sformatf("TIME_LO %0d in the first access after the debug reset", value));
     $display("dbg_reset_edge: %s, ports %04h waiting downstream, held %0d cycles, released %0d ps into cycle %0d, %04h read %08h",

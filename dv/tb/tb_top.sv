@@ -682,5 +682,6 @@ module tb_top
 `include "nd_tb_tests_corner.sv"
 `include "nd_tb_tests_share.sv"
 `include "nd_tb_tests_reset.sv"
+`include "nd_tb_tests_cut.sv"
 
 endmodule
