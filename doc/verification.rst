@@ -190,7 +190,8 @@ Unit testbenches
        ``global_stop_settled``, ``fairness_equal``, ``fairness_weights``,
        ``fairness_mem``, ``sink_share_default``, ``sink_share_other``,
        ``fn_reset_edge``, ``fn_reset_edge_dir``, ``fn_reset_edge_clear``,
-       ``dbg_reset_edge``, ``port_en_change``
+       ``dbg_reset_edge``, ``port_en_change``, ``dbg_reset_stop_cut``,
+       ``dbg_reset_time``
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -270,12 +271,35 @@ Unit testbenches
        ``dbg_reset_edge`` asserts the debug
        reset while stopped at beat granularity with a VALID waiting
        downstream, and once while running. The shell outputs must not
-       change before the next edge, nothing is withheld from the edge after,
-       every raised VALID stays until its handshake, and a read set up in
-       the first cycle after release ends with PREADY four cycles later.
-       Trace is then committed under light traffic, so responses to
-       commands issued before the reset must still pair as the model
-       predicts.
+       change between clock edges from the fall until the first read after
+       release, the stop must hold to the letter through cycle 1 and nothing
+       is withheld from cycle 2, every raised VALID stays until its
+       handshake, and a read set up in the first cycle after release ends
+       with PREADY five cycles later. Trace is then committed under light
+       traffic, so responses to commands issued before the reset must
+       still pair as the model predicts.
+       ``dbg_reset_stop_cut`` keeps requests pending on all 16 ports and
+       stops every port, by ``RC_CMD`` (seed 1), by a filter trigger (seed
+       2) or by both in turn (seed 3). In 36 rounds the debug reset falls
+       4 cycles before to 4 cycles after the first stopped cycle, early,
+       in the middle, 1 ps before the edge or on the edge itself. In every
+       cycle no port may withhold while another passes a request that no
+       stop rule lets through. A stop in force before the fall must hold
+       through cycle 1 and every port must pass from cycle 2, or cycle 3
+       for a fall on the edge. A stop due in cycle 0 or 1 may come, on
+       every port, and one due later must not. ``halt_req`` and ``irq``,
+       raised by every stop, must change only on clock edges, which is
+       checked on every change and by sampling after each edge, in
+       mid-cycle and before the next edge, and must be low from cycle 2.
+       ``dbg_reset_time`` sends commands into a held target across a
+       debug reset, reads ``TIME_LO`` and ``TIME_HI`` in the first access
+       after release (time 1, PREADY five cycles after setup), enables
+       debug once the time has passed that of the fall, releases the
+       target and has the model check every latency statistic and
+       histogram bin of every port through snapshots. Commands in cycles 1
+       to L+2 carry ISSUE time 0 there. It then traces all ports and takes
+       a stop, so the model checks record times and ``RC_STOP_TIME``
+       against the new time base.
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,
@@ -283,8 +307,10 @@ Unit testbenches
        functional reset, CRC bytes against zlib, histogram bins) and checker
        runs on hand-written logs with planted faults, among them stops with
        ``RC_PORT_EN`` changed between and during them, a handshake in the
-       last closed cycle of a functional reset, and the sink's ring with a
-       burst written again and an error response.
+       last closed cycle of a functional reset, the sink's ring with a
+       burst written again and an error response, and a debug reset with
+       its time base, a stop held through cycle 1, ``halt_req`` cleared at
+       edge 2 and ``RC_CMD`` writes caught by the fall.
 
 Top-level targets over seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,10 +507,11 @@ Conventions
   so edge c is the first edge that samples the new level.
 - Lines of a file are in cycle order. Inside one cycle, ports.log is ordered by port (0..15, then
   ``snk``, then ``top``), and by channel AW, W, B, AR, R, BLOCK inside a port.
-- With the rule in the specification ("the cycle after release is the first cycle in which the
-  synchronized reset is high, which starts with the second rising edge at which the input is sampled
-  high"): if ``RST DBG 1`` is logged at cycle c, time 0 is the clock cycle that ends at edge c+2, so an
-  event logged at cycle k has time k - c - 2. The same holds for the functional reset.
+- Cycle n of a reset whose input change is logged at cycle c is logged at c+n+1 (the cycle after
+  release, L+1, is logged at c+2). The same holds for the functional reset.
+- With ``RST DBG 0`` logged at cycle f and ``RST DBG 1`` at cycle c, an event logged at cycle k up to
+  f+1 (cycle 0 of the reset) carries the running time, from f+2 to c+3 it carries time 0, and from
+  then on time k - c - 3. Time 1 is therefore cycle L+3, logged at c+4.
 
 ports.log
 ~~~~~~~~~
@@ -532,6 +559,8 @@ cmds.log
     <cycle> TAPW <addr> <data> <status>
     <cycle> TAPR <addr> <data> <status>
     <cycle> RST DBG <0|1>
+    <cycle> RST DBG 0 edge
+    <cycle> APBCUT <addr> <data>
     <cycle> RST FN <0|1>
     <cycle> RST TRST <0|1>
     <cycle> PIN <0|1>
@@ -552,7 +581,12 @@ cmds.log
   for values that are stable (the trace window read after the sink is disabled and idle) and compare
   them with the APB path.
 - RST, PIN, HALT, DBGEN, SPIDEN: input level change applied before that edge (see conventions). The
-  initial levels are logged at cycle 1 (all resets 0 at cycle 1, released later).
+  initial levels are logged at cycle 1 (all resets 0 at cycle 1, released later). ``RST DBG 0 edge``
+  means the fall was applied in the same time step as edge ``<cycle>``, so every effect of the
+  reset may come one edge later.
+- APBCUT: a write that the debug reset caught before its PREADY, logged at the cycle its PREADY
+  would have come. An ``RC_CMD`` caught this way can still deliver its pulse in cycles 0 and 1 of
+  the reset. The transfer completes after the release and is logged again then as APBW.
 - MARK names a test phase (for example ``MARK weights_1_to_4``), so the model can check per phase.
 - END is the last line: the last cycle the bench ran.
 

@@ -736,8 +736,10 @@ class Checker:
         state = False
         last = None
         by_cycle = {}
+        # the network state is cleared at the fall, so pulses still due in cycles 0 and 1 set nothing
+        since = self.reset_hold(self.dbg_reset_cycle) + 1 if self.dbg_reset_cycle else 0
         for x in requests + releases:
-            if self.dbg_reset_cycle <= x[0] <= cycle:
+            if since <= x[0] <= cycle:
                 by_cycle.setdefault(x[0], []).append(x)
         for when in sorted(by_cycle):
             kinds = {x[2] for x in by_cycle[when]}

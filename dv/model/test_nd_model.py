@@ -643,6 +643,59 @@ class Checker(unittest.TestCase):
         self.assertIn("checked register reads: 2", out)
 
 
+
+class DebugResetTiming(unittest.TestCase):
+    """Time base, stop release and halt request around a debug reset that falls in cycle 60."""
+
+    BASE = ["0 TEST hand 1", "1 DBGEN 1", "1 SPIDEN 0", "1 RST DBG 0", "3 RST DBG 1", "16 APBW 0008 00000001 f 2 0",
+            "20 APBW 0110 0000000f f 2 0", "40 APBW 0100 00000001 f 2 0"]
+
+    def run_logs(self, extra_cmds, ports):
+        cmds = self.BASE + ["60 RST DBG 0"] + extra_cmds
+        cmds.sort(key=lambda line: int(line.split()[0]))
+        ports = sorted(ports, key=lambda line: int(line.split()[0]))
+        return Checker.run_checker(self, cmds + ["300 END"], ports, [])
+
+    def test_time_base(self):
+        chk = c.Checker(".", "hand")
+        chk.dbg_windows = [[1, 3, False], [60, 70, False]]
+        # running through cycle 0 (log 61), 0 from cycle 1 to L+2 (log 73), 1 in L+3
+        self.assertEqual([chk.time_of(k) for k in (60, 61, 62, 73, 74, 80)], [54, 55, 0, 0, 1, 7])
+        halt = ["1 top HALTREQ 0", "40 top HALTREQ f", "63 top HALTREQ 0"]
+        status, out = self.run_logs(["70 RST DBG 1", "77 APBR 0138 00000001 2 0"], halt)
+        self.assertEqual(status, 0, out)
+        status, out = self.run_logs(["70 RST DBG 1", "77 APBR 0138 00000002 2 0"], halt)
+        self.assertNotEqual(status, 0, out)
+
+    def test_latency_from_time_zero(self):
+        env = c.Env()
+        env.time_of = lambda k: max(0, k - 73)
+        txn = m.Txn(0, False, 1, 0x100, 0, 3, 1, 2, issue=65, done=90, clock=env.time_of)
+        self.assertEqual(txn.latency, 17)
+
+    def test_stop_held_through_cycle_one(self):
+        ports = ["1 top HALTREQ 0", "40 3 BLOCK AR", "40 top HALTREQ f", "62 5 BLOCK AW", "63 top HALTREQ 0"]
+        status, out = self.run_logs(["70 RST DBG 1"], ports)
+        self.assertEqual(status, 0, out)
+        status, out = self.run_logs(["70 RST DBG 1"], ports + ["63 6 BLOCK AW"])
+        self.assertNotEqual(status, 0, out)
+        late = [line.replace("63 top HALTREQ 0", "64 top HALTREQ 0") for line in ports]
+        status, out = self.run_logs(["70 RST DBG 1"], late)
+        self.assertNotEqual(status, 0, out)
+        status, out = self.run_logs(["70 RST DBG 1"], ports[:4] + ["64 top HALTREQ 0"])
+        self.assertNotEqual(status, 0, out)
+
+    def test_stop_caught_by_the_fall(self):
+        base = [x for x in self.BASE if "0100" not in x]
+        ports = ["1 top HALTREQ 0", "62 5 BLOCK AW"]
+        for due, legal in ((61, True), (62, True), (63, False)):
+            cmds = base + ["60 RST DBG 0", "%d APBCUT 0100 00000001" % due, "70 RST DBG 1",
+                           "77 APBW 0100 00000001 f 2 0"]
+            cmds.sort(key=lambda line: int(line.split()[0]))
+            status, out = Checker.run_checker(self, cmds + ["300 END"], ports, [])
+            self.assertEqual(status == 0, legal, "due %d: %s" % (due, out))
+
+
 def spec_records(port, txns, drops, time_zero, trace_data=True):
     """Records of one port written straight from the record rules, with given drops.
 
