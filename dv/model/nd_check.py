@@ -101,6 +101,13 @@ class Env:
         self.dbgen_pin = 1
         self.spiden_pin = 1
         self.cache = {}
+        self.saved_filters = {}
+        self.saved_before = -1
+
+    def save_filters(self, cycle):
+        """Keep the filters for event unit work of earlier cycles that settles after a debug reset."""
+        self.saved_filters = {port: self.filters(port) for port in range(NUM_PORTS)}
+        self.saved_before = cycle
 
     def reset_regs(self):
         for regs in self.ports:
@@ -124,6 +131,8 @@ class Env:
         return self.ports[port].active.get(offset, 0)
 
     def filters(self, port, cycle=None):
+        if cycle is not None and cycle < self.saved_before and port in self.saved_filters:
+            return self.saved_filters[port]
         if port in self.cache:
             return self.cache[port]
         trace = self._value(port, PORT_TRACE)
@@ -475,6 +484,7 @@ class Checker:
         reset = self.last_cycle
         self.dbg_reset_cycle = reset
         self.dbg_resets.append(reset)
+        self.env.save_filters(reset)
         self.env.reset_regs()
         # RC_PORT_EN keeps its value until edge 2
         self.port_en_changes.append((reset + 3, 0xFFFF))
@@ -631,7 +641,7 @@ class Checker:
             for trig in ev.triggers[before:]:
                 if (trig.action >> m.ACT_STOP) & 1:
                     self._request(cycle + m.STOP_LATENCY, port, "stop", 0)
-                if (trig.action >> m.ACT_HALT) & 1 and self.env.rc_src_en & 1 and self.debug_enabled(cycle + 4):
+                if (trig.action >> m.ACT_HALT) & 1 and self.env.rc_src_en & 1 and self.network_enabled(cycle + 4):
                     self.halt_triggers.append(cycle + m.STOP_LATENCY)
         for txn in done:
             if not txn.lost and self.env_dbg_at(cycle):
