@@ -134,7 +134,10 @@
     else #(fall_ps(place));
     dbg_rst_n = 1'b0;
     mid_cycle_watch = 1'b1;
-    if (fd_cmds != 0) $fdisplay(fd_cmds, "%0d RST DBG 0%s", fall, place == 3 ? " edge" : "");
+    if (fd_cmds != 0) begin
+      if (place == 3) $fdisplay(fd_cmds, "%0d RST DBG 0 edge", fall);
+      else $fdisplay(fd_cmds, "%0d RST DBG 0", fall);
+    end
     if (cut_cmd_pending && !cut_cmd_done && fd_cmds != 0)
       $fdisplay(fd_cmds, "%0d APBCUT %04h %08h", cmd_due, ND_REG_RC_CMD, cmd_data);
   endtask
