@@ -696,6 +696,18 @@ class DebugResetTiming(unittest.TestCase):
             self.assertEqual(status == 0, legal, "due %d: %s" % (due, out))
 
 
+    def test_trigger_due_in_cycle_one(self):
+        # the AR of cycle 30 fires a stop due in 36, cycle 1 of a reset falling in 34
+        hand = Checker.CMDS[:8] + ["11 APBW 105c 00000001 f 2 0", "11 APBW 1060 00000001 f 2 0"]
+        hand = [line for line in hand if "RST DBG" not in line] + ["1 RST DBG 0", "3 RST DBG 1"]
+        ports = ["30 0 AR 05 00001000 03 3 1 2", "36 3 BLOCK AR"]
+        for fall, legal in ((34, True), (33, False)):
+            cmds = hand + ["%d RST DBG 0" % fall, "44 RST DBG 1", "200 END"]
+            cmds.sort(key=lambda line: int(line.split()[0]))
+            status, out = Checker.run_checker(self, cmds, ports, [])
+            self.assertEqual(status == 0, legal, "fall %d: %s" % (fall, out))
+
+
 def spec_records(port, txns, drops, time_zero, trace_data=True):
     """Records of one port written straight from the record rules, with given drops.
 
