@@ -519,8 +519,8 @@ class Checker(unittest.TestCase):
         "40 0 W 0000000000001234 ff 1",
         "45 0 B 01 0",
     ]
-    # time 0 is cycle 5: the read completes at time 32 and the write at 40
-    TRACE = [0xAB030202, 32, 0x0000000700001000, 0x402B000901, 0x0000000500001000]
+    # time 0 is cycle 6: the read completes at time 31 and the write at 39
+    TRACE = [0xAB030202, 31, 0x0000000700001000, 0x402B000901, 0x0000000500001000]
     CRC = zlib.crc32(bytes([0x00, 0x10, 0, 0, 0x05, 0x03, 0x0B, 0x01, 0xAA, 0xAA, 0, 0, 0, 0, 0, 0,
                             0x00, 0x20, 0, 0, 0x01, 0x00, 0x2B, 0x01, 0x34, 0x12, 0, 0, 0, 0, 0, 0]))
 
@@ -597,7 +597,7 @@ class Checker(unittest.TestCase):
 
     def test_stop_source_and_time(self):
         cmds = self.cmds()[:8] + ["11 APBW 105c 00000001 f 2 0", "11 APBW 1060 00000001 f 2 0",
-                                  "70 APBR 0118 00000001 2 0", "75 APBR 011c 0000001f 2 0"]
+                                  "70 APBR 0118 00000001 2 0", "75 APBR 011c 0000001e 2 0"]
         cmds.sort(key=lambda line: int(line.split()[0]))
         status, out = self.run_checker(cmds, self.PORTS, self.TRACE)
         self.assertEqual(status, 0, out)
@@ -605,7 +605,7 @@ class Checker(unittest.TestCase):
         wrong = [line.replace("0118 00000001", "0118 00200000") for line in cmds]
         status, out = self.run_checker(wrong, self.PORTS, self.TRACE)
         self.assertNotEqual(status, 0, out)
-        late = [line.replace("011c 0000001f", "011c 00000020") for line in cmds]
+        late = [line.replace("011c 0000001e", "011c 0000001f") for line in cmds]
         status, out = self.run_checker(late, self.PORTS, self.TRACE)
         self.assertNotEqual(status, 0, out)
 
@@ -641,6 +641,71 @@ class Checker(unittest.TestCase):
         status, out = self.run_checker(cmds, self.PORTS, [], verbose=True)
         self.assertEqual(status, 0, out)
         self.assertIn("checked register reads: 2", out)
+
+
+
+class DebugResetTiming(unittest.TestCase):
+    """Time base, stop release and halt request around a debug reset that falls in cycle 60."""
+
+    BASE = ["0 TEST hand 1", "1 DBGEN 1", "1 SPIDEN 0", "1 RST DBG 0", "3 RST DBG 1", "16 APBW 0008 00000001 f 2 0",
+            "20 APBW 0110 0000000f f 2 0", "40 APBW 0100 00000001 f 2 0"]
+
+    def run_logs(self, extra_cmds, ports):
+        cmds = self.BASE + ["60 RST DBG 0"] + extra_cmds
+        cmds.sort(key=lambda line: int(line.split()[0]))
+        ports = sorted(ports, key=lambda line: int(line.split()[0]))
+        return Checker.run_checker(self, cmds + ["300 END"], ports, [])
+
+    def test_time_base(self):
+        chk = c.Checker(".", "hand")
+        chk.dbg_windows = [[1, 3, False], [60, 70, False]]
+        # running through cycle 0 (log 61), 0 from cycle 1 to L+2 (log 73), 1 in L+3
+        self.assertEqual([chk.time_of(k) for k in (60, 61, 62, 73, 74, 80)], [54, 55, 0, 0, 1, 7])
+        halt = ["1 top HALTREQ 0", "40 top HALTREQ f", "63 top HALTREQ 0"]
+        status, out = self.run_logs(["70 RST DBG 1", "77 APBR 0138 00000001 2 0"], halt)
+        self.assertEqual(status, 0, out)
+        status, out = self.run_logs(["70 RST DBG 1", "77 APBR 0138 00000002 2 0"], halt)
+        self.assertNotEqual(status, 0, out)
+
+    def test_latency_from_time_zero(self):
+        env = c.Env()
+        env.time_of = lambda k: max(0, k - 73)
+        txn = m.Txn(0, False, 1, 0x100, 0, 3, 1, 2, issue=65, done=90, clock=env.time_of)
+        self.assertEqual(txn.latency, 17)
+
+    def test_stop_held_through_cycle_one(self):
+        ports = ["1 top HALTREQ 0", "40 3 BLOCK AR", "40 top HALTREQ f", "62 5 BLOCK AW", "63 top HALTREQ 0"]
+        status, out = self.run_logs(["70 RST DBG 1"], ports)
+        self.assertEqual(status, 0, out)
+        status, out = self.run_logs(["70 RST DBG 1"], ports + ["63 6 BLOCK AW"])
+        self.assertNotEqual(status, 0, out)
+        late = [line.replace("63 top HALTREQ 0", "64 top HALTREQ 0") for line in ports]
+        status, out = self.run_logs(["70 RST DBG 1"], late)
+        self.assertNotEqual(status, 0, out)
+        status, out = self.run_logs(["70 RST DBG 1"], ports[:4] + ["64 top HALTREQ 0"])
+        self.assertNotEqual(status, 0, out)
+
+    def test_stop_caught_by_the_fall(self):
+        base = [x for x in self.BASE if "0100" not in x]
+        ports = ["1 top HALTREQ 0", "62 5 BLOCK AW"]
+        for due, legal in ((61, True), (62, True), (63, False)):
+            cmds = base + ["60 RST DBG 0", "%d APBCUT 0100 00000001" % due, "70 RST DBG 1",
+                           "77 APBW 0100 00000001 f 2 0"]
+            cmds.sort(key=lambda line: int(line.split()[0]))
+            status, out = Checker.run_checker(self, cmds + ["300 END"], ports, [])
+            self.assertEqual(status == 0, legal, "due %d: %s" % (due, out))
+
+
+    def test_trigger_due_in_cycle_one(self):
+        # the AR of cycle 30 fires a stop due in 36, cycle 1 of a reset falling in 34
+        hand = Checker.CMDS[:8] + ["11 APBW 105c 00000001 f 2 0", "11 APBW 1060 00000001 f 2 0"]
+        hand = [line for line in hand if "RST DBG" not in line] + ["1 RST DBG 0", "3 RST DBG 1"]
+        ports = ["30 0 AR 05 00001000 03 3 1 2", "36 3 BLOCK AR"]
+        for fall, legal in ((34, True), (33, False)):
+            cmds = hand + ["%d RST DBG 0" % fall, "44 RST DBG 1", "200 END"]
+            cmds.sort(key=lambda line: int(line.split()[0]))
+            status, out = Checker.run_checker(self, cmds, ports, [])
+            self.assertEqual(status == 0, legal, "fall %d: %s" % (fall, out))
 
 
 def spec_records(port, txns, drops, time_zero, trace_data=True):
@@ -746,7 +811,7 @@ class RandomTraffic(unittest.TestCase):
         for port in range(4):
             txns = per_port[port]
             drops = set(i for i in range(len(txns)) if rng.random() < 0.05)
-            streams.append(spec_records(port, txns, drops, 5))
+            streams.append(spec_records(port, txns, drops, 6))
         words = []
         queues = [list(s) for s in streams]
         while any(queues):
