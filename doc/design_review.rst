@@ -248,8 +248,49 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        clear, so each of them and its whole cone change only just after
        clock edges. The APB response stays on the pin net, because the
        debug reset is also the APB's PRESETn.
-     - ``top/dbg_reset_stop_cut``, ``monitor/dbg_reset_issue_time``, the
-       debug-reset cases of ``regs``, ``tap`` and ``stop_network``
+     - ``top/dbg_reset_stop_cut``, ``top/dbg_reset_time``,
+       ``monitor/dbgrst_issue``, ``regs/dbg_reset_edge``,
+       ``tap/dbg_reset_access``, ``stop_network/dbg_reset_hold``
+   * - R27
+     - The APB requester shares the debug reset, so PSEL and the payload can
+       change at the fall while the request side, now on the clocked net,
+       samples them at edge 0: a write can land in another register (an
+       RC_IRQ_EN write read as RC_PORT_EN, so ports leave a stop a cycle
+       apart, or a write read as DBG_CTRL raising ``fn_rst_req``). The TAP
+       payload, cleared on the tck side at the fall, has the same fault.
+     - serious
+     - The payload is held at the first edge with PSEL high and one flop
+       samples PSEL and PENABLE an edge later for the arbitration, so a
+       payload held at the fall is never granted (two more wait states). The
+       TAP request payload has no reset.
+     - ``regs/dbg_reset_edge`` (DBG_CTRL writes in the cycle of the fall),
+       ``top/dbg_reset_stop_cut`` (RC_CMD writes cut by the fall)
+   * - R28
+     - ``cfg_gran`` cleared at the fall is sampled by the shell, which uses
+       its flop in the same cycle for a stop, so the W block can change in
+       mid-cycle and the shell's W tracking can disagree with the slave.
+     - serious
+     - PORT_RC.GRAN takes ``dbg_rst_n_clk`` in the port registers.
+     - ``top/dbg_reset_stop_cut`` (stops in force through cycle 1)
+   * - R29
+     - The sink's memory port is gated by ``fn_rst_n_gate``, so AWVALID and
+       WVALID can drop in mid-cycle without a handshake at a functional
+       reset, while the memory side is not in that reset.
+     - serious
+     - Not fixed: the port must be driven from clocked flops only and a
+       raised burst finished with WSTRB zero. Listed as a known issue.
+     - none yet
+   * - R30
+     - Smaller points of the same review: a match from cycle R-4 counts but
+       its action is lost, the APB cycle of a waiting transfer was one off,
+       a late fall lets one beat fetched at edge 0 keep its strobes, with
+       L = 1 the encoder can take one stale sync request, a transaction
+       tracked through a debug reset gets a wrapped latency, and the
+       crossing tables had leftover text.
+     - minor
+     - Specification corrected for the first two and the tables; the
+       others are listed as known issues.
+     - ``top/dbg_reset_time`` (APB cycle after release)
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the

@@ -325,7 +325,7 @@ Unit testbenches
        release, the stop must hold to the letter through cycle 1 and nothing
        is withheld from cycle 2, every raised VALID stays until its
        handshake, and a read set up in the first cycle after release ends
-       with PREADY five cycles later. Trace is then committed under light
+       with PREADY seven cycles later. Trace is then committed under light
        traffic, so responses to commands issued before the reset must
        still pair as the model predicts.
        ``dbg_reset_stop_cut`` keeps requests pending on all 16 ports and
@@ -343,7 +343,7 @@ Unit testbenches
        mid-cycle and before the next edge, and must be low from cycle 2.
        ``dbg_reset_time`` sends commands into a held target across a
        debug reset, reads ``TIME_LO`` and ``TIME_HI`` in the first access
-       after release (time 1, PREADY five cycles after setup), enables
+       after release (time 3, PREADY seven cycles after setup), enables
        debug once the time has passed that of the fall, releases the
        target and has the model check every latency statistic and
        histogram bin of every port through snapshots. Commands in cycles 1

@@ -572,7 +572,7 @@
     release_cycle = now();
   endtask
 
-  // RC_STOPPED read set up in the cycle after a functional reset, due six cycles after the release
+  // RC_STOPPED read set up in the cycle after a functional reset, due eight cycles after the release
   task automatic stopped_after_fn_reset(input int unsigned release_cycle, input logic [31:0] want,
                                         input string state, output int unsigned done);
     logic [31:0] value;
@@ -580,9 +580,9 @@
     timed_read(ND_REG_RC_STOPPED, value, done);
     if (value != want)
       fail($sformatf("RC_STOPPED %08h after a functional reset while %s, expected %08h", value, state, want));
-    if (done != release_cycle + 6)
+    if (done != release_cycle + 8)
       fail($sformatf("register read set up in the cycle after the functional reset completed in cycle %0d, expected %0d",
-                     done, release_cycle + 6));
+                     done, release_cycle + 8));
   endtask
 
   // split the buffer into records of one port; loss records add to losses
@@ -753,9 +753,9 @@
     set_dbg_rst(1'b1);
     rel = now();
     wait fork;
-    // regranted from edge L+3, so PREADY comes one cycle after that of a read set up in cycle L+1
-    if (done != rel + 7)
-      fail($sformatf("read waiting through the debug reset completed in cycle %0d, expected %0d", done, rel + 7));
+    // held again from edge L+3, so PREADY comes one cycle after that of a read set up in cycle L+1
+    if (done != rel + 9)
+      fail($sformatf("read waiting through the debug reset completed in cycle %0d, expected %0d", done, rel + 9));
     if (value > 4) fail($sformatf("TIME_LO %0d in the first access after the debug reset", value));
     $display("resets: debug reset released at %0d, waiting read completed at %0d with TIME_LO %0d", rel, done, value);
     reg_read(ND_REG_DBG_CTRL, value);

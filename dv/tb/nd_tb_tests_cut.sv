@@ -250,9 +250,9 @@
         rel = now();
       end
     join
-    if (!by_trigger && cmd_finish != stop_at && cmd_finish != rel + 7)
+    if (!by_trigger && cmd_finish != stop_at && cmd_finish != rel + 9)
       fail($sformatf("round %0d: RC_CMD write waiting through the debug reset completed in cycle %0d, expected %0d",
-                     round, cmd_finish, rel + 7));
+                     round, cmd_finish, rel + 9));
     wait_cycles(20);
     mid_cycle_watch = 1'b0;
     out_edge_watch = 1'b0;
@@ -391,11 +391,11 @@
     rel = now();
     zero_window_to = rel + 3;
 
-    // time 1 in cycle L+3, the bus cycle of a read set up in cycle L+1
+    // time 3 in cycle L+5, the bus cycle of a read set up in cycle L+1
     @(posedge clk);
     timed_read(ND_REG_TIME_LO, value, done);
-    if (done != rel + 7) fail($sformatf("TIME_LO read set up after the release completed in cycle %0d, expected %0d",
-                                        done, rel + 7));
+    if (done != rel + 9) fail($sformatf("TIME_LO read set up after the release completed in cycle %0d, expected %0d",
+                                        done, rel + 9));
     if (value != 32'(time_of(done - 3)))
       fail($sformatf("TIME_LO %0d in cycle %0d, expected %0d", value, done - 3, time_of(done - 3)));
     reg_read(ND_REG_TIME_HI, value);

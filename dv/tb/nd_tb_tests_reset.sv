@@ -179,9 +179,9 @@
       if (with_access) begin
         @(posedge clk);
         timed_read(addr, value, done);
-        if (done != release_cycle + 6)
+        if (done != release_cycle + 8)
           fail($sformatf("read of %04h set up in the cycle after the functional reset completed in cycle %0d, expected %0d",
-                         addr, done, release_cycle + 6));
+                         addr, done, release_cycle + 8));
       end
     join
     if (!with_access) @(posedge clk);
@@ -316,14 +316,14 @@
     release_cycle = now();
 
     // Setup phase in the first cycle after release. The bus request side leaves the reset at edge
-    // L+3, so PREADY comes five cycles later.
+    // L+3, so PREADY comes seven cycles later.
     addr = stopped ? ND_REG_RC_STOPPED : ND_REG_TIME_LO;
     @(posedge clk);
     timed_read(addr, value, done);
     mid_cycle_watch = 1'b0;
-    if (done != release_cycle + 7)
+    if (done != release_cycle + 9)
       fail($sformatf("read of %04h set up in the first cycle after the debug reset completed in cycle %0d, expected %0d",
-                     addr, done, release_cycle + 7));
+                     addr, done, release_cycle + 9));
     if (stopped && value != 0) fail($sformatf("RC_STOPPED %08h after the debug reset", value));
     if (!stopped && value > 4) fail($sformatf("TIME_LO %0d in the first access after the debug reset", value));
     $display("dbg_reset_edge: %s, ports %04h waiting downstream, held %0d cycles, released %0d ps into cycle %0d, %04h read %08h",
