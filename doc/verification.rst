@@ -1522,22 +1522,6 @@ seed 12. These are the open points, each with its reason.
 
    * - Issue
      - Reason
-   * - The monitor has no passing layout
-     - The port slice at four outstanding and a 16-beat early-write buffer
-       (97,797 cells) did not finish detailed routing in two earlier runs,
-       so it is laid out as its five units. The monitor at that size is
-       about 60,000 cells after synthesis, because its per-ID untracked
-       counts and its filters do not shrink with the parameters. With the
-       inputs that the port registers drive straight from a flop at 1.5 ns
-       of input delay, it met setup after global routing (+0.002 ns with
-       estimated parasitics, worst from ``cfg_filter`` to
-       ``ar_range_any_s2``), where the earlier run had -0.970 ns. Detailed
-       routing on two cores ended its first pass with 49,599 violations
-       after about 80 minutes and was stopped in the second. The event
-       unit's routing failure came from the platform's Metal2 tracks, which
-       lie off the cell site grid, and it passes on tracks of the site grid
-       (``syn/make_tracks.tcl``). The monitor was laid out with the
-       platform's tracks, so its next run should take the same tracks.
    * - Hold before placement at the trace buffer macros
      - ``make synth`` gives -0.446 ns of hold slack at the slow corner and
        -0.158 ns at the fast one, from the write data staging flops of the
@@ -1628,13 +1612,14 @@ seed 12. These are the open points, each with its reason.
        among them a TAP scan that sees busy. Others, such as an error
        response on the sink's memory port, need stimulus that only the unit
        benches apply.
-   * - Mutant rows added after lines were removed
-     - M08, M16, M23, M29 and M31 lost their lines to the review fixes,
-       the shell's handshakes ahead of the reset gate, the smaller monitor,
-       the encoder's timing change and the clocked debug reset of the stop
-       network's command flops. Later draws added M31, M32, M33 and M34. M32
-       and M33 are killed by the test named for them, and M34 survives and
-       is waived (see "Mutants"). M16 has no replacement yet.
+   * - Mutant rows whose lines are gone
+     - M16, M23 and M29 lost their lines to the shell's handshakes ahead of
+       the reset gate, the smaller monitor and the encoder's timing change,
+       and their text is nowhere in their files, so they are kept as
+       line-gone. M35 was drawn to replace M16. M08 and M31 were found at
+       new lines in their files and are run again (both killed). The eqy
+       proof of M27 runs with ``dv/mutants/run.py --ids M27 --prove``, not
+       in ``make mutants``.
    * - Buffer-mode fairness windows rest on a probe inside the block
      - The buffer holds half a window, so ``fairness_equal`` and
        ``fairness_weights`` place each record by the cycle the sink took its

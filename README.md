@@ -125,32 +125,38 @@ Slack is in ns.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Port slice size | at most 110,000 cells | 105,901 cells | `make cells` |
-| Whole block at full size | within three hours and 20 GB, no negative slack | 3,309,936 cells, 353,418 flops, 50.3 mm2 with both macros; synthesis 31 minutes and 6.3 GB, timing step 59 minutes and 12.5 GB; setup +0.827 slow, +3.283 fast; hold -0.446 slow, -0.158 fast, only at the trace buffer macros' data inputs. Not rerun since the reset nets were separated and the outstanding table moved to its own module | `make synth` |
-| Port slice, full size | no negative slack | 202,665 cells, 20,754 flops; setup +1.746 slow, +2.864 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
+| Whole block at full size | within three hours and 20 GB, no negative slack | 3,333,081 cells and 2 macros, 353,502 flops, 50.1 mm2; synthesis 58 minutes and 6.5 GB, timing step 53 minutes and 12.7 GB; setup +0.848 slow, +3.251 fast; hold -0.446 slow, -0.158 fast, only at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
+| Port slice, full size | no negative slack | 191,715 cells, 20,755 flops; setup +1.664 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
 | Sink with both macros | no negative slack | 6,157 cells, 982 flops; setup +0.848 slow, +3.320 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
-| Register block with TAP, full size | no negative slack | 1,571 cells; setup +5.750 slow, +6.427 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
-| Stop network with timestamp, full size | no negative slack | 3,165 cells, 381 flops; setup +5.020 slow, +6.128 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
-| Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 1,908 cells, 2,124 nets all routed, 0 DRC; setup +4.371 slow, +5.902 fast; hold +0.193 slow, +0.183 fast | `make pnr UNIT=regs` |
-| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,484 cells, 1,523 nets all routed, 0 DRC; setup +3.786 slow, +5.678 fast; hold +0.210 slow, +0.191 fast | `make pnr UNIT=stop` |
+| Register block with TAP, full size | no negative slack | 1,749 cells, 477 flops; setup +5.854 slow, +6.468 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
+| Stop network with timestamp, full size | no negative slack | 3,223 cells, 382 flops; setup +4.996 slow, +6.118 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
+| Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast | `make pnr UNIT=regs` |
+| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,491 cells, 1,529 nets all routed, 0 DRC; setup +4.186 slow, +5.854 fast; hold +0.171 slow, +0.187 fast | `make pnr UNIT=stop` |
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast (laid out before its functions were made automatic; Yosys proves the two versions equivalent at two sources) | `make pnr UNIT=funnel` |
-| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,037 cells and 2 macros, 9,258 nets all routed, 0 DRC; setup +0.211 slow, +4.288 fast; hold +0.353 slow, +0.170 fast (a first run with the default 0.2 ns hold repair margin missed hold by 0.022 ns at a macro data input). Laid out before the writer took the functional reset at a clock edge and the memory port got its gate; a new run was in detailed routing at the end of this work | `make pnr UNIT=sink` |
+| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,407 cells and 2 macros, 9,629 nets all routed, 0 DRC; setup +0.155 slow, +2.976 fast; hold +0.317 slow, +0.163 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,736 cells, 12,201 nets all routed, 0 DRC; setup +0.497 slow, +3.171 fast; hold +0.260 slow, +0.190 fast. Laid out before the encoder took the functional reset from `fn_rst_n_clk`, not rerun. Synthesis of the current encoder: 8,718 cells, 1,217 flops; setup +0.783 slow, +3.265 fast; hold +0.360 slow, +0.176 fast | `make pnr UNIT=encoder` |
-| Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,217 cells, 8,233 nets all routed, 0 DRC; setup +2.481 slow, +5.181 fast; hold +0.492 slow, +0.189 fast | `make pnr UNIT=port_regs` |
+| Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,290 cells, 8,314 nets all routed, 0 DRC; setup +2.699 slow, +5.286 fast; hold +0.462 slow, +0.191 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,429 cells (22,924 after synthesis), 25,902 nets all routed, 0 DRC; setup +0.262 slow, +2.381 fast; hold +0.341 slow, +0.190 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
-| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | not met: about 60,000 cells after synthesis; setup met after the timing repair of global routing (+0.002, estimated parasitics; -0.970 in the run before the flop-driven inputs got 1.5 ns of input delay); detailed routing on two cores ended its first pass with 49,599 violations and was stopped. Laid out on the platform's routing tracks, not yet on those of the event unit | `make pnr UNIT=monitor` |
+| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 60,910 cells, 61,759 nets all routed, 0 DRC; setup +0.934 slow, +4.713 fast; hold +0.324 slow, +0.139 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
 | Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 217,369 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X, and no unknown SRAM enable; sink tests 33 of 33 pass on the SRAM macro model; synthesis 452 s, checks about 25 minutes | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
 the clock is still ideal there. The layout's hold repair fixes it (see the
-sink layout). This is not release 1.0. The monitor has no passing layout
-(see its row above), the whole block was not synthesized again after the
-reset changes, and two crossings at the fall of the debug reset are still
-open (known issues).
+sink layout).
+
+This is not release 1.0. Every unit is laid out and passes on its current
+RTL except the funnel and the encoder, whose runs on the current RTL are
+given in their rows, and `make synth` and `make gates` ran on the final RTL.
+What keeps the release back are two data faults that the design review of
+the debug-reset change found and that are still open: the sink's memory
+port can drop AWVALID or WVALID in mid-cycle at a functional reset, and a
+transaction tracked through a debug reset enters a wrapped latency into the
+statistics if debug is enabled again before it completes (known issues).
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
-The main ones: the monitor has not finished detailed routing, so this is not release 1.0; at the fall of the debug reset every shell and monitor samples `dbg_en`, and every monitor the time base, from flops cleared at that fall, so ports can leave a stop one cycle apart and one transaction's ISSUE time can mix bits; one seed of `fairness_weights` misses 5 % on transaction records alone (every record delivered stays within 1.77 %); and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
+The main ones: the sink's memory port closes in mid-cycle at a functional reset, with the memory side outside that reset, so a raised AWVALID or WVALID can drop without its handshake; a transaction tracked through a debug reset gets a wrapped latency; APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; one seed of `fairness_weights` misses 5 % on transaction records alone (every record delivered stays within 1.77 %); and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
