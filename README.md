@@ -136,20 +136,21 @@ Slack is in ns.
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast (laid out before its functions were made automatic; Yosys proves the two versions equivalent at two sources) | `make pnr UNIT=funnel` |
 | Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,407 cells and 2 macros, 9,629 nets all routed, 0 DRC; setup +0.155 slow, +2.976 fast; hold +0.317 slow, +0.163 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
-| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,736 cells, 12,201 nets all routed, 0 DRC; setup +0.497 slow, +3.171 fast; hold +0.260 slow, +0.190 fast. Laid out before the encoder took the functional reset from `fn_rst_n_clk`, not rerun. Synthesis of the current encoder: 8,718 cells, 1,217 flops; setup +0.783 slow, +3.265 fast; hold +0.360 slow, +0.176 fast | `make pnr UNIT=encoder` |
+| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,672 cells, 12,138 nets all routed, 0 DRC; setup +0.662 slow, +4.455 fast; hold +0.324 slow, +0.190 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,290 cells, 8,314 nets all routed, 0 DRC; setup +2.699 slow, +5.286 fast; hold +0.462 slow, +0.191 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,429 cells (22,924 after synthesis), 25,902 nets all routed, 0 DRC; setup +0.262 slow, +2.381 fast; hold +0.341 slow, +0.190 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 60,910 cells, 61,759 nets all routed, 0 DRC; setup +0.934 slow, +4.713 fast; hold +0.324 slow, +0.139 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 217,369 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X, and no unknown SRAM enable; sink tests 33 of 33 pass on the SRAM macro model; synthesis 452 s, checks about 25 minutes | `make gates` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 216,835 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X, and no unknown SRAM enable; sink tests 33 of 33 pass on the SRAM macro model; synthesis 336 s, whole target 1,657 s | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
 the clock is still ideal there. The layout's hold repair fixes it (see the
 sink layout).
 
-This is not release 1.0. Every unit is laid out and passes on its current
-RTL except the funnel and the encoder, whose runs on the current RTL are
-given in their rows, and `make synth` and `make gates` ran on the final RTL.
+This is not release 1.0. Every unit except the funnel is laid out and
+passes on its current RTL (the funnel's row says how its run stands), and
+`make synth` and `make gates` pass on the final RTL apart from the hold
+slack at the macros before placement.
 What keeps the release back are two data faults that the design review of
 the debug-reset change found and that are still open: the sink's memory
 port can drop AWVALID or WVALID in mid-cycle at a functional reset, and a
