@@ -1596,15 +1596,17 @@ seed 12. These are the open points, each with its reason.
        target-side port is tested on the netlist. The reference model keeps
        its 256-beat early-write buffer, and the four runs never filled the
        16-beat one (at most 6 beats ahead of their AW).
-   * - ``.ci/run`` on two cores leaves 19 minutes of its 100
+   * - ``.ci/run`` on two cores leaves 29 minutes of its 100
      - On a fresh clone with an empty HOME, pinned to two cores of the
-       eight-core machine (``nproc`` gives 2) while layouts ran on other
-       cores, ``.ci/run`` took 4,884 s: ``make test`` 3,918 s (335 passed,
-       0 failed, one listed known failure), ``make coverage`` 5 s and
-       ``make mutants`` 954 s with one mutant at a time, built without
-       coverage counters, while lint, elab and formal (141 s, 239 s and
-       473 s) ran beside them. ``make test`` is now most of the time, and
-       its system bench is the longest part of it.
+       eight-core machine (``nproc`` gives 2) while layouts and the
+       whole-block synthesis ran on other cores, ``.ci/run`` took 4,264 s:
+       ``make test`` 3,428 s (351 passed, 0 failed, one listed known
+       failure), ``make mutants`` 826 s, lint 150 s, elab 271 s and formal
+       572 s. ``make coverage`` failed in that run, because an exclusion
+       named the old line of the port registers' filter decode ``default``,
+       which the GRAN change had moved; with the exclusion on its new line
+       it passes on the same data (99.8 % of lines, 98.5 % of branches, 41
+       of 41 cover points).
    * - Some checker cover points are reached only in the unit testbenches
      - Every checker also runs in ``tb_top`` (see "Bound checkers"), and all
        42 top-level runs pass with them. Those runs alone hit 23 of the 38

@@ -107,11 +107,11 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (1,920 of 1,923), 98.4 % of branches (879 of 893), 41 of 41 cover points, over 334 passing runs of the unit testbenches, the OpenOCD bench and the system bench | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (1,951 of 1,954), 98.5 % of branches (892 of 906), 41 of 41 cover points, over 350 passing runs of the unit testbenches, the OpenOCD bench and the system bench (the two-core CI run's data, with the exclusion on its moved line) | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
 | Mutants | every mutant killed, at most two waived | 29 killed, 1 proven equivalent (eqy), 2 waived, 0 survived, of 32 run (three more rows are kept as line-gone); the register rows M02, M08, M18, M19 and M27 were run again after the APB front-end change | `make mutants`, `python3 dv/mutants/run.py --ids` for the register rows, and `python3 dv/mutants/run.py --ids M27 --prove` for the proof |
-| CI time | within 120 minutes, and 100 minutes on two cores | 4,884 s (81 minutes) on two cores, from a fresh clone with an empty HOME, while layouts ran on other cores: 416 passed, 0 failed; `make test` 3,918 s, `make mutants` 954 s, with lint, elab and formal (141 s, 239 s, 473 s) beside them. The previous two-core run took 5,615 s | `.ci/run` |
+| CI time | within 120 minutes, and 100 minutes on two cores | 4,264 s (71 minutes) on two cores, from a fresh clone with an empty HOME, while layouts and synthesis ran on other cores: 435 passed, 1 failed; `make test` 3,428 s (351 passed), `make mutants` 826 s, lint 150 s, elab 271 s, formal 572 s. The failure was `make coverage`: an exclusion still named the line of the filter decode's `default` before the GRAN change moved it; the exclusion now names its new line, and `make coverage` run again on that run's test data passes | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
