@@ -133,7 +133,7 @@ Slack is in ns.
 | Stop network with timestamp, full size | no negative slack | 3,223 cells, 382 flops; setup +4.996 slow, +6.118 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast | `make pnr UNIT=regs` |
 | Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,491 cells, 1,529 nets all routed, 0 DRC; setup +4.186 slow, +5.854 fast; hold +0.171 slow, +0.187 fast | `make pnr UNIT=stop` |
-| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,964 cells, 14,412 nets all routed, 0 DRC; setup +1.264 slow, +4.719 fast; hold +0.470 slow, +0.189 fast (laid out before its functions were made automatic; Yosys proves the two versions equivalent at two sources) | `make pnr UNIT=funnel` |
+| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,962 cells, 14,412 nets all routed, 0 DRC; setup +1.173 slow, +4.687 fast; hold +0.472 slow, +0.194 fast | `make pnr UNIT=funnel` |
 | Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,407 cells and 2 macros, 9,629 nets all routed, 0 DRC; setup +0.155 slow, +2.976 fast; hold +0.317 slow, +0.163 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,672 cells, 12,138 nets all routed, 0 DRC; setup +0.662 slow, +4.455 fast; hold +0.324 slow, +0.190 fast | `make pnr UNIT=encoder` |
@@ -147,10 +147,9 @@ trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
 the clock is still ideal there. The layout's hold repair fixes it (see the
 sink layout).
 
-This is not release 1.0. Every unit except the funnel is laid out and
-passes on its current RTL (the funnel's row says how its run stands), and
-`make synth` and `make gates` pass on the final RTL apart from the hold
-slack at the macros before placement.
+This is not release 1.0. Every unit is laid out and passes on its current
+RTL, and `make synth` and `make gates` pass on the final RTL apart from the
+hold slack at the macros before placement.
 What keeps the release back are two data faults that the design review of
 the debug-reset change found and that are still open: the sink's memory
 port can drop AWVALID or WVALID in mid-cycle at a functional reset, and a
