@@ -87,7 +87,9 @@ is the slice ``[p*W +: W]``.
      - AXI4 write master of the trace sink (``awid`` 6, ``awaddr`` 32,
        ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awcache`` 4, ``awprot`` 3,
        ``wdata`` 64, ``wstrb`` 8, ``wlast``, ``bid`` 6, ``bresp`` 2). No shell
-       is placed on this port and it is never stopped.
+       is placed on this port and it is never stopped. Every output comes
+       straight from a flop. The memory side shares the functional reset
+       (see the sink's "Resets").
    * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``,
        ``pprot``
      - in
@@ -160,8 +162,7 @@ The input falls during cycle -1.
    * - ``fn_rst_n_gate``
      - from the fall of the input
      - cycle L+2
-     - the VALID and READY gates of every shell and of the sink's memory
-       port
+     - the VALID and READY gates of every shell
    * - ``dbg_rst_n_clk``, ``fn_rst_n_clk``
      - cycles 1 to L+1
      - cycle L+2
@@ -207,9 +208,10 @@ each effect given below for edges 0 to 2 can come one edge later.
        encoders, the sink's AXI channel state
      - Every shell drives VALID and READY low on both sides of all five
        channels, so no port accepts a transfer. Tracked transactions that
-       matched a trace-enabled filter are counted as lost records. The sink
-       issues nothing and, after release, writes its unacknowledged bursts
-       again. Configuration, stop state, counters and time are kept, so a
+       matched a trace-enabled filter are counted as lost records. The
+       memory side of the sink's port is in the same reset, so the sink
+       abandons its bursts and, after release, writes its unacknowledged
+       bursts again. Configuration, stop state, counters and time are kept, so a
        port that was stopped stays stopped and a breakpoint catches the
        first transaction after release.
    * - ``trst_n``
@@ -259,10 +261,12 @@ table.
      - Run on at edges 0 and 1 and are cleared at edge 2 through
        ``dbg_rst_n_clk``, because the AXI writer samples them. The register
        answer (``rb_hit``, ``rb_rdata``) is low from the fall. The trace
-       buffer RAM takes no access from the fall until edge L+2, so words
-       still queued are not stored. A beat fetch of the AXI writer still
-       takes its turn and loads the held RAM output, and such a beat goes
-       out with WSTRB zero.
+       buffer RAM is closed by a flop on ``dbg_rst_n_clk``, so it takes its
+       accesses at edges 0 and 1 and none at edges 2 to L+2, and its enable
+       and address change only just after clock edges. Words still queued
+       at edge 2 are not stored. A beat fetch of the AXI writer still takes
+       its turn while the RAM is closed and loads the held RAM output, and
+       such a beat goes out with WSTRB zero.
      - loads from edge L+3
    * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``,
        ``trace_trigger``) and ``RC_PORT_EN``, ``RC_STEP_MASK``,
@@ -287,11 +291,13 @@ table.
      - Not affected.
      - \-
    * - Sink AXI writer
-     - At most one AW is raised at edge 0 or 1, and none from edge 2. An AW
-       or W beat already raised is held until its handshake. Beats loaded
-       into the W register at edges 0 and 1 keep their strobes. Beats loaded
-       from edge 2 carry WSTRB zero until every burst raised before edge 2
-       has its B response.
+     - The memory side is not in this reset, and the port keeps to AXI4
+       throughout. At most one AW is raised at edge 0 or 1, and none from
+       edge 2. An AW or W beat already raised is held with its payload until
+       its handshake, and every burst raised gets its 16 beats. Beats loaded
+       into the W register at edges 0 and 1 were read from the RAM while it
+       was open and keep their strobes. Beats loaded from edge 2 carry WSTRB
+       zero until every burst raised before edge 2 has its B response.
      - issues once a CLEAR after the release sets MODE again and those
        responses are in
 
@@ -330,11 +336,13 @@ table.
        count as lost records.
      - takes completions from cycle L+3
    * - Sink AXI writer
-     - ``snk_awvalid``, ``snk_wvalid`` and ``snk_bready`` are gated low from
-       the fall by ``fn_rst_n_gate``, so no transfer and no response is
-       taken. Behind the gate the writer runs on at edges 0 and 1 and is
-       cleared at edge 2 through ``fn_rst_n_clk``. A response taken at edge
-       -1 is counted at edge 0. A CLEAR decided at edges 0 to 2 sees the
+     - The memory side is in reset with the block (integration rule in the
+       sink's "Resets"). The writer runs on at edges 0 and 1, and its port
+       outputs still come from its flops in cycles 0 and 1, where the memory
+       side ignores them. It is cleared at edge 2 through ``fn_rst_n_clk``,
+       so ``snk_awvalid``, ``snk_wvalid`` and ``snk_bready`` are low from
+       cycle 2 through cycle L+2. A response taken at edge 1 or earlier is
+       counted at the next edge. A CLEAR decided at edges 0 to 2 sees the
        writer as it was before the reset.
      - AWVALID from cycle L+3 at the earliest, for the oldest burst without a
        response
@@ -351,10 +359,11 @@ so its action is lost unless the input falls within a setup time of the
 next edge. The reset then clears the counters, the trigger
 status, the statistics and the signature. After a debug reset every filter,
 trace and histogram register and every snapshot register reads its reset
-value until software writes it or takes a new snapshot. A transaction that
-stays tracked through a debug reset keeps the filter matches it had before
-the reset. They count in the signature and the statistics only if debug is
-enabled again before it completes.
+value until software writes it or takes a new snapshot. A transaction whose
+command came before a debug reset and that completes after it is still
+tracked, so its responses pair correctly, but it belongs to the session
+before the reset: it completes as untracked and enters no statistic,
+histogram, signature or trace record (see the monitor's "Debug reset").
 
 Time
 ----
@@ -836,6 +845,42 @@ B is counted in cycle 2, and the next command is tracked if its handshake is
 in cycle 6 or later. When the clocked net acts one edge late, the tracking is
 cleared just after edge 2, a handshake still taken at edge 0 leaves in cycle
 2, and the count is reported in cycle 3.
+
+Debug reset
+~~~~~~~~~~~
+
+Tracking runs through a debug reset, but the time base restarts at 0 (see
+"Time"), so the ISSUE time of a transaction whose command handshake came in
+cycle 0 or earlier belongs to the old time base, and its filter matches were
+made against filters that the reset has cleared. Each table entry therefore
+carries a flag that says its command came after the reset. The flag is
+cleared in every entry at each edge at which the monitor samples the debug
+reset on ``dbg_rst_n_clk`` (edges 2 to L+2), except in an entry allocated at
+that edge, and it is set in every entry allocated from then on. So a
+command whose handshake is in cycle 0 or earlier is old and one in cycle 1
+or later is new; with a late fall of the input (both the time base and the
+flag act one edge later) the boundary moves to cycle 1 and 2 with the time
+base.
+
+A transaction whose entry is old:
+
+* still takes its W beats and its responses, frees its entry and keeps the
+  response order, exactly as before;
+* makes no match with any of its beats after the reset (its stored match
+  flags are not reported again), so it adds nothing to the match counters
+  and fires no trigger;
+* completes as untracked: its completion has TRACKED low and only WRITE, ID
+  and RESP set. So it enters no latency statistic, no histogram bin, no
+  signature and no trace record, and it is not counted as a lost record;
+* is not part of the debug-domain count of open traced transactions, so a
+  later functional reset does not count it as lost;
+* still counts in the busy count with each data beat, which the event unit
+  takes from ``mon_beat`` and not from the table.
+
+An untracked command (no entry) open across a debug reset completes as
+untracked, as it always does. A transaction whose command came in cycle 1 or
+later is tracked as usual, and its latency is DONE minus an ISSUE time from
+the new time base (0 for a handshake in cycles 1 to L+2).
 
 Idle
 ~~~~
@@ -1415,37 +1460,82 @@ clock edges. Only the register answer is cleared at the fall.
 The debug-domain state in turn counts the writer's responses, follows its
 fetch requests and asks whether it is idle before a CLEAR. So the writer takes
 the functional reset at a clock edge too. It runs on at edges 0 and 1 and is
-cleared at edge 2 through ``fn_rst_n_clk``, and its VALID and READY on the
-memory port are gated low from the fall by ``fn_rst_n_gate``. Whatever the
-writer does behind the gate at edges 0 and 1 is dropped when it clears, and
-no response can be taken after the fall. BVALID can fall at any time when the
-memory side enters reset, so a single flop takes the response handshake and
-every count follows that flop.
+cleared at edge 2 through ``fn_rst_n_clk``. Every output of the memory port
+(``snk_aw*``, ``snk_w*``, ``snk_bready``) comes straight from a writer flop,
+and no gate or reset net is combined into it, so the port changes only just
+after clock edges. BVALID can fall at any time when the memory side enters
+reset, so a single flop takes the response handshake and every count follows
+that flop.
 
-During a functional reset the sink issues nothing, and it keeps staging words
-in the RAM. After the reset it starts again with the oldest burst without a B
-response, so every abandoned burst is written again and nothing is lost. For
-example, if the bursts at ring offsets 0x000 to 0x180 were raised and only the
-first one had its response before the fall, the first AW after the reset goes
-to offset 0x080 in cycle L+3, and the bursts at 0x080 to 0x180 are written
-again.
+Integration rule: the memory side of the port (the interconnect path and the
+memory that the sink writes) shares the functional reset. It must be in
+reset at every edge from edge 2 to edge L+1 of each functional reset, and it
+must be out of reset by edge L+2. ``fn_rst_n`` itself, or ``fn_rst_n``
+through a synchronizer of at most two stages, meets this. The memory side
+must not be reset while ``fn_rst_n`` is high and memory mode is in use, and
+it must ignore its inputs while it is in reset. AXI4 asks a master to hold
+VALID low during reset; this port cannot drop VALID before the edge at which
+its flops are cleared, so AWVALID and WVALID can stay high in cycles 0 and 1
+while the memory side is already in reset. A memory side that takes the
+reset through a synchronizer can still take a handshake at edge 0 or 1. The
+writer takes the same handshake, both sides then drop it with their reset,
+and a response taken at edge 1 or earlier is counted. With this rule, while
+the memory side is out of reset every raised AWVALID or WVALID stays with its
+payload until its handshake, every burst raised gets exactly 16 beats with
+WLAST on the last, and every B response is taken once and counted against
+the burst it belongs to.
 
-During a debug reset alone, an AW or W beat already raised is held until its
-handshake. The AXI writer samples the debug reset on ``dbg_rst_n_clk``, and
+Functional reset. The memory side abandons every open burst, so the sink
+issues nothing during the reset, keeps staging words in the RAM and after
+the reset starts again with the oldest burst without a B response. Every
+abandoned burst is written again and nothing is lost. For example, if the
+bursts at ring offsets 0x000 to 0x180 were raised and only the first one had
+its response before the fall, the first AW after the reset goes to offset
+0x080 in cycle L+3, and the bursts at 0x080 to 0x180 are written again. No
+response of a burst from before the reset can arrive after it, because the
+memory side was in reset. A response that the memory side hands over at
+edge 2 is dropped by the writer, which is cleared at that edge, so its burst
+is written again as well. The records that reach the sink are never
+discarded by a functional reset; the records that it discards upstream are
+counted as lost records by the encoders and monitors.
+
+Debug reset alone. The memory side stays out of reset, and the port keeps to
+AXI4. An AW or W beat already raised is held with its payload until its
+handshake, every burst raised gets its 16 beats, and every response is
+collected. The AXI writer samples the debug reset on ``dbg_rst_n_clk``, and
 the sink registers clear at edge 2, so the writer can still raise one AW at
 edge 0 or 1 from the state before the reset. That burst is the next 128-byte
 burst of the ring in use, at the offset that follows the bursts already
-raised, and it completes like the others below (16 beats with WSTRB zero and
-its response collected). No AW is raised from edge 2. The beats loaded into
-the W register at edges 0 and 1 were read from the RAM before the reset and
-keep their strobes. For example, a burst with eight beats left at
-the reset may send two more beats with WSTRB all ones and then six with WSTRB
-zero. From edge 2 every beat of the bursts already raised carries WSTRB zero
-(still regulated, at the default share since SNK_SHARE is reset), and their
-responses are collected. No new burst is issued until a CLEAR sets MODE
-again after the release and those responses are in. The select of the RAM bank a fetched beat comes from
-takes the functional reset only, so a beat read just before the debug reset
-is not taken from the wrong bank.
+raised, and it completes like the others below. No AW is raised from edge
+2. The trace buffer RAM closes at edge 2 (a flop on ``dbg_rst_n_clk``), so
+every beat fetched at edge 1 or earlier is the word stored at its index,
+and the beats loaded into the W register at edges 0 and 1 keep their
+strobes. For example, a burst with eight beats left at the reset may send
+two more beats with WSTRB all ones and then six with WSTRB zero. From edge 2
+every beat of the bursts already raised carries WSTRB zero (still
+regulated, at the default share since SNK_SHARE is reset), whatever the RAM
+returns, so a beat that the reset discards never goes out with its strobes.
+The writer counts the bursts raised before edge 2 as stale. A response for a
+stale burst, even one that arrives long after the release, only lowers that
+count. It never acknowledges a burst and never moves SNK_WRPTR, which the
+reset set to 0. No new burst is issued until a CLEAR sets MODE again after
+the release and the stale count is zero. The debug reset discards the
+buffer, the pointers and every count, so the words of those bursts are
+neither written nor counted as lost. The select of the RAM bank a fetched
+beat comes from takes the functional reset only, so a beat read just before
+the debug reset is not taken from the wrong bank.
+
+Reset of the memory side alone. This breaks the integration rule. The sink
+cannot see it. Raised VALIDs stay raised, and the responses of the bursts
+that the memory side abandoned never come, so those bursts stay outstanding,
+STATUS.IDLE stays low and at most four bursts are open. The next functional
+reset clears the writer, and the sink then writes every unacknowledged burst
+again.
+
+Register access after a reset. The sink's registers answer the first access
+that the register bus delivers after a debug reset (see "Clocks and resets"), and
+a functional reset alone does not touch them: an access in the first cycle
+after either reset ends reads the state described above.
 
 Secure content
 ~~~~~~~~~~~~~~
