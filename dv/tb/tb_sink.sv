@@ -249,6 +249,7 @@ module tb_sink;
   int b_pct = 80;
   int b_delay = 4;
   bit hold_w = 1'b0;
+  bit hold_b = 1'b0;            // no new BVALID while set
   int err_burst = -1;           // index of the burst answered with SLVERR
   logic [31:0] aw_q[$];
   logic [63:0] wbeat_q[$];
@@ -279,6 +280,31 @@ module tb_sink;
   logic [1:0] fn_rst_late = '0;
   always @(posedge clk) fn_rst_late <= {fn_rst_late[0], fn_rst_n};
   wire mem_rst_n = (mem_rst_delay == 0) ? fn_rst_n : fn_rst_late[mem_rst_delay-1];
+
+  nd_snk_port_checker u_port_checker (
+      .clk        (clk),
+      .mem_rst_n  (mem_rst_n),
+      .snk_awvalid(snk_awvalid),
+      .snk_awready(snk_awready),
+      .snk_awid   (snk_awid),
+      .snk_awaddr (snk_awaddr),
+      .snk_awlen  (snk_awlen),
+      .snk_awsize (snk_awsize),
+      .snk_awburst(snk_awburst),
+      .snk_awcache(snk_awcache),
+      .snk_awprot (snk_awprot),
+      .snk_wvalid (snk_wvalid),
+      .snk_wready (snk_wready),
+      .snk_wdata  (snk_wdata),
+      .snk_wstrb  (snk_wstrb),
+      .snk_wlast  (snk_wlast),
+      .snk_bvalid (snk_bvalid),
+      .snk_bready (snk_bready)
+  );
+
+  always @(u_port_checker.faults) begin
+    if (u_port_checker.faults != 0) fail({"memory port: ", u_port_checker.fault_text});
+  end
 
   always @(posedge clk or negedge mem_rst_n) begin
     if (!mem_rst_n) begin
@@ -346,7 +372,7 @@ module tb_sink;
         void'(b_resp_q.pop_front());
         void'(b_addr_q.pop_front());
         snk_bvalid <= 1'b0;
-      end else if (!snk_bvalid && b_due.size() > 0 && b_due[0] <= cycle &&
+      end else if (!hold_b && !snk_bvalid && b_due.size() > 0 && b_due[0] <= cycle &&
                    ($urandom_range(99) < b_pct)) begin
         snk_bvalid <= 1'b1;
         snk_bresp <= b_resp_q[0];
@@ -372,8 +398,33 @@ module tb_sink;
   longint b_shown_edges[$];     // BVALID up with BREADY low
   longint fetch_edges[$];
 
+  // port events by edge around the resets of the port tests
+  bit port_log_on = 1'b0;
+  longint aw_raise_edges[$];    // edge after which AWVALID is up for a new burst
+  logic [31:0] aw_raise_addrs[$];
+  longint aw_edges[$];
+  longint w_edges[$];
+  bit w_strobed[$];
+  longint b_edges[$];
+  bit aw_up_before = 1'b0;
+  bit aw_taken_before = 1'b0;
+
   always @(posedge clk) begin
     edge_no++;
+    if (port_log_on) begin
+      if (snk_awvalid && (!aw_up_before || aw_taken_before)) begin
+        aw_raise_edges.push_back(edge_no - 1);
+        aw_raise_addrs.push_back(snk_awaddr);
+      end
+      if (snk_awvalid && snk_awready) aw_edges.push_back(edge_no);
+      if (snk_wvalid && snk_wready) begin
+        w_edges.push_back(edge_no);
+        w_strobed.push_back(snk_wstrb != 8'h00);
+      end
+      if (snk_bvalid && snk_bready) b_edges.push_back(edge_no);
+    end
+    aw_up_before = snk_awvalid;
+    aw_taken_before = snk_awvalid && snk_awready;
     if (snk_bvalid && snk_bready) begin
       b_handshakes++;
       if (edge_log_on) b_taken_edges.push_back(edge_no);
@@ -642,7 +693,8 @@ module tb_sink;
 
   // Drops fn_rst_n now, releases it at release_offset into a cycle about hold
   // cycles later, and checks the port up to the first AW after the reset, a
-  // register read raised in cycle L+3 and the AW handshake at edge L+4.
+  // register read raised in cycle L+3 and the AW handshake at edge L+4. The
+  // writer's flops still drive the port in cycles 0 and 1.
   task automatic fn_reset_pulse(input int hold, input int release_offset, output longint edge0);
     bit abandoned;
     bit aw_pending;
@@ -651,16 +703,22 @@ module tb_sink;
     longint raised;
     logic [31:0] words;
 
-    abandoned = aw_count + int'(snk_awvalid) > b_handshakes && err_edge < 0;
     aw_pct = 100;
     fn_rst_n = 1'b0;
     edge0 = edge_no + 1;
-    #1;
-    if (port_driven()) fail("memory port still driven after the functional reset fell");
 
+    // bursts raised before edge 2 and not answered by edge 1 are written again
+    abandoned = 1'b0;
     repeat (hold) begin
       @(negedge clk);
-      if (port_driven()) fail("memory port driven during the functional reset");
+      if (edge_no == edge0 + 1) abandoned = aw_count + int'(snk_awvalid) > b_handshakes && err_edge < 0;
+      if (edge_no >= edge0 + 2 && port_driven()) begin
+        fail($sformatf("memory port driven in cycle %0d of the functional reset", edge_no - edge0));
+      end
+    end
+    while (edge_no < edge0 + 1) begin
+      @(negedge clk);
+      if (edge_no == edge0 + 1) abandoned = aw_count + int'(snk_awvalid) > b_handshakes && err_edge < 0;
     end
     @(posedge clk);
     #(release_offset);
@@ -733,6 +791,301 @@ module tb_sink;
       end
     join
     edge0 = start + 5 - d;
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Resets placed around a handshake on the memory port
+  // ---------------------------------------------------------------------------
+  localparam int EVENT_AW = 0;
+  localparam int EVENT_W = 1;
+  localparam int EVENT_B = 2;
+  localparam int PORT_PCT = 70;
+  localparam int PORT_RING_LOG2 = 18;
+
+  function automatic string event_name(int kind);
+    return (kind == EVENT_AW) ? "AW" : (kind == EVENT_W) ? "W" : "B";
+  endfunction
+
+  // at a falling edge once edge n has passed
+  task automatic until_cycle(input longint n);
+    while (edge_no < n) @(negedge clk);
+  endtask
+
+  // offset time units after edge n, called from a falling edge before it
+  task automatic into_cycle(input longint n, input int offset);
+    until_cycle(n - 1);
+    if (edge_no != n - 1) fail($sformatf("bench: cycle %0d already passed", n));
+    @(posedge clk);
+    #(offset);
+  endtask
+
+  function automatic int count_from(ref longint edges[$], input longint first, input longint last);
+    int n;
+    n = 0;
+    foreach (edges[i]) if (edges[i] >= first && edges[i] <= last) n++;
+    return n;
+  endfunction
+
+  function automatic void port_log_clear();
+    aw_raise_edges.delete();
+    aw_raise_addrs.delete();
+    aw_edges.delete();
+    w_edges.delete();
+    w_strobed.delete();
+    b_edges.delete();
+  endfunction
+
+  // Stalls the memory until the event could happen at the next edge the memory
+  // allows: AWVALID waiting, WVALID waiting inside a burst, or a response due.
+  task automatic wait_event_ready(input int kind);
+    int guard;
+    guard = 0;
+    aw_pct = (kind == EVENT_AW) ? 0 : PORT_PCT;
+    w_pct = PORT_PCT;
+    hold_b = kind == EVENT_B;
+    forever begin
+      @(negedge clk);
+      guard++;
+      if (guard > 20000) fail($sformatf("no %s handshake could be set up within 20000 cycles", event_name(kind)));
+      if (kind == EVENT_AW && snk_awvalid && !snk_awready) break;
+      if (kind == EVENT_W) begin
+        if (snk_wvalid && !snk_wready && u_port_checker.w_beat inside {[1 : 14]}) break;
+        w_pct = (u_port_checker.w_beat inside {[1 : 13]}) ? 0 : PORT_PCT;
+      end
+      if (kind == EVENT_B && !snk_bvalid && snk_bready && b_due.size() > 0 && b_due[0] <= cycle) break;
+    end
+    aw_pct = 0;
+    w_pct = 0;
+  endtask
+
+  // The memory lets the event through at edge h = now + 4 and the reset falls
+  // in the cycle before edge h + offset, which becomes its edge 0.
+  task automatic reset_around(input int kind, input int offset, input bit debug, output longint edge0,
+                              output longint h, output int stale);
+    int fall_offset;
+    h = edge_no + 4;
+    edge0 = h + offset;
+    stale = 0;
+    fall_offset = $urandom_range(PERIOD - 1, 1);
+    fork
+      begin
+        until_cycle(h - 2);
+        if (kind == EVENT_AW) aw_pct = 100;
+        if (kind == EVENT_W) w_pct = 100;
+        if (kind == EVENT_B) begin
+          hold_b = 1'b0;
+          b_pct = 100;
+        end
+        until_cycle(h - 1);
+        aw_pct = 0;
+        w_pct = 0;
+      end
+      begin
+        into_cycle(edge0 - 1, fall_offset);
+        if (debug) begin
+          dbg_rst_n = 1'b0;
+          gen_run = 1'b0;
+          rec_active = 1'b0;
+          fn_valid = 1'b0;
+        end else begin
+          fn_rst_n = 1'b0;
+        end
+        until_cycle(edge0 + 1);
+        stale = open_bursts();
+      end
+    join
+  endtask
+
+  localparam logic [15:0] PORT_REGS[3] = '{R_WRPTR, R_WORDS, R_STATUS};
+
+  // STATUS.IDLE and the CLEAR after a debug reset are reported at the end of
+  // the test, so that they do not hide the port checks that follow them.
+  int late_faults = 0;
+  string late_fault_text = "";
+
+  function automatic void late_fault(string text);
+    if (late_faults == 0) late_fault_text = $sformatf("%s (cycle %0d)", text, cycle);
+    late_faults++;
+  endfunction
+
+  task automatic check_reset_status(input logic [31:0] data, input string when);
+    if (data[6:0] !== 7'h00) fail($sformatf("%s: STATUS %h after the debug reset, expected 00000080", when, data));
+    if (data[S_IDLE] !== 1'b1) late_fault($sformatf("%s: STATUS %h, expected 00000080", when, data));
+  endtask
+
+  // A read raised in cycle raised, with staged words taken by then. After a
+  // debug reset every value is its reset value.
+  task automatic check_port_reg(input logic [15:0] addr, input logic [31:0] data, input longint raised,
+                                input int staged, input bit debug, input string when);
+    int words;
+    logic [31:0] expected;
+    if (debug) begin
+      if (addr == R_STATUS) check_reset_status(data, when);
+      else if (data !== 32'h0) fail($sformatf("%s: register %h read %h after the debug reset, expected 0", when, addr, data));
+      return;
+    end
+    words = acked_words(raised);
+    case (addr)
+      R_WRPTR: begin
+        expected = 32'((words * 8) % (1 << ring_log2));
+        if (data !== expected) fail($sformatf("%s: SNK_WRPTR %h, expected %h", when, data, expected));
+      end
+      R_WORDS: begin
+        if (data !== 32'(words)) fail($sformatf("%s: SNK_WORDS %0d, expected %0d", when, data, words));
+      end
+      default: begin
+        expected = error_seen(raised) ? 32'h08 : 32'h00;
+        if (data[6:0] !== expected[6:0]) fail($sformatf("%s: STATUS %h, expected %h in bits 6:0", when, data, expected));
+        if (data[S_IDLE] && acked_words(raised + 2) < staged) begin
+          fail($sformatf("%s: STATUS.IDLE with %0d words staged and %0d acknowledged", when, staged,
+                         acked_words(raised + 2)));
+        end
+      end
+    endcase
+  endtask
+
+  // first access raised in cycle first, the other two registers right after
+  task automatic read_after_reset(input longint first, input int which, input bit debug, input string when);
+    logic [31:0] data;
+    longint raised;
+    int staged;
+    until_cycle(first - 1);
+    if (edge_no != first - 1) fail($sformatf("bench: cycle %0d for the first access already passed", first));
+    for (int k = 0; k < 3; k++) begin
+      logic [15:0] addr;
+      addr = PORT_REGS[(which + k) % 3];
+      if (k > 0) @(negedge clk);
+      staged = exp_stream.size();
+      rd_now(addr, data, raised);
+      if (k == 0 && raised != first) fail("bench: first access not raised in its cycle");
+      check_port_reg(addr, data, raised, staged, debug, $sformatf("%s, read of %h raised in cycle %0d", when, addr,
+                                                                raised));
+    end
+  endtask
+
+  // bursts open on the port: every raised AW has its beats and its response
+  task automatic wait_port_quiet(input int limit, input string what);
+    int guard;
+    guard = 0;
+    while (snk_awvalid || snk_wvalid || aw_q.size() != 0 || wbeat_q.size() != 0 || b_due.size() != 0 ||
+           snk_bvalid) begin
+      @(negedge clk);
+      guard++;
+      if (guard > limit) fail({"memory port still busy ", what});
+    end
+  endtask
+
+  // After a debug reset with edge 0 at edge0 and stale bursts: no AW from
+  // edge 2, at most one raised at edges 0 and 1, one response per stale burst
+  // from edge 2 and only the first beat from edge 2 with strobes.
+  task automatic check_debug_port(input longint edge0, input longint last, input int stale, input string when);
+    int early_raises;
+    int strobed_late;
+    bit first_late;
+    early_raises = count_from(aw_raise_edges, edge0, edge0 + 1);
+    if (early_raises > 1) fail($sformatf("%s: %0d AW raised at edges 0 and 1", when, early_raises));
+    foreach (aw_raise_edges[i]) begin
+      if (aw_raise_edges[i] >= edge0 + 2 && aw_raise_edges[i] <= last) begin
+        fail($sformatf("%s: AW raised at edge %0d of the debug reset", when, aw_raise_edges[i] - edge0));
+      end
+    end
+    if (count_from(b_edges, edge0 + 2, last) != stale) begin
+      fail($sformatf("%s: %0d responses from edge 2 for %0d stale bursts", when, count_from(b_edges, edge0 + 2, last),
+                     stale));
+    end
+    strobed_late = 0;
+    first_late = 1'b1;
+    foreach (w_edges[i]) begin
+      if (w_edges[i] >= edge0 + 2 && w_edges[i] <= last) begin
+        if (w_strobed[i] && !first_late) begin
+          fail($sformatf("%s: beat taken at edge %0d of the debug reset has WSTRB set", when, w_edges[i] - edge0));
+        end
+        first_late = 1'b0;
+      end
+    end
+  endtask
+
+  // bursts raised before edge 2 and not answered by edge 1, at the falling edge of cycle 1
+  function automatic int open_bursts();
+    return aw_count + int'(snk_awvalid) - b_handshakes;
+  endfunction
+
+  // a fresh ring after a debug reset, once its stale bursts are done
+  task automatic restart_memory(input int share);
+    exp_stream.delete();
+    mem.delete();
+    accepted = 0;
+    model_clear();
+    aw_pct = PORT_PCT;
+    w_pct = PORT_PCT;
+    b_pct = 80;
+    start_memory(PORT_RING_LOG2, 1'b0, share);
+    gen_run = 1'b1;
+  endtask
+
+  // Debug reset already fallen in the cycle before edge0, held a few cycles and
+  // released inside a cycle, with the first register access in cycle L+3.
+  // Returns edge L and the stale bursts counted at cycle 1.
+  task automatic debug_reset_hold(input longint edge0, input int which, input string when, output longint edge_l,
+                                  inout int stale);
+    int hold;
+    hold = $urandom_range(10, 3);
+    while (edge_no < edge0 + hold - 1) begin
+      @(negedge clk);
+      if (edge_no == edge0 + 1) stale = open_bursts();
+    end
+    into_cycle(edge0 + hold, $urandom_range(PERIOD - 1, 1));
+    dbg_rst_n = 1'b1;
+    edge_l = edge0 + hold + 1;
+    fork
+      begin
+        until_cycle(edge_l + $urandom_range(4, 1));
+        aw_pct = PORT_PCT;
+        w_pct = PORT_PCT;
+        b_pct = 80;
+      end
+      read_after_reset(edge_l + 3, which, 1'b1, when);
+    join
+  endtask
+
+  // the rest of a debug reset with the memory answering: stale bursts end, nothing moves
+  task automatic debug_reset_end(input longint edge0, input int which, input string when, input int stale_known);
+    longint edge_l;
+    int stale;
+    stale = stale_known;
+    debug_reset_hold(edge0, which, when, edge_l, stale);
+    hold_b = 1'b0;
+    wait_port_quiet(5000, when);
+    check_debug_port(edge0, edge_no, stale, when);
+    expect_reg(R_WRPTR, 32'h0, {when, ", SNK_WRPTR after the stale responses"});
+    expect_reg(R_WORDS, 32'h0, {when, ", SNK_WORDS after the stale responses"});
+    $display("%s: %0d stale bursts, %0d beats and %0d responses after edge 1, released at edge %0d", when, stale,
+             count_from(w_edges, edge0 + 2, edge_no), count_from(b_edges, edge0 + 2, edge_no), edge_l - edge0);
+  endtask
+
+  task automatic report_port_checker();
+    $display("memory port checker: %0d AW, %0d W, %0d B handshakes, %0d held VALIDs, %0d output changes checked",
+             u_port_checker.aw_checked, u_port_checker.w_checked, u_port_checker.b_checked,
+             u_port_checker.held_checked, u_port_checker.output_changes);
+    if (u_port_checker.aw_checked == 0 || u_port_checker.w_checked == 0 || u_port_checker.b_checked == 0 ||
+        u_port_checker.held_checked == 0 || u_port_checker.output_changes == 0) begin
+      fail("the memory port checker saw nothing to check");
+    end
+    if (late_faults != 0) fail($sformatf("%0d faults after debug resets, first %s", late_faults, late_fault_text));
+  endtask
+
+  task automatic final_ring_check();
+    stop_source();
+    aw_pct = PORT_PCT;
+    w_pct = PORT_PCT;
+    b_pct = 80;
+    hold_b = 1'b0;
+    finish_memory();
+    check_ring(exp_stream.size());
+    expect_reg(R_WORDS, 32'(exp_stream.size()), "SNK_WORDS at the end");
+    expect_reg(R_WRPTR, 32'((exp_stream.size() * 8) % (1 << ring_log2)), "SNK_WRPTR at the end");
+    expect_reg(R_STATUS, 32'h80, "STATUS at the end");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1172,8 +1525,15 @@ module tb_sink;
           if (edge_logged(fetch_edges, edge0 - 1)) hits["fetch at edge -1"]++;
           if (edge_logged(fetch_edges, edge0)) hits["fetch at edge 0"]++;
           if (edge_logged(fetch_edges, edge0 + 1)) hits["fetch at edge 1"]++;
+          // the memory side takes responses only up to its own reset
+          if (edge_logged(b_taken_edges, edge0) && mem_rst_delay < 1) begin
+            fail("response handshake at edge 0 with the memory side in reset");
+          end
+          if (edge_logged(b_taken_edges, edge0 + 1) && mem_rst_delay < 2) begin
+            fail("response handshake at edge 1 with the memory side in reset");
+          end
           if (edge_logged(b_taken_edges, edge0) || edge_logged(b_taken_edges, edge0 + 1)) begin
-            fail("response handshake at edge 0 or 1 of the functional reset");
+            hits["B taken at edge 0 or 1"]++;
           end
           check_counts($sformatf("after pulse %0d", pulse));
         end
@@ -1286,6 +1646,274 @@ module tb_sink;
 
         foreach (names[i]) $display("%s: %0d", names[i], hits[names[i]]);
         foreach (names[i]) if (hits[names[i]] == 0) fail({"never hit: ", names[i]});
+      end
+
+
+      "port_fn_reset": begin
+        int resets;
+        int taken;
+        ring_base = 32'h8000_0000 + ($urandom_range(7) << 18);
+        check_strobed = 1'b1;
+        port_log_on = 1'b1;
+        b_delay = 4;
+        restart_memory(512);
+        wait_cycles(400);
+        resets = 0;
+        taken = 0;
+        for (int kind = 0; kind < 3; kind++) begin
+          for (int offset = -2; offset <= 3; offset++) begin
+            longint edge0;
+            longint h;
+            longint edge_l;
+            longint first;
+            int hold;
+            int unused_stale;
+            string outcome;
+            string when;
+            mem_rst_delay = (offset + 2 + kind) % 3;
+            wait_cycles($urandom_range(300, 80));
+            port_log_clear();
+            wait_event_ready(kind);
+            reset_around(kind, offset, 1'b0, edge0, h, unused_stale);
+            when = $sformatf("functional reset %0d, %s due at edge %0d, memory reset %0d edges late", resets,
+                             event_name(kind), h - edge0, mem_rst_delay);
+
+            // the writer's flops may drive the port in cycles 0 and 1 only
+            hold = $urandom_range(10, 3);
+            while (edge_no < edge0 + hold - 1) begin
+              @(negedge clk);
+              if (edge_no >= edge0 + 2 && port_driven()) begin
+                fail($sformatf("%s: memory port driven in cycle %0d", when, edge_no - edge0));
+              end
+            end
+            into_cycle(edge0 + hold, $urandom_range(PERIOD - 1, 1));
+            fn_rst_n = 1'b1;
+            edge_l = edge0 + hold + 1;
+            first = (resets % 2 == 0) ? edge_l + 1 : edge_l + 3;
+            fork
+              begin
+                int guard;
+                while (edge_no < edge_l + 2) begin
+                  @(negedge clk);
+                  if (port_driven()) fail($sformatf("%s: memory port driven in cycle L+%0d", when, edge_no - edge_l));
+                end
+                aw_pct = PORT_PCT;
+                w_pct = PORT_PCT;
+                b_pct = 80;
+                guard = 0;
+                while (!snk_awvalid) begin
+                  @(negedge clk);
+                  guard++;
+                  if (guard > 3000) fail({when, ": no AW after the reset"});
+                end
+                check_first_aw();
+              end
+              read_after_reset(first, resets % 3, 1'b0, when);
+            join
+            if (count_from(b_edges, edge0 + 2, edge_l + 2) != 0) fail({when, ": response taken in cycles 2 to L+2"});
+            outcome = "not taken";
+            if ((kind == EVENT_AW && count_from(aw_edges, h, h) != 0) || (kind == EVENT_W && count_from(w_edges, h, h) != 0) ||
+                (kind == EVENT_B && count_from(b_edges, h, h) != 0)) begin
+              outcome = "taken";
+              taken++;
+            end
+            $display("%s: %s, fall in cycle %0d, released at edge %0d, first access in cycle L+%0d", when, outcome,
+                     edge0 - 1, edge_l - edge0, first - edge_l);
+            resets++;
+          end
+        end
+        mem_rst_delay = 0;
+        final_ring_check();
+        report_port_checker();
+        $display("%0d functional resets, %0d planned handshakes taken", resets, taken);
+        if (taken == 0) fail("no planned handshake was taken");
+      end
+
+      "port_dbg_reset": begin
+        int resets;
+        ring_base = 32'h8000_0000 + ($urandom_range(7) << 18);
+        check_strobed = 1'b1;
+        port_log_on = 1'b1;
+        b_delay = 4;
+        restart_memory(512);
+        wait_cycles(400);
+        resets = 0;
+        for (int kind = 0; kind < 3; kind++) begin
+          for (int offset = -2; offset <= 3; offset++) begin
+            longint edge0;
+            longint h;
+            int stale;
+            string when;
+            wait_cycles($urandom_range(400, 150));
+            port_log_clear();
+            wait_event_ready(kind);
+            reset_around(kind, offset, 1'b1, edge0, h, stale);
+            when = $sformatf("debug reset %0d, %s due at edge %0d", resets, event_name(kind), h - edge0);
+            debug_reset_end(edge0, resets % 3, when, stale);
+
+            // the memory side is live, so a waiting VALID is taken at its READY
+            if (kind == EVENT_AW && count_from(aw_edges, h, h) == 0) fail({when, ": waiting AW not taken"});
+            if (kind == EVENT_W && count_from(w_edges, h, h) == 0) fail({when, ": waiting W beat not taken"});
+            if (kind == EVENT_B && count_from(b_edges, h, h) == 0) $display("%s: response not taken at its edge", when);
+            restart_memory(512);
+            resets++;
+          end
+        end
+        final_ring_check();
+        report_port_checker();
+        $display("%0d debug resets, %0d strobed beats checked against the ring", resets, strobed_checked);
+      end
+
+      "dbg_reset_late_fall": begin
+        int resets;
+        int fetch_at_zero;
+        ring_base = 32'h8000_0000 + ($urandom_range(7) << 18);
+        check_strobed = 1'b1;
+        port_log_on = 1'b1;
+        restart_memory(1024);
+        fetch_at_zero = 0;
+        for (resets = 0; resets < 12; resets++) begin
+          longint edge0;
+          longint fetch_edge;
+          bit fall_first;
+          string side;
+          string when;
+          int guard;
+          wait_cycles($urandom_range(400, 150));
+          port_log_clear();
+
+          // a beat fetch at the next edge, and the fall one time unit before or after it
+          guard = 0;
+          do begin
+            @(negedge clk);
+            guard++;
+            if (guard > 20000) fail("no beat fetch within 20000 cycles");
+          end while (!(dut.u_axi.fetch_req && dut.fetch_gnt));
+          fetch_edge = edge_no + 1;
+          fall_first = resets % 2 == 0;
+          if (fall_first) #(PERIOD / 2 - 1);
+          else begin
+            @(posedge clk);
+            #1;
+          end
+          dbg_rst_n = 1'b0;
+          gen_run = 1'b0;
+          rec_active = 1'b0;
+          fn_valid = 1'b0;
+          edge0 = fall_first ? fetch_edge : fetch_edge + 1;
+          if (fall_first) fetch_at_zero++;
+          side = fall_first ? "before" : "after";
+          when = $sformatf("debug reset %0d falling 1 unit %s the edge of a beat fetch", resets, side);
+          debug_reset_end(edge0, resets % 3, when, 0);
+          restart_memory(1024);
+        end
+        final_ring_check();
+        report_port_checker();
+        $display("%0d debug resets, %0d with the fetch at edge 0, %0d strobed beats checked against the ring", resets,
+                 fetch_at_zero, strobed_checked);
+        if (strobed_checked == 0) fail("no strobed beat checked");
+      end
+
+      "dbg_reset_late_b": begin
+        ring_base = 32'h8000_0000 + ($urandom_range(7) << 18);
+        check_strobed = 1'b1;
+        port_log_on = 1'b1;
+        b_delay = 2;
+        restart_memory(1024);
+        for (int round = 0; round < 4; round++) begin
+          longint edge0;
+          longint edge_l;
+          longint last_b;
+          longint raised;
+          logic [31:0] data;
+          int stale;
+          int guard;
+          bit clear_lost;
+          string when;
+          wait_cycles($urandom_range(600, 300));
+          port_log_clear();
+
+          // responses held back from before the fall
+          hold_b = 1'b1;
+          guard = 0;
+          while (b_due.size() < 2) begin
+            @(negedge clk);
+            guard++;
+            if (guard > 20000) fail("no two bursts waiting for their responses");
+          end
+          wait_cycles($urandom_range(20));
+          @(posedge clk);
+          #($urandom_range(PERIOD - 1, 1));
+          edge0 = edge_no + 1;
+          dbg_rst_n = 1'b0;
+          gen_run = 1'b0;
+          rec_active = 1'b0;
+          fn_valid = 1'b0;
+          when = $sformatf("debug reset %0d with responses held", round);
+          stale = 0;
+          debug_reset_hold(edge0, round % 3, when, edge_l, stale);
+
+          // the stale bursts get their beats while their responses stay out
+          guard = 0;
+          while (snk_awvalid || snk_wvalid || aw_q.size() != 0 || wbeat_q.size() != 0) begin
+            @(negedge clk);
+            guard++;
+            if (guard > 5000) fail({when, ": stale bursts not written"});
+          end
+          if (b_due.size() != stale) fail($sformatf("%s: %0d responses due for %0d stale bursts", when, b_due.size(), stale));
+          rd(R_STATUS, data);
+          check_reset_status(data, {when, ", with only stale bursts open"});
+
+          // A new ring in use before the responses come. Should the CLEAR not
+          // take, the sink captures in buffer mode, and the ring is started
+          // again once the responses are in.
+          restart_memory(1024);
+          wait_cycles($urandom_range(400, 200));
+          rd(R_WRPTR, data);
+          clear_lost = data !== 32'h0;
+          if (clear_lost) late_fault($sformatf("%s: SNK_WRPTR %h with stale responses out, expected 0", when, data));
+          else expect_reg(R_WORDS, 32'h0, {when, ", SNK_WORDS with stale responses out"});
+          if (count_from(aw_raise_edges, edge0 + 2, edge_no) != 0) begin
+            fail($sformatf("%s: burst raised while %0d stale responses were out", when, stale));
+          end
+
+          // the late responses only lower the stale count
+          hold_b = 1'b0;
+          guard = 0;
+          while (count_from(b_edges, edge0 + 2, edge_no) < stale) begin
+            @(negedge clk);
+            guard++;
+            if (guard > 5000) fail({when, ": stale responses not taken"});
+          end
+          last_b = edge_no;
+          model_clear();
+          if (clear_lost) begin
+            stop_source();
+            wr(R_CTRL, 32'h0);
+            wait_status(S_IDLE, 200, "idle in buffer mode");
+            restart_memory(1024);
+          end
+          rd_edge(R_WRPTR, data, raised);
+          if (data !== 32'(acked_words(raised) * 8)) begin
+            fail($sformatf("%s: SNK_WRPTR %h after the stale responses, expected %h", when, data,
+                           acked_words(raised) * 8));
+          end
+          check_debug_port(edge0, last_b, stale, when);
+          guard = 0;
+          while (count_from(aw_raise_edges, edge0 + 2, edge_no) == 0) begin
+            @(negedge clk);
+            guard++;
+            if (guard > 5000) fail({when, ": no burst on the new ring"});
+          end
+          if (aw_raise_edges[$] <= last_b) fail({when, ": burst raised before the last stale response"});
+          if (aw_raise_addrs[$] !== ring_base) begin
+            fail($sformatf("%s: first burst of the new ring at %h", when, aw_raise_addrs[$]));
+          end
+          $display("%s: %0d stale responses taken up to edge %0d, first new burst raised at edge %0d", when, stale,
+                   last_b - edge0, aw_raise_edges[$] - edge0);
+        end
+        final_ring_check();
+        report_port_checker();
       end
 
       "mem_error": begin
