@@ -132,7 +132,9 @@ Unit testbenches
      - ``regs``, ``buf_basic``, ``buf_wrap``, ``buf_stop``, ``post_trig``,
        ``enable_no_clear``, ``secure_lock``, ``mem_basic``, ``mem_share``, ``mem_refill_stall``,
        ``mem_stop_full``, ``mem_fn_reset``, ``mem_dbg_reset``,
-       ``dbg_reset_issue``, ``fn_reset_edge``, ``mem_error``
+       ``dbg_reset_issue``, ``fn_reset_edge``, ``mem_error``,
+       ``port_fn_reset``, ``port_dbg_reset``, ``dbg_reset_late_fall``,
+       ``dbg_reset_late_b``
      - Every word in the buffer or in memory against the stream fed in,
        padding at block ends, the regulator in every sliding 1,024-cycle
        window (including a stall across a refill with a full bucket),
@@ -148,12 +150,41 @@ Unit testbenches
        reset at the fall or one or two edges later) and with a CLEAR decided
        at edges -1 to 3 of the reset (idle, bursts open, error with bursts
        open). It checks SNK_WORDS, SNK_WRPTR, SNK_ERR_ADDR and STATUS.ERROR
-       against the response handshakes on the port, a quiet port up to cycle
-       L+2, a register read raised in cycle L+3, the AW for the oldest
-       burst without a response in cycle L+3 and its handshake at edge L+4,
-       and the ring contents after the bursts are written again. The bench
+       against the response handshakes on the port, a quiet port from cycle
+       2 to cycle L+2, a register read raised in cycle L+3, the AW for the
+       oldest burst without a response in cycle L+3 and its handshake at
+       edge L+4, and the ring contents after the bursts are written again.
+       A response that the memory side takes at edge 0 or 1 is allowed only
+       while that side is still out of reset, and it is counted. The bench
        drives the reset-pin, gate and clocked nets with the timing of the
        interface tables.
+       The ``port_*`` tests hold the memory so that an AW, a W beat in the
+       middle of a burst or a B response is taken four edges ahead, and let
+       the reset fall so that this edge becomes edge -3 to 2 of the reset,
+       which gives 18 resets per run. AWREADY and WREADY stay low from that
+       edge to cycle L+2. In ``port_fn_reset`` the memory side enters its
+       reset at the fall or one or two edges later. The port must be quiet
+       from cycle 2 to cycle L+2, the first AW after the reset must go to
+       the oldest burst without a response, and a read of SNK_WRPTR,
+       SNK_WORDS or STATUS raised in cycle L+1 or L+3 (the other two follow)
+       must agree with the response handshakes on the port. In
+       ``port_dbg_reset`` the memory side stays live. Every AW or W beat
+       waiting at the reset must be taken at its READY, at most one AW may
+       be raised at edges 0 and 1 and none from edge 2, every burst raised
+       before edge 2 gets one response from edge 2 on, only the first beat
+       taken from edge 2 may carry strobes, strobed beats must equal the
+       ring word of their offset, and a read raised in cycle L+3 must find
+       SNK_WRPTR and SNK_WORDS at 0 and STATUS at 0x80. SNK_WRPTR and
+       SNK_WORDS must still read 0 after the stale responses. ``dbg_reset_late_fall`` lets the debug reset fall one time
+       unit before or after the edge of a beat fetch (12 resets), and
+       ``dbg_reset_late_b`` holds two or more responses across the reset,
+       starts a new ring and lets them come 200 to 400 cycles later. No
+       burst of the new ring may be raised before the last of them, they
+       must not move SNK_WRPTR, and the first new burst goes to offset 0.
+       Each of these tests ends with the ring contents, SNK_WORDS, SNK_WRPTR
+       and STATUS against the stream fed in. A wrong STATUS.IDLE or an
+       ignored CLEAR after a debug reset is reported when the test ends, so
+       that the checks after it still run.
    * - regs
      - ``apb_basic``, ``arb``, ``commit``, ``secure``, ``dbg_reset``,
        ``dbg_reset_edge``, ``random``, ``port_map``, ``commit_all``
@@ -241,7 +272,7 @@ Unit testbenches
        ``fairness_mem``, ``sink_share_default``, ``sink_share_other``,
        ``fn_reset_edge``, ``fn_reset_edge_dir``, ``fn_reset_edge_clear``,
        ``dbg_reset_edge``, ``port_en_change``, ``dbg_reset_stop_cut``,
-       ``dbg_reset_time``
+       ``dbg_reset_time``, ``sink_port_fn_reset``, ``sink_port_dbg_reset``
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -289,9 +320,9 @@ Unit testbenches
        between, the bench raises every VALID the block takes from edge 0 to
        edge L and every READY up to edge L+2, so the block alone keeps the
        ports quiet in every cycle of the reset. Its side of every channel
-       of all 16 ports and the sink port's AWVALID, WVALID and BREADY are
-       checked at every edge and in the middle of every cycle from the fall
-       to cycle L+1, and 1 ps after the fall. ``fn_reset_edge`` traces on
+       of all 16 ports is checked at every edge and in the middle of every
+       cycle from the fall to cycle L+1, and 1 ps after the fall, and the
+       sink port's AWVALID, WVALID and BREADY from cycle 2 to cycle L+2. ``fn_reset_edge`` traces on
        every port with and without data compares, resets four or five times
        while running or with part of the ports stopped, and checks that
        commands accepted in cycle L+2, the first open cycle, are traced and
@@ -328,6 +359,18 @@ Unit testbenches
        with PREADY seven cycles later. Trace is then committed under light
        traffic, so responses to commands issued before the reset must
        still pair as the model predicts.
+       ``sink_port_fn_reset`` and ``sink_port_dbg_reset`` trace every
+       command into a 1 MiB ring and stall the DDR port so that a sink AW,
+       a W beat in the middle of a burst or a B response is taken at an
+       edge of their choice, then let the reset fall so that this edge is
+       edge -3 to 2 of the reset (18 resets each). A read of SNK_WRPTR,
+       SNK_WORDS or STATUS is set up in the first cycle after each release.
+       After every debug reset the bench waits for the stale bursts and
+       their responses and programs trace and the ring again, and the last
+       session is read out. The model checks every sink burst, the stale
+       bursts of a debug reset, the register reads, the records decoded from
+       the ring from its first block and records plus ``FN_LOSS`` against
+       the traced transactions on every port.
        ``dbg_reset_stop_cut`` keeps requests pending on all 16 ports and
        stops every port, by ``RC_CMD`` (seed 1), by a filter trigger (seed
        2) or by both in turn (seed 3). In 36 rounds the debug reset falls
@@ -498,6 +541,16 @@ so the run fails.
      - ``nd_tap``
      - tap
      - 1
+
+``nd_snk_port_checker`` is not bound. ``tb_sink`` and ``tb_top`` instantiate
+it on the sink's memory port with the reset their memory model takes, and a
+violation goes through the bench's own fail path. While the memory side is
+out of reset it checks that AWVALID and WVALID stay with their payload until
+their handshake, that every burst has 16 beats with WLAST on the last, that
+no WVALID comes before the AW of its burst is raised, that AWVALID is low in
+the cycle after an AW handshake, and that every B response follows the last
+beat of a burst without a response. At all times it checks that no output
+of the port changes except at a rising clock edge.
 
 The few environment rules in the checkers hold at the top level as well.
 The shell checker's ``assume`` properties (a neighbour keeps a raised VALID

@@ -43,6 +43,7 @@ module nd_snk_port_checker (
   logic prev_live = 1'b0;
   logic prev_aw_wait = 1'b0;
   logic prev_w_wait = 1'b0;
+  logic prev_aw_taken = 1'b0;
   logic [57:0] prev_aw_payload = '0;
   logic [72:0] prev_w_payload = '0;
 
@@ -80,6 +81,9 @@ module nd_snk_port_checker (
         fault($sformatf("WVALID for burst %0d with %0d AW raised", w_bursts + 1, aw_taken + int'(snk_awvalid)));
       end
 
+      // a new AW is raised only while AWVALID is low
+      if (prev_aw_taken && snk_awvalid) fault("AWVALID high in the cycle after an AW handshake");
+
       if (snk_awvalid && snk_awready) begin
         aw_checked++;
         if (snk_awlen != 8'(BURST_BEATS - 1) || snk_awsize != 3'd3 || snk_awburst != 2'b01) begin
@@ -112,6 +116,7 @@ module nd_snk_port_checker (
     end
     prev_live = mem_rst_n;
     prev_aw_wait = snk_awvalid && !snk_awready;
+    prev_aw_taken = mem_rst_n && snk_awvalid && snk_awready;
     prev_w_wait = snk_wvalid && !snk_wready;
     prev_aw_payload = aw_payload;
     prev_w_payload = w_payload;

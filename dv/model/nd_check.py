@@ -858,9 +858,19 @@ class TraceChecker:
         self.total_words = len(words)
         return stream
 
+    def session_start(self):
+        """First log cycle whose completions can reach the trace read out.
+
+        A debug reset clears the encoders, the funnel, the sink's buffer and its
+        pointers, so the stream holds nothing completed before its edge 2.
+        """
+        falls = [fall for fall, _, _ in self.chk.dbg_windows]
+        return falls[-1] + 2 if falls else 0
+
     def expected_for(self, port):
         model = self.chk.ports[port]
-        txns = [t for t in model.completions if t.traced and t.tracked is not False and not t.lost]
+        start = self.session_start()
+        txns = [t for t in model.completions if t.traced and t.tracked is not False and not t.lost and t.done > start]
         txns.sort(key=lambda t: (t.done, not t.write, t.seq))
         return txns
 
@@ -885,7 +895,7 @@ class TraceChecker:
         enc = m.EncoderModel(port, chk.time_of)
         synced = self.complete
         addr_known = self.complete
-        events = sorted(chk.loss_events[port], key=lambda e: e[0])
+        events = sorted((e for e in chk.loss_events[port] if e[0] > self.session_start()), key=lambda e: e[0])
         consumed = 0            # loss events already accounted
         cursor = 0
         stream_losses = 0
@@ -1077,22 +1087,25 @@ def check_funnel_counts(chk, trace, failures):
 # open in cycle L+2, whose handshakes are logged at c + 3, and the sink raises AWVALID from cycle L+3.
 FN_OPEN_AFTER = 3
 SNK_OPEN_AFTER = 4
+SNK_QUIET_FROM = 2
 
 
 def check_reset_quiet(chk, failures):
-    """No handshake on any port from the fall of the functional reset to cycle L+1, none on the sink port to L+2.
+    """No handshake on any port from the fall of the functional reset to cycle L+1, none on the sink port from edge 2 to L+2.
 
-    A reset logged at cycle a is first seen by the edge of cycle a.
+    A reset logged at cycle a is first seen by the edge of cycle a. The memory side of the sink port
+    takes snk_rst_n, so it can still take a handshake at edges 0 and 1.
     """
     for start, release in chk.fn_releases:
         for fields in chk.port_lines:
             cycle = int(fields[0])
             if fields[1] == "top" or fields[2] == "BLOCK":
                 continue
+            first = start + (SNK_QUIET_FROM if fields[1] == "snk" else 0)
             last = release + (SNK_OPEN_AFTER if fields[1] == "snk" else FN_OPEN_AFTER) - 1
-            if not start <= cycle <= last:
+            if not first <= cycle <= last:
                 continue
-            failures.append((cycle, "no handshake from cycle %d to %d (functional reset)" % (start, last),
+            failures.append((cycle, "no handshake from cycle %d to %d (functional reset)" % (first, last),
                              " ".join(fields[1:4])))
             return
         chk.count("quiet functional resets")
@@ -1134,6 +1147,31 @@ def check_reset_edges(chk, trace, failures):
         if trace.records[port] + data != traced:
             failures.append((cycle, "port %d records %d + FN_LOSS = %d traced" % (port, trace.records[port], traced),
                              "FN_LOSS %d" % data))
+
+
+def check_record_accounting(chk, trace, failures):
+    """Every transaction traced in the session read out is one record in the ring or one FN_LOSS count."""
+    if trace is None or not trace.complete:
+        failures.append((0, "a complete trace stream from a block boundary", "none or incomplete"))
+        return
+    if sum(trace.records) == 0:
+        failures.append((0, "transaction records in the ring", "none"))
+        return
+    quiet_from = max((int(f[0]) for f in chk.port_lines), default=0) + 64
+    compared = 0
+    for cycle, op, addr, data, err in chk.reads:
+        if err or cycle < quiet_from or not REG_FN_LOSS <= addr < REG_FN_LOSS + 4 * NUM_PORTS:
+            continue
+        port = (addr - REG_FN_LOSS) // 4
+        lo, hi = trace.traced[port]
+        compared += 1
+        chk.count("records plus losses")
+        if not lo <= trace.records[port] + data == hi:
+            failures.append((cycle, "port %d records %d + FN_LOSS = %d traced (at least %d)" % (
+                port, trace.records[port], hi, lo), "FN_LOSS %d" % data))
+            return
+    if compared == 0:
+        failures.append((0, "FN_LOSS read after the sink port was quiet", "none"))
 
 
 def value_at(changes, cycle, default=0):
@@ -1365,8 +1403,10 @@ def main():
             trace.run()
             failures.extend(trace.failures)
             check_funnel_counts(chk, trace, failures)
-        if args.test.startswith("fn_reset_edge"):
+        if args.test.startswith("fn_reset_edge") or args.test == "sink_port_fn_reset":
             check_reset_quiet(chk, failures)
+        if args.test.startswith("sink_port_"):
+            check_record_accounting(chk, trace if chk.trace_present else None, failures)
         if args.test in ("fn_reset_edge", "fn_reset_edge_dir"):
             check_reset_edges(chk, trace if chk.trace_present else None, failures)
         if args.test.startswith(("fairness_", "sink_share_")):

@@ -1,6 +1,7 @@
 """Memory mode of the trace sink, replayed from the sink port and the register log."""
 
 REG_SNK_CTRL = 0x0400
+REG_SNK_STATUS = 0x0404
 REG_SNK_WRPTR = 0x040C
 REG_SNK_RING_BASE = 0x0410
 REG_SNK_RING_SIZE = 0x0414
@@ -19,15 +20,22 @@ MASK32 = (1 << 32) - 1
 
 REG_DELAY = -2          # a write logged at PREADY cycle k acts in k - 2
 READ_SETTLE = 8         # a read is compared only when the value held for this many cycles
-AW_FIELDS = {"id": 0, "len": 15, "size": 3, "burst": 1, "cache": 3, "prot": 2}
+RESET_EDGE = 2          # the writer and the sink registers take a reset at edge 2 (log fall + 2)
+STALE_AW_MAX = 2        # AWs after a debug reset: one waiting at the fall and one raised at edge 0 or 1
+STATUS_RESET = 0x80
+AW_FIELDS = {"id": 0, "len": 15, "size": 3, "burst": 1, "cache": 2, "prot": 2}
 
 
 class Ring:
     """Acknowledged pointer, word count and error address of the sink in memory mode.
 
     Bursts are issued in ring order after the last acknowledged one, at most one
-    response per burst. A functional reset abandons every burst without a
-    response, and the sink issues them again with the same data.
+    response per burst. A functional reset abandons at edge 2 every burst without
+    a response, and the sink issues them again with the same data. A debug reset
+    leaves the memory side live: the bursts raised before edge 2 are stale, get
+    their beats (strobes only on the beat already loaded at edge 1) and their
+    responses, and move no pointer. No burst of a new ring is raised while a
+    stale one waits for its response.
     """
 
     def __init__(self, chk, failures):
@@ -37,9 +45,18 @@ class Ring:
         self.size_reg = RING_SIZE_MIN
         self.enable = False
         self.memory = False
-        self.known = True       # false after a debug reset in memory mode, until the next CLEAR
-        self.history = []       # (cycle, wrptr, words low, words high, err_addr)
+        self.known = True
+        self.history = []       # (cycle, wrptr, words low, words high, err_addr, stopped, after debug reset)
         self.failures_seen = False
+        self.late_failures = []
+        self.stale = []         # bursts raised before a debug reset's edge 2 and not yet answered
+        self.stale_from = None  # edge 2 of the last debug reset while its bursts may still be raised
+        self.stale_aw_left = 0
+        self.stale_next = 0
+        self.dbg_fall = None     # log cycle of the last debug reset's edge 0 until its edge 2
+        self.early = []          # W beats taken ahead of their AW, which the sink may raise together
+        self.stale_strobe_free = False
+        self.after_debug = False
         self.clear_state(0)
 
     def clear_state(self, cycle):
@@ -56,7 +73,8 @@ class Ring:
         self.note(cycle)
 
     def note(self, cycle):
-        value = (self.acked, self.words, min(self.words + self.words_after_error, MASK32), self.err_addr)
+        value = (self.acked, self.words, min(self.words + self.words_after_error, MASK32), self.err_addr,
+                 self.stopped, self.after_debug)
         if not self.history or self.history[-1][1:] != value:
             self.history.append((cycle,) + value)
 
@@ -64,6 +82,11 @@ class Ring:
         if not self.failures_seen:
             self.failures.append((cycle, expected, seen))
         self.failures_seen = True
+
+    def fail_late(self, cycle, expected, seen):
+        """Reported after every other failure, so that it hides none of them."""
+        if not self.late_failures:
+            self.late_failures.append((cycle, expected, seen))
 
     # register writes and resets
 
@@ -78,16 +101,34 @@ class Ring:
             if data & CTRL_CLEAR and not self.enable:
                 self.memory = bool(data & CTRL_MODE)
                 self.known = True
+                self.stale_from = None
+                self.after_debug = False
                 self.clear_state(cycle)
             self.enable = bool(data & CTRL_ENABLE)
+            if self.enable and self.after_debug:
+                self.after_debug = False
+                self.note(cycle)
 
     def debug_reset(self, cycle):
-        if self.memory and self.outstanding:
-            self.known = False
+        """At the fall: the writer runs on at edges 0 and 1, one more AW may be raised."""
+        if self.memory and self.known:
+            self.stale_aw_left = STALE_AW_MAX
+            self.dbg_fall = cycle
+
+    def debug_reset_edge2(self, cycle):
+        """Edge 2: the sink registers are cleared, and every open burst is stale."""
+        if self.memory and self.known and self.dbg_fall is not None:
+            self.stale_next = self.expected_addr()
+            self.stale.extend(self.outstanding)
+            self.stale_from = cycle
+            self.stale_strobe_free = True
+        self.dbg_fall = None
+        self.outstanding = []
         self.base_reg = 0
         self.size_reg = RING_SIZE_MIN
         self.enable = False
         self.memory = False
+        self.after_debug = True
         self.clear_state(cycle)
 
     def keep_attempt(self, burst):
@@ -95,9 +136,13 @@ class Ring:
             self.staged[burst["seq"]] = list(burst["beats"])
 
     def functional_reset(self, cycle):
+        """Edge 2: the memory side was in reset, so every burst without a response is abandoned."""
         for burst in self.outstanding:
             self.keep_attempt(burst)
         self.outstanding = []
+        self.stale = []
+        self.stale_from = None
+        self.early = []
 
     # sink port
 
@@ -109,6 +154,16 @@ class Ring:
         if not self.known:
             return
         values = dict(zip(("id", "addr", "len", "size", "burst", "cache", "prot"), (int(x, 16) for x in fields)))
+        if self.stale_from is not None:
+            self.on_stale_aw(cycle, values)
+            return
+        if self.stale:
+            self.fail(cycle, "no burst of a new ring while %d stale bursts wait for their responses" % len(self.stale),
+                      "AW %08x" % values["addr"])
+        if self.dbg_fall is not None:
+            if self.stale_aw_left == 0:
+                self.fail(cycle, "at most one AW raised at edge 0 or 1 of the debug reset", "AW %08x" % values["addr"])
+            self.stale_aw_left = max(0, self.stale_aw_left - 1)
         want = self.expected_addr()
         self.chk.count("sink bursts")
         if not self.memory:
@@ -125,14 +180,54 @@ class Ring:
         if seq in self.staged:
             self.chk.count("sink bursts written again")
         self.outstanding.append({"addr": values["addr"], "seq": seq, "beats": []})
+        self.replay_early(cycle)
+
+    def replay_early(self, cycle):
+        early, self.early = self.early, []
+        for fields in early:
+            self.on_w(cycle, fields)
+
+    def on_stale_aw(self, cycle, values):
+        if self.stale_aw_left == 0:
+            self.fail(cycle, "no AW raised from edge 2 of the debug reset", "AW %08x" % values["addr"])
+            return
+        self.stale_aw_left -= 1
+        if values["addr"] != self.stale_next:
+            self.fail(cycle, "stale AW at %08x, the next burst of the ring in use" % self.stale_next,
+                      "%08x" % values["addr"])
+        self.stale_next = self.base + (self.stale_next - self.base + BURST_BYTES) % (1 << self.size)
+        self.stale.append({"addr": values["addr"], "seq": None, "beats": []})
+        self.chk.count("sink stale bursts")
+        self.replay_early(cycle)
+
+    def on_stale_w(self, cycle, burst, strb, last):
+        burst["beats"].append(strb)
+        if strb not in (0x00, 0xFF):
+            self.fail(cycle, "sink WSTRB ff or 00", "%02x" % strb)
+        elif strb and not self.stale_strobe_free:
+            self.fail(cycle, "WSTRB 00 on every stale beat after the first one from edge 2", "%02x" % strb)
+        self.stale_strobe_free = False
+        if bool(last) != (len(burst["beats"]) == BURST_BEATS):
+            self.fail(cycle, "sink WLAST on beat %d only" % BURST_BEATS, "WLAST %d on beat %d" % (
+                last, len(burst["beats"])))
+        self.chk.count("sink stale beats")
 
     def on_w(self, cycle, fields):
-        if not self.known or not self.memory:
+        if not self.known:
             return
         data, strb, last = int(fields[0], 16), int(fields[1], 16), int(fields[2])
+        stale = next((b for b in self.stale if len(b["beats"]) < BURST_BEATS), None)
+        if stale is not None:
+            self.on_stale_w(cycle, stale, strb, last)
+            return
+        if not self.memory and self.stale_from is None:
+            return
         burst = next((b for b in self.outstanding if len(b["beats"]) < BURST_BEATS), None)
-        if burst is None:
-            self.fail(cycle, "a sink W beat of an issued burst", "W with no burst open")
+        if burst is None or not self.memory:
+            if len(self.early) >= BURST_BEATS:
+                self.fail(cycle, "a sink W beat of an issued burst", "W with no burst open")
+            self.early.append(fields)
+            self.chk.count("sink beats ahead of their AW")
             return
         burst["beats"].append(data)
         beat = len(burst["beats"]) - 1
@@ -149,7 +244,15 @@ class Ring:
             self.keep_attempt(burst)
 
     def on_b(self, cycle, fields):
-        if not self.known or not self.memory:
+        if not self.known:
+            return
+        if self.stale:
+            burst = self.stale.pop(0)
+            if len(burst["beats"]) != BURST_BEATS:
+                self.fail(cycle, "stale B after the last of %d beats" % BURST_BEATS, "after %d" % len(burst["beats"]))
+            self.chk.count("sink stale responses")
+            return
+        if not self.memory:
             return
         resp = int(fields[1], 16)
         if not self.outstanding:
@@ -190,9 +293,14 @@ class Ring:
         if held is None:
             self.chk.notes.append("cycle %d: sink register %04x not compared, it changed while read" % (cycle, addr))
             return
-        acked, words_lo, words_hi, err_addr = held
+        acked, words_lo, words_hi, err_addr, stopped, after_debug = held
+        if addr == REG_SNK_STATUS:
+            self.read_status(cycle, data, stopped, after_debug)
+            return
         if addr == REG_SNK_ERR_ADDR:
             ok, want = data == err_addr, "%08x" % err_addr
+        elif after_debug:
+            ok, want = data == 0, "00000000 after the debug reset"
         elif not self.memory:
             return
         elif addr == REG_SNK_WRPTR:
@@ -203,6 +311,19 @@ class Ring:
         self.chk.count("sink pointer reads")
         if not ok:
             self.fail(cycle, "APBR %04x = %s" % (addr, want), "%08x" % data)
+
+    def read_status(self, cycle, data, stopped, after_debug):
+        """ERROR in memory mode, and the reset value after a debug reset until ENABLE or CLEAR."""
+        self.chk.count("sink status reads")
+        if after_debug:
+            if data & 0x7F:
+                self.fail(cycle, "APBR %04x = %08x after the debug reset" % (REG_SNK_STATUS, STATUS_RESET),
+                          "%08x" % data)
+            elif data != STATUS_RESET:
+                self.fail_late(cycle, "APBR %04x = %08x after the debug reset (IDLE)" % (
+                    REG_SNK_STATUS, STATUS_RESET), "%08x" % data)
+        elif self.memory and bool(data & 0x8) != stopped:
+            self.fail(cycle, "APBR %04x with ERROR %d" % (REG_SNK_STATUS, stopped), "%08x" % data)
 
     def run(self):
         events = []
@@ -216,10 +337,13 @@ class Ring:
                                                                           int(fields[4], 16))))
             elif op == "APBR" and int(fields[5]) == 0:
                 addr = int(fields[2], 16)
-                if addr in (REG_SNK_WRPTR, REG_SNK_WORDS, REG_SNK_ERR_ADDR):
+                if addr in (REG_SNK_WRPTR, REG_SNK_WORDS, REG_SNK_ERR_ADDR, REG_SNK_STATUS):
                     events.append((cycle, 3, order, "read", (addr, int(fields[3], 16))))
-            elif op == "RST" and fields[3] == "0" and fields[2] in ("FN", "DBG"):
-                events.append((cycle, 1, order, fields[2], None))
+            elif op == "RST" and fields[3] == "0" and fields[2] == "FN":
+                events.append((cycle + RESET_EDGE, 1, order, "FN", None))
+            elif op == "RST" and fields[3] == "0" and fields[2] == "DBG":
+                events.append((cycle, 1, order, "DBG", None))
+                events.append((cycle + RESET_EDGE, 1, order, "DBG2", None))
         for order, fields in enumerate(self.chk.port_lines):
             if fields[1] == "snk":
                 events.append((int(fields[0]), 2, order, fields[2], fields[3:]))
@@ -230,6 +354,8 @@ class Ring:
                 self.functional_reset(cycle)
             elif kind == "DBG":
                 self.debug_reset(cycle)
+            elif kind == "DBG2":
+                self.debug_reset_edge2(cycle)
             elif kind == "AW":
                 self.on_aw(cycle, payload)
             elif kind == "W":
@@ -244,4 +370,8 @@ def check(chk, failures):
     """Sink bursts and the pointer registers of a run, when it wrote the ring."""
     if not any(fields[1] == "snk" for fields in chk.port_lines):
         return
-    Ring(chk, failures).run()
+    ring = Ring(chk, failures)
+    ring.run()
+    last = max([chk.last_cycle] + [f[0] for f in failures]) + 1
+    for cycle, expected, seen in ring.late_failures:
+        failures.append((last, "%s in cycle %d" % (expected, cycle), seen))

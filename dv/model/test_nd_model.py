@@ -1016,7 +1016,7 @@ class SinkRing(unittest.TestCase):
 
     @staticmethod
     def burst(aw, addr, seed, resp=None, beats=16):
-        lines = ["%d snk AW 00 %08x 0f 3 1 3 2" % (aw, addr)]
+        lines = ["%d snk AW 00 %08x 0f 3 1 2 2" % (aw, addr)]
         for k in range(beats):
             lines.append("%d snk W %016x ff %d" % (aw + 1 + k, seed * 0x100 + k, k == 15))
         if resp is not None:
@@ -1045,6 +1045,69 @@ class SinkRing(unittest.TestCase):
                  "APBR 040c = 00000100"),
                 ("error address", self.ports(), [x.replace("0420 20000100", "0420 00000000") for x in self.CMDS],
                  "APBR 0420 = 20000100")):
+            status, out = run_logs(cmds, ports)
+            self.assertNotEqual(status, 0, "%s accepted: %s" % (name, out))
+            self.assertIn(text, out, name)
+
+
+class SinkRingDebugReset(unittest.TestCase):
+    """Two bursts open at a debug reset, one more raised at edge 1, then a new ring after their responses."""
+
+    CMDS = [
+        "0 TEST hand 1",
+        "1 DBGEN 1",
+        "1 SPIDEN 0",
+        "3 RST DBG 1",
+        "10 APBW 0410 20000000 f 2 0",
+        "12 APBW 0414 0000000c f 2 0",
+        "14 APBW 0400 0000000a f 2 0",
+        "16 APBW 0400 00000003 f 2 0",
+        "60 RST DBG 0",
+        "70 RST DBG 1",
+        "82 APBR 040c 00000000 2 0",
+        "84 APBR 0430 00000000 2 0",
+        "86 APBR 0404 00000080 2 0",
+        "200 APBW 0410 20000000 f 2 0",
+        "202 APBW 0400 0000000a f 2 0",
+        "204 APBW 0400 00000003 f 2 0",
+        "260 APBR 040c 00000080 2 0",
+        "300 END",
+    ]
+
+    @staticmethod
+    def beats(first, strobes, ends=True):
+        return ["%d snk W %016x %s %d" % (first + k, 0x500 + k, strb, ends and k == len(strobes) - 1)
+                for k, strb in enumerate(strobes)]
+
+    def ports(self, late_strobes=1, new_aw=210, stale_b=95, extra_aw=False):
+        lines = ["30 snk AW 00 20000000 0f 3 1 2 2"] + self.beats(31, ["ff"] * 16) + ["50 snk B 00 0"]
+        # open at the fall: six beats before edge 2, the first one after it may keep its strobes
+        lines += ["52 snk AW 00 20000080 0f 3 1 2 2"] + self.beats(53, ["ff"] * 6, ends=False)
+        lines += self.beats(63, ["ff"] * late_strobes + ["00"] * (10 - late_strobes))
+        lines += ["61 snk AW 00 20000100 0f 3 1 2 2"] + self.beats(73, ["00"] * 16)
+        lines += ["90 snk B 00 0", "%d snk B 00 0" % stale_b]
+        if extra_aw:
+            lines += ["92 snk AW 00 20000180 0f 3 1 2 2", "93 snk AW 00 20000200 0f 3 1 2 2"]
+        lines += ["%d snk AW 00 20000000 0f 3 1 2 2" % new_aw] + self.beats(new_aw + 1, ["ff"] * 16)
+        lines += ["%d snk B 00 0" % (new_aw + 20)]
+        return by_cycle(lines)
+
+    def test_pass(self):
+        status, out = run_logs(self.CMDS, self.ports())
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked sink stale responses: 2", out)
+        self.assertIn("checked sink status reads: 1", out)
+
+    def test_faults(self):
+        for name, ports, cmds, text in (
+                ("strobes after edge 2", self.ports(late_strobes=2), self.CMDS, "WSTRB 00 on every stale beat"),
+                ("new burst before the stale response", self.ports(new_aw=210, stale_b=240), self.CMDS,
+                 "no burst of a new ring while 1 stale"),
+                ("two more AWs", self.ports(extra_aw=True), self.CMDS, "no AW raised from edge 2"),
+                ("pointer", self.ports(), [x.replace("040c 00000000", "040c 00000080") for x in self.CMDS],
+                 "00000000 after the debug reset"),
+                ("status", self.ports(), [x.replace("0404 00000080", "0404 00000000") for x in self.CMDS],
+                 "after the debug reset (IDLE)")):
             status, out = run_logs(cmds, ports)
             self.assertNotEqual(status, 0, "%s accepted: %s" % (name, out))
             self.assertIn(text, out, name)

@@ -297,6 +297,17 @@
     stable_ok_prev = stable_ok;
   end
 
+  // The sink's writer takes the functional reset from the clocked net, low in cycles 1 to L+1. Its
+  // flops still drive the port in cycles 0 and 1, and it raises nothing from cycle 2 to cycle L+2.
+  logic fn_clk_meta = 1'b0;
+  logic fn_clk = 1'b0;
+  logic fn_clk_q = 1'b0;
+  always @(posedge clk) begin
+    fn_clk_meta <= fn_sync1;
+    fn_clk <= fn_clk_meta;
+    fn_clk_q <= fn_clk;
+  end
+
   // The gates are combinational, so the ports and the sink port are also checked in the middle of
   // every reset cycle. The check waits 1 ps because some tests move the reset pin on the falling edge.
   always @(negedge clk) begin
@@ -310,18 +321,17 @@
           $countones(a_m_awready | a_m_wready | a_m_arready | a_s_bready | a_s_rready);
       if (driven != '0)
         fail($sformatf("ports %04h drive VALID or READY in the middle of a functional reset cycle", driven));
-      snk_quiet_check();
     end
+    if (checks_on && !fn_clk_q) snk_quiet_check();
   end
 
-  // the sink's writer raises nothing up to cycle L+1 either
   function automatic void snk_quiet_check();
     if (snk_awvalid || snk_wvalid || snk_bready)
-      fail($sformatf("sink port AWVALID %0d WVALID %0d BREADY %0d during the functional reset", snk_awvalid, snk_wvalid,
-                     snk_bready));
+      fail($sformatf("sink port AWVALID %0d WVALID %0d BREADY %0d in cycles 2 to L+2 of the functional reset",
+                     snk_awvalid, snk_wvalid, snk_bready));
   endfunction
 
-  always @(posedge clk) if (checks_on && (!fn_rst_n || !fn_sync3)) snk_quiet_check();
+  always @(posedge clk) if (checks_on && !fn_clk_q) snk_quiet_check();
 
   // the stop rule starts in the predicted cycle on every port
   always @(negedge clk) begin

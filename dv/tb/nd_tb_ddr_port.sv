@@ -38,6 +38,7 @@ module nd_tb_ddr_port
     return rng * 64'h2545_F491_4F6C_DD1D;
   endfunction
   burst_t bursts[$];
+  wbeat_t early[$];  // W beats taken ahead of their AW, which the sink may raise together
   int unsigned w_index;
   int unsigned w_beat;
   int unsigned cycle_count;
@@ -49,10 +50,26 @@ module nd_tb_ddr_port
     return (r[62:31] % 100) < pct;
   endfunction
 
+  function automatic void write_beat(input logic [63:0] data, input logic [7:0] strb, input logic last);
+    logic [31:0] a;
+    a = bursts[w_index].c.addr + 32'(bursts[w_index].beats) * 8;
+    if (ddr_mem.exists(a[31:3]) == 0) ddr_mem[a[31:3]] = '0;
+    for (int b = 0; b < 8; b++) if (strb[b]) ddr_mem[a[31:3]][b*8+:8] = data[b*8+:8];
+    bursts[w_index].beats++;
+    if (last != (bursts[w_index].beats == bursts[w_index].c.len + 1))
+      fail($sformatf("sink WLAST %0d at beat %0d of AWLEN %0d", last, bursts[w_index].beats, bursts[w_index].c.len));
+    if (last) begin
+      bursts[w_index].ready_at = cycle_count + 4;
+      if (ddr_b_delay_max != 0) bursts[w_index].ready_at += int'(next_random() % (ddr_b_delay_max + 1));
+      w_index++;
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rng = mix_seed(4, 0);
       bursts.delete();
+      early.delete();
       w_index = 0;
       w_beat = 0;
       cycle_count = 0;
@@ -77,29 +94,19 @@ module nd_tb_ddr_port
         if (awburst != 2'd1 || awsize != 3'd3)
           fail($sformatf("sink AW burst %0d size %0d, expected INCR of 8 bytes", awburst, awsize));
         if ((awaddr & 32'hFFF) + (32'(awlen) + 1) * 8 > 32'h1000) fail($sformatf("sink burst at %08h crosses 4 KiB", awaddr));
+        while (early.size() != 0 && w_index < bursts.size()) begin
+          wbeat_t e;
+          e = early.pop_front();
+          write_beat(e.data, e.strb, e.last);
+        end
       end
       if (wvalid && wready) begin
         w_count++;
-        if (w_index >= bursts.size()) begin
-          fail("sink W beat ahead of its AW");
-        end else begin
-          logic [31:0] a;
-          a = bursts[w_index].c.addr + 32'(bursts[w_index].beats) * 8;
-          if (ddr_mem.exists(a[31:3]) == 0) ddr_mem[a[31:3]] = '0;
-          for (int b = 0; b < 8; b++) if (wstrb[b]) ddr_mem[a[31:3]][b*8+:8] = wdata[b*8+:8];
-          bursts[w_index].beats++;
-          if (wlast != (bursts[w_index].beats == bursts[w_index].c.len + 1))
-            fail($sformatf("sink WLAST %0d at beat %0d of AWLEN %0d", wlast, bursts[w_index].beats,
-                           bursts[w_index].c.len));
-          if (wlast) begin
-            bursts[w_index].ready_at = cycle_count + 4;
-            if (ddr_b_delay_max != 0) bursts[w_index].ready_at += int'(next_random() % (ddr_b_delay_max + 1));
-            w_index++;
-          end
-        end
+        if (w_index >= bursts.size()) early.push_back('{wdata, wstrb, wlast});
+        else write_beat(wdata, wstrb, wlast);
       end
       if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && bursts.size() > 0 && w_index > 0 && cycle_count >= bursts[0].ready_at) begin
+      if (!ddr_b_hold && (!bvalid || bready) && bursts.size() > 0 && w_index > 0 && cycle_count >= bursts[0].ready_at) begin
         bvalid <= 1'b1;
         bid <= bursts[0].c.id;
         bresp <= ddr_bresp;

@@ -88,6 +88,7 @@ package nd_tb_pkg;
   // sink memory port
   int unsigned ddr_ready_pct = 90;
   bit ddr_stall = 1'b0;
+  bit ddr_b_hold = 1'b0;             // no new BVALID while set
   int unsigned ddr_b_delay_max = 0;  // extra random B delay, 0 keeps the fixed delay
   logic [1:0] ddr_bresp = 2'b00;
   logic [63:0] ddr_mem[logic [28:0]];

@@ -1310,6 +1310,8 @@
           "dbg_reset_stop_cut": test_dbg_reset_stop_cut();
           "dbg_reset_time": test_dbg_reset_time();
           "port_en_change": test_port_en_change();
+          "sink_port_fn_reset": test_sink_port_fn_reset();
+          "sink_port_dbg_reset": test_sink_port_dbg_reset();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end

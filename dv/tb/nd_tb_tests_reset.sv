@@ -118,7 +118,8 @@
       open_cycle_cmds = $countones((a_m_awvalid & a_m_awready) | (a_m_arvalid & a_m_arready));
   end
 
-  // the block's side of every port and the sink port 1 ps after the fall
+  // The block's side of every port 1 ps after the fall. The sink port keeps its flops' values up to
+  // edge 2, and the memory port checker sees any change between edges.
   task automatic fall_quiet_check(input int fall_offset);
     logic [P-1:0] driven;
     #1;
@@ -126,9 +127,6 @@
     if (driven != '0)
       fail($sformatf("ports %04h still drive VALID or READY 1 ps after fn_rst_n fell %0d ps past the edge", driven,
                      fall_offset));
-    if (snk_awvalid || snk_wvalid || snk_bready)
-      fail($sformatf("sink port still raises AWVALID %0d WVALID %0d BREADY %0d 1 ps after fn_rst_n fell", snk_awvalid,
-                     snk_wvalid, snk_bready));
   endtask
 
   // Holds and releases a reset whose fall is already applied. Every initiator offers a command into

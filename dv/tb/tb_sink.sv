@@ -320,7 +320,7 @@ module tb_sink;
     end else begin
       if (snk_awvalid && snk_awready) begin
         if (snk_awlen != 8'd15 || snk_awsize != 3'd3 || snk_awburst != 2'd1 || snk_awid != 6'd0 ||
-            snk_awcache != 4'b0011 || snk_awprot != 3'b010) begin
+            snk_awcache != 4'b0010 || snk_awprot != 3'b010) begin
           fail("AW attributes");
         end
         if (snk_awaddr[6:0] != 7'd0) fail("AW address not burst aligned");

@@ -505,6 +505,31 @@ module tb_top
       .bresp(snk_bresp)
   );
 
+  nd_snk_port_checker u_snk_port_checker (
+      .clk(clk),
+      .mem_rst_n(model_rst_n),
+      .snk_awvalid(snk_awvalid),
+      .snk_awready(snk_awready),
+      .snk_awid(snk_awid),
+      .snk_awaddr(snk_awaddr),
+      .snk_awlen(snk_awlen),
+      .snk_awsize(snk_awsize),
+      .snk_awburst(snk_awburst),
+      .snk_awcache(snk_awcache),
+      .snk_awprot(snk_awprot),
+      .snk_wvalid(snk_wvalid),
+      .snk_wready(snk_wready),
+      .snk_wdata(snk_wdata),
+      .snk_wstrb(snk_wstrb),
+      .snk_wlast(snk_wlast),
+      .snk_bvalid(snk_bvalid),
+      .snk_bready(snk_bready)
+  );
+
+  always @(u_snk_port_checker.faults) begin
+    if (u_snk_port_checker.faults != 0) fail({"sink memory port: ", u_snk_port_checker.fault_text});
+  end
+
   // APB and TAP
   wire psel;
   wire penable;
@@ -683,5 +708,6 @@ module tb_top
 `include "nd_tb_tests_share.sv"
 `include "nd_tb_tests_reset.sv"
 `include "nd_tb_tests_cut.sv"
+`include "nd_tb_tests_sinkport.sv"
 
 endmodule
