@@ -84,12 +84,19 @@ is the slice ``[p*W +: W]``.
    * - ``snk_aw*``, ``snk_w*``, ``snk_b*``
      - mixed
      - 
-     - AXI4 write master of the trace sink (``awid`` 6, ``awaddr`` 32,
-       ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awcache`` 4, ``awprot`` 3,
-       ``wdata`` 64, ``wstrb`` 8, ``wlast``, ``bid`` 6, ``bresp`` 2). No shell
-       is placed on this port and it is never stopped. Every output comes
-       straight from a flop. The memory side shares the functional reset
-       (see the sink's "Resets").
+     - AXI4 write master of the trace sink: ``awvalid`` out, ``awready``
+       in, ``awid`` 6, ``awaddr`` 32, ``awlen`` 8, ``awsize`` 3,
+       ``awburst`` 2, ``awcache`` 4, ``awprot`` 3 out; ``wvalid`` out,
+       ``wready`` in, ``wdata`` 64, ``wstrb`` 8, ``wlast`` 1 out;
+       ``bvalid`` in, ``bready`` out, ``bid`` 6, ``bresp`` 2 in. No shell is
+       placed on this port and it is never stopped. Every output comes
+       straight from a flop.
+   * - ``snk_rst_n``
+     - out
+     - 1
+     - reset for the memory side of the sink's port, active low: the
+       functional reset's clocked net (``fn_rst_n_clk``). The memory side
+       must take it (see the sink's "Resets").
    * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``,
        ``pprot``
      - in
@@ -167,7 +174,8 @@ The input falls during cycle -1.
      - cycles 1 to L+1
      - cycle L+2
      - logic that samples the reset at a clock edge, and the reset pins of
-       flops read by flops outside the reset
+       flops read by flops outside the reset; the functional one also
+       leaves the block as ``snk_rst_n``
 
 A flop with the pin net on its reset pin is cleared when the input falls and
 loads again from edge L+2. The clocked net comes from two flops without
@@ -201,8 +209,8 @@ each effect given below for edges 0 to 2 can come one edge later.
        response is never matched to the wrong command after release, but
        nothing matches and no record is made. APB completes no transfer
        (``pready`` low). The sink starts nothing new, but a burst already
-       issued on its memory port completes with ``wstrb`` zero and its
-       response is collected.
+       issued on its memory port completes, its beats loaded from edge 2
+       with ``wstrb`` zero, and its response is collected.
    * - ``fn_rst_n``
      - shell and monitor transaction tracking, records in flight in the
        encoders, the sink's AXI channel state
@@ -336,14 +344,14 @@ table.
        count as lost records.
      - takes completions from cycle L+3
    * - Sink AXI writer
-     - The memory side is in reset with the block (integration rule in the
-       sink's "Resets"). The writer runs on at edges 0 and 1, and its port
-       outputs still come from its flops in cycles 0 and 1, where the memory
-       side ignores them. It is cleared at edge 2 through ``fn_rst_n_clk``,
-       so ``snk_awvalid``, ``snk_wvalid`` and ``snk_bready`` are low from
-       cycle 2 through cycle L+2. A response taken at edge 1 or earlier is
-       counted at the next edge. A CLEAR decided at edges 0 to 2 sees the
-       writer as it was before the reset.
+     - The memory side takes ``snk_rst_n`` and is in reset from just after
+       edge 1 (integration rule in the sink's "Resets"). The writer runs on
+       at edges 0 and 1, where both sides take the same handshakes, and is
+       cleared at edge 2 through ``fn_rst_n_clk``, so ``snk_awvalid``,
+       ``snk_wvalid`` and ``snk_bready`` are low from cycle 2 through cycle
+       L+2. A response taken at edge 1 or earlier is counted at the next
+       edge. A CLEAR decided at edges 0 to 2 sees the writer as it was
+       before the reset.
      - AWVALID from cycle L+3 at the earliest, for the oldest burst without a
        response
    * - DBG_STATUS ``fn_rst_active``
@@ -1384,7 +1392,9 @@ be raised as soon as its AW is raised.
    * - AWLEN, AWSIZE, AWBURST
      - 15, 3 (8 bytes), INCR
    * - AWCACHE
-     - 4'b0011 (normal, non-cacheable, bufferable)
+     - 4'b0010 (normal, non-cacheable, non-bufferable), so a B response
+       comes from the memory itself and never from a write buffer on the
+       way that a reset could empty
    * - AWPROT
      - 3'b010 (unprivileged, non-secure, data)
    * - WSTRB
@@ -1468,22 +1478,39 @@ reset, so a single flop takes the response handshake and every count follows
 that flop.
 
 Integration rule: the memory side of the port (the interconnect path and the
-memory that the sink writes) shares the functional reset. It must be in
-reset at every edge from edge 2 to edge L+1 of each functional reset, and it
-must be out of reset by edge L+2. ``fn_rst_n`` itself, or ``fn_rst_n``
-through a synchronizer of at most two stages, meets this. The memory side
-must not be reset while ``fn_rst_n`` is high and memory mode is in use, and
-it must ignore its inputs while it is in reset. AXI4 asks a master to hold
-VALID low during reset; this port cannot drop VALID before the edge at which
-its flops are cleared, so AWVALID and WVALID can stay high in cycles 0 and 1
-while the memory side is already in reset. A memory side that takes the
-reset through a synchronizer can still take a handshake at edge 0 or 1. The
-writer takes the same handshake, both sides then drop it with their reset,
-and a response taken at edge 1 or earlier is counted. With this rule, while
-the memory side is out of reset every raised AWVALID or WVALID stays with its
-payload until its handshake, every burst raised gets exactly 16 beats with
-WLAST on the last, and every B response is taken once and counted against
-the burst it belongs to.
+memory port that the sink writes) takes ``snk_rst_n`` as its reset, on
+asynchronous reset pins or sampled at clock edges. ``snk_rst_n`` is the
+block's clocked functional-reset net: it falls just after edge 1 (edge 2
+with a late fall), rises just after edge L+1, and changes only just after
+clock edges. So the memory side is in reset at every edge from 2 to L+1 (at
+which the writer is cleared), it is out of reset before the writer raises
+its first AWVALID in cycle L+3, and its own outputs (AWREADY, WREADY,
+BVALID, BRESP) change only just after clock edges, so each of them is
+stable at every edge at which the writer samples it. Another reset may be
+used only if it meets the same three conditions at every functional reset,
+for any L from 1 and with a late fall; ``fn_rst_n`` itself does not,
+because it rises at edge L and falls at any point of a cycle. The memory
+side must never be reset while ``snk_rst_n`` is high.
+
+Both sides of the port act on the same handshakes. The memory side can take
+a handshake at edge 0 or 1, where the writer takes it as well, and both
+then drop that state with their reset (a response taken at edge 1 or
+earlier is counted at the next edge, and the burst it belongs to is in
+memory). At edges 2 to L+1 the memory side is in reset while the writer's
+outputs still hold their old values in cycle 1, and no handshake happens.
+AXI4 asks a master to hold VALID low during reset; this port cannot drop
+VALID before the edge at which its flops are cleared, so AWVALID and WVALID
+can stay high in cycle 1 while the memory side is already in reset, which
+ignores them. With this rule, while the memory side is out of reset every
+raised AWVALID or WVALID stays with its payload until its handshake, every
+burst raised gets exactly 16 beats with WLAST on the last, and every B
+response is taken once and counted against the burst it belongs to.
+
+The writer raises an AW only when all 16 words of its burst are in the RAM,
+and only while AWVALID is low, so two AWs are raised at least two edges
+apart. AWCACHE is non-bufferable, so a B response means that the burst is
+in the memory itself, and no reset of the path can lose a burst that was
+acknowledged.
 
 Functional reset. The memory side abandons every open burst, so the sink
 issues nothing during the reset, keeps staging words in the RAM and after
@@ -1493,21 +1520,24 @@ bursts at ring offsets 0x000 to 0x180 were raised and only the first one had
 its response before the fall, the first AW after the reset goes to offset
 0x080 in cycle L+3, and the bursts at 0x080 to 0x180 are written again. No
 response of a burst from before the reset can arrive after it, because the
-memory side was in reset. A response that the memory side hands over at
-edge 2 is dropped by the writer, which is cleared at that edge, so its burst
-is written again as well. The records that reach the sink are never
-discarded by a functional reset; the records that it discards upstream are
-counted as lost records by the encoders and monitors.
+memory side was in reset. The regulator is cleared with the writer and
+starts empty, so no sliding window that spans the reset sees more beats
+than the share allows. After an error response the sink issues nothing
+until a CLEAR, and a functional reset does not change that (STATUS.ERROR
+and SNK_ERR_ADDR are in the debug domain). The records that reach the sink
+are never discarded by a functional reset; the records that it discards
+upstream are counted as lost records by the encoders and monitors.
 
 Debug reset alone. The memory side stays out of reset, and the port keeps to
 AXI4. An AW or W beat already raised is held with its payload until its
 handshake, every burst raised gets its 16 beats, and every response is
 collected. The AXI writer samples the debug reset on ``dbg_rst_n_clk``, and
 the sink registers clear at edge 2, so the writer can still raise one AW at
-edge 0 or 1 from the state before the reset. That burst is the next 128-byte
-burst of the ring in use, at the offset that follows the bursts already
-raised, and it completes like the others below. No AW is raised from edge
-2. The trace buffer RAM closes at edge 2 (a flop on ``dbg_rst_n_clk``), so
+edge 0 or 1 from the state before the reset (two, at edges 0 and 2, with a
+late fall). That burst is the next 128-byte burst of the ring in use, at
+the offset that follows the bursts already raised, its words are in the
+RAM, and it completes like the others below. No AW is raised from edge 2.
+The trace buffer RAM closes at edge 2 (a flop on ``dbg_rst_n_clk``), so
 every beat fetched at edge 1 or earlier is the word stored at its index,
 and the beats loaded into the W register at edges 0 and 1 keep their
 strobes. For example, a burst with eight beats left at the reset may send
@@ -1515,22 +1545,28 @@ two more beats with WSTRB all ones and then six with WSTRB zero. From edge 2
 every beat of the bursts already raised carries WSTRB zero (still
 regulated, at the default share since SNK_SHARE is reset), whatever the RAM
 returns, so a beat that the reset discards never goes out with its strobes.
-The writer counts the bursts raised before edge 2 as stale. A response for a
-stale burst, even one that arrives long after the release, only lowers that
-count. It never acknowledges a burst and never moves SNK_WRPTR, which the
-reset set to 0. No new burst is issued until a CLEAR sets MODE again after
-the release and the stale count is zero. The debug reset discards the
-buffer, the pointers and every count, so the words of those bursts are
-neither written nor counted as lost. The select of the RAM bank a fetched
-beat comes from takes the functional reset only, so a beat read just before
-the debug reset is not taken from the wrong bank.
 
-Reset of the memory side alone. This breaks the integration rule. The sink
-cannot see it. Raised VALIDs stay raised, and the responses of the bursts
-that the memory side abandoned never come, so those bursts stay outstanding,
-STATUS.IDLE stays low and at most four bursts are open. The next functional
-reset clears the writer, and the sink then writes every unacknowledged burst
-again.
+At each edge from 2 to L+2 the writer sets its stale count to the number of
+bursts raised and still without a B response after that edge (a response
+taken at that edge is already deducted). After edge L+2 each response
+lowers the stale count by one while it is above zero. A response for a
+stale burst, even one that arrives long after the release or after a
+CLEAR, only lowers that count. It never acknowledges a burst and never
+moves SNK_WRPTR, which the reset set to 0. No new burst is issued until a
+CLEAR sets MODE again after the release and the stale count is zero. When a
+functional reset acts at the same edge, it wins and the stale count is
+cleared, because the memory side abandons those bursts. The debug reset
+discards the buffer, the pointers and every count, so the words of those
+bursts are neither written nor counted as lost. The select of the RAM bank a
+fetched beat comes from takes the functional reset only, so a beat read just
+before the debug reset is not taken from the wrong bank.
+
+Reset of the memory side alone. This breaks the integration rule, and the
+sink cannot see it. The writer keeps its raised VALIDs and goes on sending
+the beats of the bursts the memory side abandoned, so the memory side can
+pair them with a later AW and write words at the wrong offsets, and a later
+response can be counted against an abandoned burst. The ring is then not
+valid until a CLEAR, and the integration rule exists to exclude this.
 
 Register access after a reset. The sink's registers answer the first access
 that the register bus delivers after a debug reset (see "Clocks and resets"), and
