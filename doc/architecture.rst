@@ -239,8 +239,9 @@ only just after clock edges. They assert one edge after the others and
 release together with the gate. Everything that samples a reset at a clock
 edge uses them: the shell's run control, the stop network's command flops,
 the sink's AXI writer and the debug-domain state of the sink that the writer
-reads, the monitor's lost count, the ``fn_rst_active`` status bit and the
-flops behind ``halt_req``, ``irq`` and ``fn_rst_req``. Flops that other flops
+reads, the monitor's lost count and the new flags of its outstanding table,
+the ``fn_rst_active`` status bit and the flops behind ``halt_req``, ``irq``
+and ``fn_rst_req``. Flops that other flops
 read across the reset boundary take the clocked net on their reset pins, for
 example the shell's tracking, the time base, the request side of the
 register bus and the debug enables.
@@ -471,6 +472,12 @@ fall of the input, "clocked" a flop that takes ``dbg_rst_n_clk`` or
      - The clocked net changes only just after a clock edge, so the clear
        arrives through a path that timing analysis covers. The lost count
        reads ``track_live_q`` and never the net.
+   * - ``dbg_rst_n_clk``
+     - ``dbg_rst_prev_q`` and the new flags ``ent_new_q`` of the outstanding
+       table, then ``alloc_old_s2``, all on ``fn_rst_n_clk``
+     - The clocked net changes only just after clock edges (ordinary clocked
+       path). It reaches data inputs only, never a reset pin of the
+       tracking, so a debug reset alone clears no entry.
    * - Monitor tracking, through ``mon_idle``
      - Commit flops of the port registers (``pr_pending_q``,
        ``pr_act_*_q``), debug reset

@@ -288,7 +288,8 @@ table.
      - Not affected, every transfer passes.
      - \-
    * - Monitor tracking
-     - Not affected.
+     - Keeps running. The flags that mark entries as new are cleared at
+       edge 2 through ``dbg_rst_n_clk`` (see the monitor's "Debug reset").
      - \-
    * - Sink AXI writer
      - The memory side is not in this reset, and the port keeps to AXI4
@@ -853,14 +854,22 @@ Tracking runs through a debug reset, but the time base restarts at 0 (see
 "Time"), so the ISSUE time of a transaction whose command handshake came in
 cycle 0 or earlier belongs to the old time base, and its filter matches were
 made against filters that the reset has cleared. Each table entry therefore
-carries a flag that says its command came after the reset. The flag is
-cleared in every entry at each edge at which the monitor samples the debug
-reset on ``dbg_rst_n_clk`` (edges 2 to L+2), except in an entry allocated at
-that edge, and it is set in every entry allocated from then on. So a
-command whose handshake is in cycle 0 or earlier is old and one in cycle 1
-or later is new; with a late fall of the input (both the time base and the
-flag act one edge later) the boundary moves to cycle 1 and 2 with the time
-base.
+carries a flag that says its command came after the reset. The flag is set
+in every entry at its allocation. It is cleared in every entry at the first
+edge at which the monitor samples the debug reset on ``dbg_rst_n_clk``
+(edge 2), and this includes the entry allocated at that edge, whose command
+handshake was in cycle 0. So a command whose handshake is in cycle 0 or
+earlier is old and one in cycle 1 or later is new, the same boundary as for
+the ISSUE time. The flag is not cleared again at edges 3 to L+2, because the
+commands taken during the reset already carry ISSUE times from the new time
+base. When the clocked net acts one edge late, the time base and the flag
+both act one edge later, and the boundary moves to cycles 1 and 2.
+
+The flag is read in the compare stage, where the entry is still held. A
+beat or response whose handshake is in cycle 0 reaches that stage in cycle
+2, so it already sees the flag of an old entry cleared. The command of an
+entry allocated at edge 2 is compared in cycle 2 as usual, but it never
+enters the count of open traced transactions.
 
 A transaction whose entry is old:
 

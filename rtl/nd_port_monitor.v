@@ -2,7 +2,8 @@
 // in the outstanding table with its beat address in cycle 1 and compared
 // against the four filters in cycle 2, so every match and completion leaves
 // three cycles after its handshake. Tracking lives in the functional domain
-// and runs with debug disabled or in reset.
+// and runs with debug disabled or in reset, and entries allocated before the
+// last debug reset only pair their responses.
 
 module nd_port_monitor #(
     parameter integer NUM_OUTSTANDING = 32,
@@ -10,6 +11,7 @@ module nd_port_monitor #(
 ) (
     clk,
     dbg_rst_n,
+    dbg_rst_n_clk,
     fn_rst_n_clk,
     aw_valid,
     aw_ready,
@@ -92,6 +94,7 @@ module nd_port_monitor #(
 
   input wire clk;
   input wire dbg_rst_n;
+  input wire dbg_rst_n_clk;
   input wire fn_rst_n_clk;
 
   // port, after the shell
@@ -279,6 +282,10 @@ module nd_port_monitor #(
   wire [T-1:0] b_ent_issue;
   wire [ND_DATA_W-1:0] r_ent_data;
   wire [T-1:0] r_ent_issue;
+  wire b_ent_new;
+  wire r_ent_new;
+  wire w_ent_new;
+  wire session_clear;
   wire table_idle;
 
   // --------------------------------------------------------------------------
@@ -317,6 +324,7 @@ module nd_port_monitor #(
   reg [ND_LEN_W-1:0] r_beat_s2;
   reg dbg_en_s2;
   reg sec_en_s2;
+  reg alloc_old_s2;
   reg [T-1:0] time_s2;
 
   always @(posedge clk or negedge fn_rst_n_clk) begin
@@ -335,6 +343,7 @@ module nd_port_monitor #(
       r_done_s2 <= 1'b0;
       dbg_en_s2 <= 1'b0;
       sec_en_s2 <= 1'b0;
+      alloc_old_s2 <= 1'b0;
     end else begin
       aw_valid_s2 <= aw_valid_s1;
       aw_tracked_s2 <= aw_alloc;
@@ -350,6 +359,7 @@ module nd_port_monitor #(
       r_done_s2 <= r_valid_s1 & r_last_s1;
       dbg_en_s2 <= dbg_en_s1;
       sec_en_s2 <= sec_en_s1;
+      alloc_old_s2 <= session_clear;
     end
   end
 
@@ -387,6 +397,7 @@ module nd_port_monitor #(
   ) u_table (
       .clk             (clk),
       .fn_rst_n_clk    (fn_rst_n_clk),
+      .dbg_rst_n_clk   (dbg_rst_n_clk),
       .aw_valid_s1     (aw_valid_s1),
       .aw_id_s1        (aw_id_s1),
       .aw_addr_s1      (aw_addr_s1),
@@ -444,6 +455,7 @@ module nd_port_monitor #(
       .r_entry_s2      (r_entry_s2),
       .r_done_s2       (r_done_s2),
       .r_idx_s2        (r_idx_s2),
+      .w_idx_s2        (w_idx_s2),
       .b_ent_addr      (b_ent_addr),
       .b_ent_len       (b_ent_len),
       .b_ent_size      (b_ent_size),
@@ -453,6 +465,10 @@ module nd_port_monitor #(
       .b_ent_issue     (b_ent_issue),
       .r_ent_data      (r_ent_data),
       .r_ent_issue     (r_ent_issue),
+      .b_ent_new       (b_ent_new),
+      .r_ent_new       (r_ent_new),
+      .w_ent_new       (w_ent_new),
+      .session_clear   (session_clear),
       .table_idle      (table_idle)
   );
 
@@ -461,6 +477,14 @@ module nd_port_monitor #(
 
   wire [F-1:0] early_hit;
   wire w_entry_s2 = (w_owner_s2 == W_ENTRY);
+
+  // Entries from before the last debug reset stay in the table until their
+  // responses pair, but their beats match nothing and their completions are
+  // reported as untracked.
+  wire w_report_s2 = w_entry_s2 & w_ent_new;
+  wire r_report_s2 = r_entry_s2 & r_ent_new;
+  wire b_report_s2 = b_tracked_s2 & b_ent_new;
+
   wire [F-1:0] aw_first_valid_s2;
   wire [F*ND_LEN_W-1:0] aw_first_lo_s2;
   wire [F*ND_LEN_W-1:0] aw_first_hi_s2;
@@ -512,15 +536,15 @@ module nd_port_monitor #(
       .ar_valid_s2       (ar_valid_s2),
       .ar_tracked_s2     (ar_tracked_s2),
       .ar_idx_s2         (ar_idx_s2),
-      .w_entry_s2        (w_entry_s2),
+      .w_entry_s2        (w_report_s2),
       .w_idx_s2          (w_idx_s2),
-      .r_entry_s2        (r_entry_s2),
+      .r_entry_s2        (r_report_s2),
       .r_done_s2         (r_done_s2),
       .r_idx_s2          (r_idx_s2),
       .r_data_s2         (r_data_s2),
       .r_id_s2           (r_id_s2),
       .r_prot_s2         (r_prot_s2),
-      .b_tracked_s2      (b_tracked_s2),
+      .b_tracked_s2      (b_report_s2),
       .b_idx_s2          (b_idx_s2),
       .w_data_match      (w_data_match),
       .match_count       (match_count),
@@ -571,11 +595,11 @@ module nd_port_monitor #(
 
   always @* begin
     cplw = {ND_CPL_W{1'b0}};
-    cplw[ND_CPL_TRACKED] = b_tracked_s2;
+    cplw[ND_CPL_TRACKED] = b_report_s2;
     cplw[ND_CPL_WRITE] = 1'b1;
     cplw[ND_CPL_ID_LSB+:ND_ID_W] = b_id_s2;
     cplw[ND_CPL_RESP_LSB+:ND_RESP_W] = b_resp_s2;
-    if (b_tracked_s2) begin
+    if (b_report_s2) begin
       cplw[ND_CPL_SECURE] = ~b_ent_prot[ND_PROT_NONSECURE_BIT];
       cplw[ND_CPL_DATA_VALID] = 1'b1;
       cplw[ND_CPL_MATCH_LSB+:F] = b_flags;
@@ -590,10 +614,10 @@ module nd_port_monitor #(
     end
 
     cplr = {ND_CPL_W{1'b0}};
-    cplr[ND_CPL_TRACKED] = r_entry_s2;
+    cplr[ND_CPL_TRACKED] = r_report_s2;
     cplr[ND_CPL_ID_LSB+:ND_ID_W] = r_id_s2;
     cplr[ND_CPL_RESP_LSB+:ND_RESP_W] = r_resp_s2;
-    if (r_entry_s2) begin
+    if (r_report_s2) begin
       cplr[ND_CPL_SECURE] = ~r_prot_s2[ND_PROT_NONSECURE_BIT];
       cplr[ND_CPL_DATA_VALID] = 1'b1;
       cplr[ND_CPL_MATCH_LSB+:F] = r_final;
@@ -614,7 +638,9 @@ module nd_port_monitor #(
   wire [1:0] untracked_now = {1'b0, aw_valid_s2 & ~aw_tracked_s2} + {1'b0, ar_valid_s2 & ~ar_tracked_s2};
 
   // Traced opens and closes are counted a cycle late, because the close flags come out of the
-  // table read. The count taken at a functional reset adds the cycle still pending.
+  // table read. The count taken at a functional reset adds the cycle still pending. A command
+  // allocated at the edge that clears the new flags can still match when the filters outlive
+  // the reset (a bench driving them directly), so its open is dropped here.
   reg [LOST_W-1:0] lost_open_q;
   reg [3:0] lost_opened_q;
   reg [1:0] lost_closed_q;
@@ -656,7 +682,7 @@ module nd_port_monitor #(
       // The count watches a tracking flop rather than the reset net, so it is
       // taken at the first edge after the clear and the net drives reset pins only.
       mon_fnrst_lost_valid <= 1'b0;
-      lost_opened_q <= traced_open;
+      lost_opened_q <= traced_open & ~{alloc_old_s2, 1'b0, alloc_old_s2, 1'b0};
       lost_closed_q <= traced_close;
       if (!track_live_q) begin
         if (lost_now != {LOST_W{1'b0}}) begin

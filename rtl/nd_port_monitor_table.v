@@ -12,6 +12,7 @@ module nd_port_monitor_table #(
 ) (
     clk,
     fn_rst_n_clk,
+    dbg_rst_n_clk,
     aw_valid_s1,
     aw_id_s1,
     aw_addr_s1,
@@ -69,6 +70,7 @@ module nd_port_monitor_table #(
     r_entry_s2,
     r_done_s2,
     r_idx_s2,
+    w_idx_s2,
     b_ent_addr,
     b_ent_len,
     b_ent_size,
@@ -78,6 +80,10 @@ module nd_port_monitor_table #(
     b_ent_issue,
     r_ent_data,
     r_ent_issue,
+    b_ent_new,
+    r_ent_new,
+    w_ent_new,
+    session_clear,
     table_idle
 );
 
@@ -94,6 +100,7 @@ module nd_port_monitor_table #(
 
   input wire clk;
   input wire fn_rst_n_clk;
+  input wire dbg_rst_n_clk;
 
   // cycle 1 handshakes
   input wire aw_valid_s1;
@@ -159,6 +166,7 @@ module nd_port_monitor_table #(
   input wire r_entry_s2;
   input wire r_done_s2;
   input wire [IDX_W-1:0] r_idx_s2;
+  input wire [IDX_W-1:0] w_idx_s2;
   output wire [ND_ADDR_W-1:0] b_ent_addr;
   output wire [ND_LEN_W-1:0] b_ent_len;
   output wire [ND_SIZE_W-1:0] b_ent_size;
@@ -168,6 +176,10 @@ module nd_port_monitor_table #(
   output wire [T-1:0] b_ent_issue;
   output wire [ND_DATA_W-1:0] r_ent_data;
   output wire [T-1:0] r_ent_issue;
+  output wire b_ent_new;
+  output wire r_ent_new;
+  output wire w_ent_new;
+  output wire session_clear;
 
   output wire table_idle;
 
@@ -182,6 +194,7 @@ module nd_port_monitor_table #(
   reg [T-1:0] ent_issue_q[0:ENTRIES-1];
   reg [ND_DATA_W-1:0] ent_data_q[0:ENTRIES-1];
   reg [ND_LEN_W-1:0] ent_beat_q[0:ENTRIES-1];
+  reg [ENTRIES-1:0] ent_new_q;
 
   // same-ID order: per-ID lists of reads and of writes
   reg [IDX_W-1:0] ent_next_id_q[0:ENTRIES-1];
@@ -550,6 +563,31 @@ module nd_port_monitor_table #(
     end
   end
 
+  // Entries allocated since the last debug reset. The flags are cleared only
+  // at the first edge that samples the reset, together with the entry
+  // allocated there, whose command came in the cycle before the time base
+  // restarted. Clearing at every edge of the reset would also catch commands
+  // taken during it, and those already carry ISSUE times of the new time base.
+  reg dbg_rst_prev_q;
+  assign session_clear = dbg_rst_prev_q & ~dbg_rst_n_clk;
+
+  always @(posedge clk or negedge fn_rst_n_clk) begin : new_flag_regs
+    integer i;
+    if (!fn_rst_n_clk) begin
+      dbg_rst_prev_q <= 1'b0;
+      ent_new_q <= {ENTRIES{1'b0}};
+    end else begin
+      dbg_rst_prev_q <= dbg_rst_n_clk;
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
+          ent_new_q[i] <= ~session_clear;
+        end else if (session_clear) begin
+          ent_new_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // ---- completion fields
   assign b_ent_addr  = ent_addr_q[b_idx_s2];
   assign b_ent_len   = ent_len_q[b_idx_s2];
@@ -560,6 +598,12 @@ module nd_port_monitor_table #(
   assign b_ent_issue = ent_issue_q[b_idx_s2];
   assign r_ent_data  = ent_data_q[r_idx_s2];
   assign r_ent_issue = ent_issue_q[r_idx_s2];
+
+  // Read in the compare stage, where the entry is still held, so a beat or
+  // response in flight across the clearing edge sees the cleared flag.
+  assign b_ent_new   = ent_new_q[b_idx_s2];
+  assign r_ent_new   = ent_new_q[r_idx_s2];
+  assign w_ent_new   = ent_new_q[w_idx_s2];
 
   assign table_idle  = ~(|busy_q) & (untr_open_q == {OPEN_W{1'b0}}) & (wo_untr_q == {UNTR_W{1'b0}});
 

@@ -362,6 +362,7 @@ module nd_port_slice #(
   ) u_monitor (
       .clk                 (clk),
       .dbg_rst_n           (dbg_rst_n),
+      .dbg_rst_n_clk       (dbg_rst_n_clk),
       .fn_rst_n_clk        (fn_rst_n_clk),
       .aw_valid            (m_awvalid),
       .aw_ready            (m_awready),

@@ -24,7 +24,12 @@ module nd_port_monitor_checker #(
     input wire [IDX_W-1:0] r_idx_s2,
     input wire [7:0] r_beat_s2,
     input wire [F-1:0] r_match_raw,
-    input wire mon_fnrst_lost_valid
+    input wire mon_fnrst_lost_valid,
+    input wire b_tracked_s2,
+    input wire b_ent_new,
+    input wire r_ent_new,
+    input wire w_ent_new,
+    input wire [1:0] traced_close
 );
 
   // outputs
@@ -43,6 +48,24 @@ module nd_port_monitor_checker #(
   assert property (@(posedge clk) disable iff (!dbg_rst_n) (mon_cplw_valid && mon_cplw[0]) |-> mon_cplw[3]);
   a_cplr_data :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) (mon_cplr_valid && mon_cplr[0]) |-> mon_cplr[3]);
+  // entries from before a debug reset
+  a_old_cplw_untracked :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n || !fn_rst_n_clk)
+      (b_tracked_s2 && !b_ent_new) |=> !mon_cplw[0]);
+  a_old_cplr_untracked :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n || !fn_rst_n_clk)
+      (r_entry_s2 && !r_ent_new) |=> !mon_cplr[0]);
+  a_old_w_no_match :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
+      ((w_owner_s2 == 2'd1) && !w_ent_new) |-> (w_match_raw == '0));
+  a_old_r_no_match :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
+      (r_entry_s2 && !r_ent_new) |-> (r_match_raw == '0));
+  a_old_b_no_close :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) traced_close[1] |-> (b_tracked_s2 && b_ent_new));
+  a_old_r_no_close :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) traced_close[0] |-> (r_entry_s2 && r_ent_new));
+
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk) mon_idle |-> (busy_q == {ENTRIES{1'b0}}));
 
@@ -82,6 +105,10 @@ module nd_port_monitor_checker #(
 
   c_fnrst_lost :
   cover property (@(posedge clk) disable iff (!dbg_rst_n) mon_fnrst_lost_valid);
+
+  c_old_completion :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n || !fn_rst_n_clk)
+      (b_tracked_s2 && !b_ent_new) || (r_entry_s2 && r_done_s2 && !r_ent_new));
 
 endmodule
 

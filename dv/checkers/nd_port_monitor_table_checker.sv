@@ -24,7 +24,9 @@ module nd_port_monitor_table_checker #(
     input wire b_entry,
     input wire [IDX_W-1:0] b_idx,
     input wire [UNTR_W-1:0] wo_untr_q,
-    input wire [OPEN_W-1:0] untr_open_q
+    input wire [OPEN_W-1:0] untr_open_q,
+    input wire session_clear,
+    input wire [ENTRIES-1:0] ent_new_q
 );
 
   // allocation
@@ -56,6 +58,16 @@ module nd_port_monitor_table_checker #(
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk) wo_untr_q != {UNTR_W{1'b1}});
   a_open_room :
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk) untr_open_q != {OPEN_W{1'b1}});
+
+  // new flags: every entry old after the clearing edge, new after any other allocation
+  a_clear_all_old :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) session_clear |=> (ent_new_q == '0));
+  a_aw_alloc_new :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
+      (aw_alloc && !session_clear) |=> ent_new_q[$past(aw_idx)]);
+  a_ar_alloc_new :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
+      (ar_alloc && !session_clear) |=> ent_new_q[$past(ar_idx)]);
 
   // cover points
   logic [ENTRIES-1:0] busy_d1, busy_d2;

@@ -66,6 +66,7 @@ module tb_monitor #(
   logic clk = 1'b0;
   logic dbg_rst_n = 1'b0;
   logic dbg_pin_q = 1'b0;
+  logic dbg_rst_n_clk = 1'b0;
   logic fn_rst_n = 1'b0;
   logic fn_rst_n_clk = 1'b0;
   logic aw_valid = 0, aw_ready = 0;
@@ -112,6 +113,7 @@ module tb_monitor #(
   ) dut (
       .clk                 (clk),
       .dbg_rst_n           (dbg_pin_q),
+      .dbg_rst_n_clk       (dbg_rst_n_clk),
       .fn_rst_n_clk        (fn_rst_n_clk),
       .aw_valid            (aw_valid),
       .aw_ready            (aw_ready),
@@ -188,11 +190,10 @@ module tb_monitor #(
     fn_rst_n_clk  <= fn_clk_meta_q;
   end
 
-  // Debug reset nets in the same way. The monitor takes the pin net, and the
-  // clocked net only reaches it through the time base and the enables.
+  // Debug reset nets in the same way. The monitor takes both nets, and the
+  // clocked net also drives the time base and the enables.
   logic dbg_sync_q = 1'b0;
   logic dbg_clk_meta_q = 1'b0;
-  logic dbg_rst_n_clk = 1'b0;
   logic dbg_out_live = 1'b0;
   bit dbg_sync_late = 1'b0;
 
