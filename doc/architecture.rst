@@ -413,21 +413,34 @@ fall of the input, "clocked" a flop that takes ``dbg_rst_n_clk`` or
      - Every flop a CLEAR resets, and ``rb_rdata_s2`` (STATUS)
      - As above. A CLEAR at edges 0 to 2 sees the writer as it was before
        the reset.
-   * - BVALID and BRESP of the memory port, which can fall at any time when
-       the memory side enters reset, and ``fn_rst_n_gate`` through
-       ``snk_bready``
+   * - BVALID and BRESP of the memory port
      - ``ax_b_take_q``, ``ax_b_resp_q``
-     - One sampling flop each, kept on purpose: the memory side's reset is
-       not the block's, so no net of ours can make these inputs change at a
-       clock edge. Every response count follows the two flops a cycle
-       later, so a late response is counted once or not at all, never
-       twice.
+     - One sampling flop each, kept on purpose. A memory side on
+       ``snk_rst_n`` changes them only just after clock edges, but we cannot
+       check how the memory side is reset, and one that breaks the rule can
+       drop BVALID at any time. Every response count follows the two flops
+       a cycle later, so a late response is counted once or not at all,
+       never twice.
    * - AWREADY and WREADY of the memory port
      - ``ax_awvalid_q``, ``ax_wvalid_q``, the beat queue, the W register, the
        regulator
-     - All of them are in the writer and are cleared at edge 2. The port is
-       gated from the fall, and the debug domain sees only the writer's
-       flops.
+     - All of them are in the writer and are cleared at edge 2. The memory
+       side enters its reset just after edge 1, so both sides take the same
+       handshakes at edges 0 and 1 and none from edge 2. The debug domain
+       sees only the writer's flops.
+   * - Writer flops ``ax_awvalid_q``, ``ax_awaddr_q``, ``ax_wvalid_q``,
+       ``ax_wdata_q``, ``ax_wstrb_q``, ``ax_wlast_q``, ``ax_bready_q``
+     - The memory side, through ``snk_aw*``, ``snk_w*`` and ``snk_bready``
+     - Each output comes straight from its flop (AWID, AWLEN, AWSIZE,
+       AWBURST, AWCACHE and AWPROT are constants), with no gate or reset net
+       in between, so the port changes only just after clock edges. The flops take ``fn_rst_n_clk``
+       as a synchronous clear, so AWVALID and WVALID can stay high in cycle
+       1, where the memory side is already in reset and ignores them.
+   * - ``fn_rst_n_clk``, leaving the block as ``snk_rst_n``
+     - The memory side's reset pins or its clocked reset logic
+     - Ordinary clocked path. The net is low in cycles 1 to L+1, so the
+       memory side is in reset at edges 2 to L+2, the same edges at which
+       the writer is cleared.
    * - Debug-domain state the writer reads (``act_mode_q``, ``act_stop_q``,
        ``act_base_q``, ``act_wmask_q``, ``snk_rdptr_q``, ``snk_share_q``,
        ``ack_idx_q``, ``wr_idx_q``, ``st_error_q``)
@@ -450,12 +463,15 @@ fall of the input, "clocked" a flop that takes ``dbg_rst_n_clk`` or
      - All are cleared at edge 2. What they take at edges 0 and 1 can at most
        start the one AW at edge 0 or 1 that the debug reset allows, and
        every beat fetched from edge 0 goes out with WSTRB zero.
-   * - ``ram_open_q``, cleared at the fall of the debug reset, and
+   * - ``ram_open_q`` (``dbg_rst_n_clk`` on its reset pin), and
        ``rb_valid`` (clocked)
      - The trace buffer RAM macros (enables and address)
-     - Not timed at the fall. Nothing in the RAM is used after a debug reset
-       (the buffer starts again, and beats fetched from edge 0 go out with
-       WSTRB zero), so a disturbed access at edge 0 does no harm.
+     - Ordinary clocked path. The flop is cleared just after edge 1 and
+       loads again at edge L+3, so the RAM takes its accesses at edges 0
+       and 1 and none at edges 2 to L+3, and a beat fetched at edge 1 or
+       earlier is the stored word. After power-up the flop is unknown until
+       edge 1, so the RAM can take an unknown access at edges 0 and 1,
+       which is harmless because its contents are undefined then.
 
 .. list-table:: Port monitor
    :header-rows: 1

@@ -90,7 +90,7 @@ is the slice ``[p*W +: W]``.
        ``wready`` in, ``wdata`` 64, ``wstrb`` 8, ``wlast`` 1 out;
        ``bvalid`` in, ``bready`` out, ``bid`` 6, ``bresp`` 2 in. No shell is
        placed on this port and it is never stopped. Every output comes
-       straight from a flop.
+       straight from a flop or is a constant.
    * - ``snk_rst_n``
      - out
      - 1
@@ -1471,8 +1471,8 @@ The debug-domain state in turn counts the writer's responses, follows its
 fetch requests and asks whether it is idle before a CLEAR. So the writer takes
 the functional reset at a clock edge too. It runs on at edges 0 and 1 and is
 cleared at edge 2 through ``fn_rst_n_clk``. Every output of the memory port
-(``snk_aw*``, ``snk_w*``, ``snk_bready``) comes straight from a writer flop,
-and no gate or reset net is combined into it, so the port changes only just
+(``snk_aw*``, ``snk_w*``, ``snk_bready``) comes straight from a writer flop
+or is a constant, and no gate or reset net is combined into it, so the port changes only just
 after clock edges. BVALID can fall at any time when the memory side enters
 reset, so a single flop takes the response handshake and every count follows
 that flop.
@@ -1481,8 +1481,8 @@ Integration rule: the memory side of the port (the interconnect path and the
 memory port that the sink writes) takes ``snk_rst_n`` as its reset, on
 asynchronous reset pins or sampled at clock edges. ``snk_rst_n`` is the
 block's clocked functional-reset net: it falls just after edge 1 (edge 2
-with a late fall), rises just after edge L+1, and changes only just after
-clock edges. So the memory side is in reset at every edge from 2 to L+1 (at
+with a late fall), rises just after edge L+2, and changes only just after
+clock edges. So the memory side is in reset at every edge from 2 to L+2 (at
 which the writer is cleared), it is out of reset before the writer raises
 its first AWVALID in cycle L+3, and its own outputs (AWREADY, WREADY,
 BVALID, BRESP) change only just after clock edges, so each of them is
@@ -1496,7 +1496,7 @@ Both sides of the port act on the same handshakes. The memory side can take
 a handshake at edge 0 or 1, where the writer takes it as well, and both
 then drop that state with their reset (a response taken at edge 1 or
 earlier is counted at the next edge, and the burst it belongs to is in
-memory). At edges 2 to L+1 the memory side is in reset while the writer's
+memory). At edges 2 to L+2 the memory side is in reset while the writer's
 outputs still hold their old values in cycle 1, and no handshake happens.
 AXI4 asks a master to hold VALID low during reset; this port cannot drop
 VALID before the edge at which its flops are cleared, so AWVALID and WVALID
@@ -1547,8 +1547,9 @@ regulated, at the default share since SNK_SHARE is reset), whatever the RAM
 returns, so a beat that the reset discards never goes out with its strobes.
 
 At each edge from 2 to L+2 the writer sets its stale count to the number of
-bursts raised and still without a B response after that edge (a response
-taken at that edge is already deducted). After edge L+2 each response
+bursts raised and still without a counted B response at that edge. A
+response is counted at the edge after its handshake, so one whose handshake
+is at edge L+2 is still in the count and lowers it at edge L+3. After edge L+2 each response
 lowers the stale count by one while it is above zero. A response for a
 stale burst, even one that arrives long after the release or after a
 CLEAR, only lowers that count. It never acknowledges a burst and never

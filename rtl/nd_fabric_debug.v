@@ -104,6 +104,7 @@ module nd_fabric_debug #(
     snk_bready,
     snk_bid,
     snk_bresp,
+    snk_rst_n,
     psel,
     penable,
     pwrite,
@@ -232,6 +233,7 @@ module nd_fabric_debug #(
   output snk_bready;
   input [ND_ID_W-1:0] snk_bid;
   input [ND_RESP_W-1:0] snk_bresp;
+  output snk_rst_n;
 
   // APB4
   input psel;
@@ -565,7 +567,6 @@ module nd_fabric_debug #(
       .clk          (clk),
       .dbg_rst_n    (dbg_rst_n_sync),
       .dbg_rst_n_clk(dbg_rst_n_clk),
-      .fn_rst_n_gate(fn_rst_n_gate),
       .fn_rst_n_clk (fn_rst_n_clk),
       .sec_dbg_en   (sec_dbg_en),
       .fn_valid     (fn_valid),
@@ -603,6 +604,9 @@ module nd_fabric_debug #(
       .rb_hit       (rb_hit_all[TARGET_SINK]),
       .rb_rdata     (rb_rdata_all[TARGET_SINK*ND_RB_DATA_W+:ND_RB_DATA_W])
   );
+
+  // The memory side of the sink's port shares the writer's functional reset
+  assign snk_rst_n = fn_rst_n_clk;
 
   nd_config_regs #(
       .NUM_PORTS  (NUM_PORTS),

@@ -7,7 +7,6 @@ module nd_trace_sink (
     clk,
     dbg_rst_n,
     dbg_rst_n_clk,
-    fn_rst_n_gate,
     fn_rst_n_clk,
     sec_dbg_en,
     fn_valid,
@@ -54,7 +53,6 @@ module nd_trace_sink (
   input clk;
   input dbg_rst_n;
   input dbg_rst_n_clk;
-  input fn_rst_n_gate;
   input fn_rst_n_clk;
   input sec_dbg_en;
   input fn_valid;
@@ -286,13 +284,17 @@ module nd_trace_sink (
   reg fetch_bank_q;
   reg ram_open_q;
 
-  // The RAM takes no access from the fall of the debug reset, because the
-  // queue, the register-read stage and the AXI writer come up unknown after
-  // power-up until their clocked resets act. A fetch still takes its turn in
-  // that time and loads the held RAM output, which only goes out with WSTRB
-  // zero.
-  always @(posedge clk or negedge dbg_rst_n) begin
-    if (!dbg_rst_n) begin
+  // The RAM closes just after edge 1 of a debug reset and opens just after
+  // edge L+3, so its enable and address change only just after clock edges and
+  // a beat fetched at edge 1 or earlier is the stored word. A fetch still
+  // takes its turn while the RAM is closed and loads the held output, which
+  // only goes out with WSTRB zero. After power-up this flop, the queue, the
+  // register stage and the AXI writer are unknown until the clocked nets act,
+  // so at edges 0 and 1 the RAM can take an unknown access on each bank. That
+  // does no harm because its contents are undefined after power-up anyway, and
+  // the RAM is closed from edge 2, where those flops are cleared.
+  always @(posedge clk or negedge dbg_rst_n_clk) begin
+    if (!dbg_rst_n_clk) begin
       ram_open_q <= 1'b0;
     end else begin
       ram_open_q <= 1'b1;
@@ -639,7 +641,6 @@ module nd_trace_sink (
 
   nd_trace_sink_axi u_axi (
       .clk          (clk),
-      .fn_rst_n_gate(fn_rst_n_gate),
       .fn_rst_n_clk (fn_rst_n_clk),
       .dbg_rst_n_clk(dbg_rst_n_clk),
       .cfg_mem_mode (act_mode_q),

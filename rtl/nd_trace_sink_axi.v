@@ -1,10 +1,11 @@
 // AXI4 write master of the trace sink. Bursts are counted relative to the
 // oldest unacknowledged one, whose words stay in the buffer RAM until its B
-// response, so a functional reset simply starts again from there. During a
-// debug reset the bursts already raised are finished with WSTRB zero.
+// response, so after a functional reset, which the memory side shares through
+// snk_rst_n, we simply start again from there. During a debug reset the
+// bursts already raised are finished with WSTRB zero and their responses only
+// lower the stale count. Every port output comes straight from a flop.
 module nd_trace_sink_axi (
     clk,
-    fn_rst_n_gate,
     fn_rst_n_clk,
     dbg_rst_n_clk,
     cfg_mem_mode,
@@ -62,13 +63,12 @@ module nd_trace_sink_axi (
   localparam integer BEAT_LAST_N = ND_SINK_BURST_BEATS - 1;
   localparam [OFF_W-1:0] BURST_BYTES = BURST_BYTES_N[OFF_W-1:0];
   localparam [BEAT_W-1:0] BEAT_LAST = BEAT_LAST_N[BEAT_W-1:0];
-  localparam [ND_CACHE_W-1:0] AW_CACHE = 4'b0011;
+  localparam [ND_CACHE_W-1:0] AW_CACHE = 4'b0010;
   localparam [ND_PROT_W-1:0] AW_PROT = 3'b010;
   localparam [ND_SIZE_W-1:0] AW_SIZE = 3'd3;
   localparam [ND_LEN_W-1:0] AW_LEN = BEAT_LAST_N[ND_LEN_W-1:0];
 
   input clk;
-  input fn_rst_n_gate;
   input fn_rst_n_clk;
   input dbg_rst_n_clk;
   input cfg_mem_mode;
@@ -131,8 +131,9 @@ module nd_trace_sink_axi (
   reg ax_b_resp_q;
 
   // The writer clears at edge 2 of a functional reset, through fn_rst_n_clk,
-  // because the debug-domain pointers sample its flags and requests. Until
-  // then it runs on behind the port gate, and what it does there is dropped.
+  // because the debug-domain pointers sample its flags and requests. At edges
+  // 0 and 1 it runs on and takes the same handshakes as the memory side,
+  // which leaves them with its own reset on snk_rst_n just after edge 1.
 
   // BVALID can fall at any time when the memory side enters reset, so one
   // flop takes the handshake and every response count follows that flop.
@@ -274,7 +275,7 @@ module nd_trace_sink_axi (
        ~ax_fetch_pend_q;
   assign ax_ring_wait = ~ax_awvalid_q & issue_ready & ~ring_room;
 
-  assign snk_awvalid = ax_awvalid_q & fn_rst_n_gate;
+  assign snk_awvalid = ax_awvalid_q;
   assign snk_awid = {ND_ID_W{1'b0}};
   assign snk_awaddr = ax_awaddr_q;
   assign snk_awlen = AW_LEN;
@@ -282,10 +283,10 @@ module nd_trace_sink_axi (
   assign snk_awburst = ND_BURST_INCR;
   assign snk_awcache = AW_CACHE;
   assign snk_awprot = AW_PROT;
-  assign snk_wvalid = ax_wvalid_q & fn_rst_n_gate;
+  assign snk_wvalid = ax_wvalid_q;
   assign snk_wdata = ax_wdata_q;
   assign snk_wstrb = ax_wstrb_q;
   assign snk_wlast = ax_wlast_q;
-  assign snk_bready = ax_bready_q & fn_rst_n_gate;
+  assign snk_bready = ax_bready_q;
 
 endmodule

@@ -2,7 +2,6 @@
 module nd_trace_sink_checker (
     input logic clk,
     input logic dbg_rst_n,
-    input logic fn_rst_n_gate,
     input logic fn_rst_n_clk,
     input logic fn_valid,
     input logic fn_sop,
@@ -33,12 +32,12 @@ module nd_trace_sink_checker (
 
   // raised VALIDs are held with their payload
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
     snk_awvalid && !snk_awready |=> snk_awvalid && $stable(
       snk_awaddr
   ));
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
     snk_wvalid && !snk_wready |=> snk_wvalid && $stable(
       snk_wdata
   ) && $stable(
@@ -49,21 +48,22 @@ module nd_trace_sink_checker (
 
   // a burst never crosses 4 KiB
   a_4k :
-  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
     snk_awvalid |-> ({1'b0, snk_awaddr[11:0]} + ({5'd0, snk_awlen} + 9'd1) * 13'd8) <= 13'h1000);
 
   a_outstanding :
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk) ax_ahead_q <= 3'd4);
 
-  // nothing on the memory port until the writer has left the functional reset
+  // nothing on the memory port from cycle 2 of a functional reset until the
+  // writer has left it
   a_fn_reset_quiet :
-  assert property (@(posedge clk) !fn_rst_n_clk || !$past(
+  assert property (@(posedge clk) !$past(
       fn_rst_n_clk
   ) |-> !snk_awvalid && !snk_wvalid && !snk_bready);
 
   // no new burst from edge 2 of a debug reset
   a_no_aw_dbg :
-  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
     !dbg_rst_n && $past(
       !dbg_rst_n
   ) && $past(
@@ -72,18 +72,18 @@ module nd_trace_sink_checker (
 
   // the beat on the bus still holds its token against the depth
   a_bucket :
-  assert property (@(posedge clk) disable iff (!fn_rst_n_gate) !reg_unlimited && $stable(
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) !reg_unlimited && $stable(
       reg_depth
   ) |-> ({1'b0, reg_tokens_q} + {6'd0, snk_wvalid}) <= {1'b0, reg_depth});
 
   // WLAST on every 16th beat
   logic [3:0] chk_beat;
-  always_ff @(posedge clk or negedge fn_rst_n_gate) begin
-    if (!fn_rst_n_gate) chk_beat <= 4'd0;
+  always_ff @(posedge clk or negedge fn_rst_n_clk) begin
+    if (!fn_rst_n_clk) chk_beat <= 4'd0;
     else if (snk_wvalid && snk_wready) chk_beat <= chk_beat + 4'd1;
   end
   a_wlast :
-  assert property (@(posedge clk) disable iff (!fn_rst_n_gate)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
     snk_wvalid |-> (snk_wlast == (chk_beat == 4'd15)));
 
   // cover points
@@ -94,23 +94,23 @@ module nd_trace_sink_checker (
   cover property (@(posedge clk) disable iff (!dbg_rst_n) wrap);
 
   c_regulator_holds :
-  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) beat_withheld);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk) beat_withheld);
 
   // the stalled beat keeps its token, so the tick adds nothing
   c_stall_refill_full :
-  cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk)
     snk_wvalid && !snk_wready && refill_tick && !reg_unlimited &&
     ({1'b0, reg_tokens_q} + 7'd1) == {1'b0, reg_depth});
 
   c_b_error :
-  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) b_err);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk) b_err);
 
   c_dbg_reset_wvalid :
-  cover property (@(posedge clk) disable iff (!fn_rst_n_gate) !dbg_rst_n && snk_wvalid);
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk) !dbg_rst_n && snk_wvalid);
 
   // an AW that the writer decided in cycle 0 of a debug reset
   c_dbg_reset_aw_edge1 :
-  cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
+  cover property (@(posedge clk) disable iff (!fn_rst_n_clk)
     !dbg_rst_n && $past(
       !dbg_rst_n
   ) && $past(
@@ -121,20 +121,19 @@ module nd_trace_sink_checker (
       snk_awvalid
   ));
 
-  // a response taken just before a functional reset, counted at edge 0
+  // a response taken at edge 1 of a functional reset, counted at edge 2
   c_fn_reset_b_counted :
-  cover property (@(posedge clk) !fn_rst_n_gate && fn_rst_n_clk && b_ok);
+  cover property (@(posedge clk) !fn_rst_n_clk && $past(fn_rst_n_clk) && b_ok);
 
-  // a CLEAR decided on the writer's state at edge 0 or 1 of a functional reset
+  // a CLEAR decided on the writer's state at edge 2 of a functional reset
   c_fn_reset_clear :
-  cover property (@(posedge clk) !fn_rst_n_gate && fn_rst_n_clk && clear);
+  cover property (@(posedge clk) !fn_rst_n_clk && $past(fn_rst_n_clk) && clear);
 
 endmodule
 
 bind nd_trace_sink nd_trace_sink_checker u_checker (
     .clk          (clk),
     .dbg_rst_n    (dbg_rst_n),
-    .fn_rst_n_gate(fn_rst_n_gate),
     .fn_rst_n_clk (fn_rst_n_clk),
     .fn_valid     (fn_valid),
     .fn_sop       (fn_sop),

@@ -70,6 +70,7 @@ module tb_xreset #(
   wire [7:0] snk_wstrb;
   wire snk_wlast;
   wire snk_bready;
+  wire snk_rst_n;
   wire [31:0] prdata;
   wire pready;
   wire pslverr;
@@ -175,6 +176,7 @@ module tb_xreset #(
       .snk_bready (snk_bready),
       .snk_bid    (6'd0),
       .snk_bresp  (2'd0),
+      .snk_rst_n  (snk_rst_n),
       .psel       (1'b0),
       .penable    (1'b0),
       .pwrite     (1'b0),
@@ -229,8 +231,8 @@ module tb_xreset #(
     m_arvalid,
     m_rready
   };
-  wire [CLUSTERS+7:0] top_controls = {
-    snk_awvalid, snk_wvalid, snk_bready, pready, halt_req, irq, fn_rst_req, tdo_en, pslverr
+  wire [CLUSTERS+8:0] top_controls = {
+    snk_awvalid, snk_wvalid, snk_bready, snk_rst_n, pready, halt_req, irq, fn_rst_req, tdo_en, pslverr
   };
 
   always @(posedge clk) begin
@@ -270,6 +272,7 @@ module tb_xreset #(
     show("snk_awvalid", snk_awvalid, 1);
     show("snk_wvalid", snk_wvalid, 1);
     show("snk_bready", snk_bready, 1);
+    show("snk_rst_n", snk_rst_n, 1);
     show("pready", pready, 1);
     show("pslverr", pslverr, 1);
     show("halt_req", halt_req, CLUSTERS);

@@ -19,7 +19,8 @@ MASK32 = (1 << 32) - 1
 
 REG_DELAY = -2          # a write logged at PREADY cycle k acts in k - 2
 READ_SETTLE = 8         # a read is compared only when the value held for this many cycles
-AW_FIELDS = {"id": 0, "len": 15, "size": 3, "burst": 1, "cache": 3, "prot": 2}
+AW_FIELDS = {"id": 0, "len": 15, "size": 3, "burst": 1, "cache": 2, "prot": 2}
+FN_RESET_DELAY = 2      # both sides of the sink port still take the handshakes of edges 0 and 1
 
 
 class Ring:
@@ -218,8 +219,10 @@ class Ring:
                 addr = int(fields[2], 16)
                 if addr in (REG_SNK_WRPTR, REG_SNK_WORDS, REG_SNK_ERR_ADDR):
                     events.append((cycle, 3, order, "read", (addr, int(fields[3], 16))))
-            elif op == "RST" and fields[3] == "0" and fields[2] in ("FN", "DBG"):
-                events.append((cycle, 1, order, fields[2], None))
+            elif op == "RST" and fields[3] == "0" and fields[2] == "FN":
+                events.append((cycle + FN_RESET_DELAY, 1, order, "FN", None))
+            elif op == "RST" and fields[3] == "0" and fields[2] == "DBG":
+                events.append((cycle, 1, order, "DBG", None))
         for order, fields in enumerate(self.chk.port_lines):
             if fields[1] == "snk":
                 events.append((int(fields[0]), 2, order, fields[2], fields[3:]))

@@ -1016,7 +1016,7 @@ class SinkRing(unittest.TestCase):
 
     @staticmethod
     def burst(aw, addr, seed, resp=None, beats=16):
-        lines = ["%d snk AW 00 %08x 0f 3 1 3 2" % (aw, addr)]
+        lines = ["%d snk AW 00 %08x 0f 3 1 2 2" % (aw, addr)]
         for k in range(beats):
             lines.append("%d snk W %016x ff %d" % (aw + 1 + k, seed * 0x100 + k, k == 15))
         if resp is not None:

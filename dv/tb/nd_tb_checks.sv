@@ -297,8 +297,9 @@
     stable_ok_prev = stable_ok;
   end
 
-  // The gates are combinational, so the ports and the sink port are also checked in the middle of
-  // every reset cycle. The check waits 1 ps because some tests move the reset pin on the falling edge.
+  // The gates are combinational, so the ports are also checked in the middle of every reset cycle,
+  // and the sink port in every cycle in which its writer is held in reset. The check waits 1 ps
+  // because some tests move the reset pin on the falling edge.
   always @(negedge clk) begin
     #1;
     if (checks_on && (!fn_rst_n || !fn_sync3)) begin
@@ -310,18 +311,26 @@
           $countones(a_m_awready | a_m_wready | a_m_arready | a_s_bready | a_s_rready);
       if (driven != '0)
         fail($sformatf("ports %04h drive VALID or READY in the middle of a functional reset cycle", driven));
-      snk_quiet_check();
     end
+    if (checks_on && snk_quiet_cycle) snk_quiet_check();
   end
 
-  // the sink's writer raises nothing up to cycle L+1 either
+  // The sink's writer is cleared at edges 2 to L+2, where the clocked net is low, so its port is
+  // quiet in cycles 2 to L+2. Before that it still drives the port and takes handshakes.
+  logic snk_clk_meta = 1'b0;
+  logic snk_clk_net = 1'b0;
+  logic snk_quiet_cycle = 1'b1;
+  always @(posedge clk) begin
+    snk_clk_meta <= fn_sync1;
+    snk_clk_net <= snk_clk_meta;
+    snk_quiet_cycle <= !snk_clk_net;
+  end
+
   function automatic void snk_quiet_check();
     if (snk_awvalid || snk_wvalid || snk_bready)
       fail($sformatf("sink port AWVALID %0d WVALID %0d BREADY %0d during the functional reset", snk_awvalid, snk_wvalid,
                      snk_bready));
   endfunction
-
-  always @(posedge clk) if (checks_on && (!fn_rst_n || !fn_sync3)) snk_quiet_check();
 
   // the stop rule starts in the predicted cycle on every port
   always @(negedge clk) begin

@@ -118,7 +118,7 @@
       open_cycle_cmds = $countones((a_m_awvalid & a_m_awready) | (a_m_arvalid & a_m_arready));
   end
 
-  // the block's side of every port and the sink port 1 ps after the fall
+  // the block's side of every port 1 ps after the fall (the sink port runs on to edge 2)
   task automatic fall_quiet_check(input int fall_offset);
     logic [P-1:0] driven;
     #1;
@@ -126,9 +126,6 @@
     if (driven != '0)
       fail($sformatf("ports %04h still drive VALID or READY 1 ps after fn_rst_n fell %0d ps past the edge", driven,
                      fall_offset));
-    if (snk_awvalid || snk_wvalid || snk_bready)
-      fail($sformatf("sink port still raises AWVALID %0d WVALID %0d BREADY %0d 1 ps after fn_rst_n fell", snk_awvalid,
-                     snk_wvalid, snk_bready));
   endtask
 
   // Holds and releases a reset whose fall is already applied. Every initiator offers a command into
@@ -622,7 +619,7 @@
       @(posedge clk);
       #1;
     end
-    taken = pos <= 0;
+    taken = pos <= 2;
     #(edge_fall_ps(2, pos, early, 1));
     edge_fall_now(offset);
     $display("fn_reset_edge_clear: error response at edge %0d of the reset, fall %0d ps after edge %0d (%s)", pos,

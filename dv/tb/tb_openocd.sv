@@ -609,6 +609,7 @@ module tb_openocd;
       .snk_bready (),
       .snk_bid    (6'd0),
       .snk_bresp  (2'd0),
+      .snk_rst_n  (),
       .psel       (1'b0),
       .penable    (1'b0),
       .pwrite     (1'b0),

@@ -41,7 +41,6 @@ module tb_sink;
   logic fn_rst_n = 1'b0;
   wire dbg_rst_n_sync;
   wire dbg_rst_n_clk;
-  wire fn_rst_n_gate;
   wire fn_rst_n_clk;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -49,7 +48,6 @@ module tb_sink;
       .clk       (clk),
       .rst_n     (dbg_rst_n),
       .rst_n_sync(dbg_rst_n_sync),
-      .rst_n_gate(),
       .rst_n_clk (dbg_rst_n_clk)
   );
 
@@ -57,7 +55,6 @@ module tb_sink;
       .clk       (clk),
       .rst_n     (fn_rst_n),
       .rst_n_sync(),
-      .rst_n_gate(fn_rst_n_gate),
       .rst_n_clk (fn_rst_n_clk)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -102,7 +99,6 @@ module tb_sink;
       .clk          (clk),
       .dbg_rst_n    (dbg_rst_n_sync),
       .dbg_rst_n_clk(dbg_rst_n_clk),
-      .fn_rst_n_gate(fn_rst_n_gate),
       .fn_rst_n_clk (fn_rst_n_clk),
       .sec_dbg_en   (sec_dbg_en),
       .fn_valid     (fn_valid),
@@ -273,12 +269,8 @@ module tb_sink;
     if (dbg_rst_n && snk_sync_req) sync_pulses++;
   end
 
-  // The memory side takes the functional reset at the fall, or one or two
-  // edges later like a slave with a synchronized reset.
-  int mem_rst_delay = 0;
-  logic [1:0] fn_rst_late = '0;
-  always @(posedge clk) fn_rst_late <= {fn_rst_late[0], fn_rst_n};
-  wire mem_rst_n = (mem_rst_delay == 0) ? fn_rst_n : fn_rst_late[mem_rst_delay-1];
+  // The memory side takes the clocked functional reset, as snk_rst_n at the top
+  wire mem_rst_n = fn_rst_n_clk;
 
   always @(posedge clk or negedge mem_rst_n) begin
     if (!mem_rst_n) begin
@@ -294,7 +286,7 @@ module tb_sink;
     end else begin
       if (snk_awvalid && snk_awready) begin
         if (snk_awlen != 8'd15 || snk_awsize != 3'd3 || snk_awburst != 2'd1 || snk_awid != 6'd0 ||
-            snk_awcache != 4'b0011 || snk_awprot != 3'b010) begin
+            snk_awcache != 4'b0010 || snk_awprot != 3'b010) begin
           fail("AW attributes");
         end
         if (snk_awaddr[6:0] != 7'd0) fail("AW address not burst aligned");
@@ -369,7 +361,6 @@ module tb_sink;
   // edges of interest around a functional reset, for the hit counts only
   bit edge_log_on = 1'b0;
   longint b_taken_edges[$];
-  longint b_shown_edges[$];     // BVALID up with BREADY low
   longint fetch_edges[$];
 
   always @(posedge clk) begin
@@ -385,8 +376,6 @@ module tb_sink;
           ok_edges.push_back(edge_no);
         end
       end
-    end else if (snk_bvalid && edge_log_on) begin
-      b_shown_edges.push_back(edge_no);
     end
   end
 
@@ -640,9 +629,17 @@ module tb_sink;
     return snk_awvalid || snk_wvalid || snk_bready;
   endfunction
 
+  // Bursts still open once both sides have taken the handshakes of edge 1
+  longint fn_fall_edge = -10;
+  bit fn_abandoned = 1'b0;
+  always @(negedge clk) begin
+    if (edge_no == fn_fall_edge + 1) fn_abandoned = aw_count + int'(snk_awvalid) > b_handshakes && err_edge < 0;
+  end
+
   // Drops fn_rst_n now, releases it at release_offset into a cycle about hold
   // cycles later, and checks the port up to the first AW after the reset, a
-  // register read raised in cycle L+3 and the AW handshake at edge L+4.
+  // register read raised in cycle L+3 and the AW handshake at edge L+4. The
+  // port may still be driven in cycles 0 and 1.
   task automatic fn_reset_pulse(input int hold, input int release_offset, output longint edge0);
     bit abandoned;
     bit aw_pending;
@@ -651,27 +648,28 @@ module tb_sink;
     longint raised;
     logic [31:0] words;
 
-    abandoned = aw_count + int'(snk_awvalid) > b_handshakes && err_edge < 0;
     aw_pct = 100;
     fn_rst_n = 1'b0;
     edge0 = edge_no + 1;
-    #1;
-    if (port_driven()) fail("memory port still driven after the functional reset fell");
+    fn_fall_edge = edge0;
 
     repeat (hold) begin
       @(negedge clk);
-      if (port_driven()) fail("memory port driven during the functional reset");
+      if (edge_no >= edge0 + 2 && port_driven()) fail("memory port driven during the functional reset");
     end
     @(posedge clk);
     #(release_offset);
     fn_rst_n = 1'b1;
     edge_l = edge_no + 1;
 
-    // quiet up to cycle L+2
+    // quiet from cycle 2 up to cycle L+2
     do begin
       @(negedge clk);
-      if (port_driven()) fail($sformatf("memory port driven in cycle L+%0d", edge_no - edge_l));
+      if (edge_no >= edge0 + 2 && port_driven()) begin
+        fail($sformatf("memory port driven in cycle L+%0d", edge_no - edge_l));
+      end
     end while (edge_no < edge_l + 2);
+    abandoned = fn_abandoned;
 
     fork
       begin
@@ -1127,7 +1125,7 @@ module tb_sink;
         int hits[string];
         longint edge0;
         string names[$];
-        names = '{"B taken at edge -1", "B shown at edge 0", "B shown at edge 1", "fetch at edge -1",
+        names = '{"B taken at edge -1", "B taken at edge 0", "fetch at edge -1",
                   "fetch at edge 0", "fetch at edge 1", "CLEAR at edge -1", "CLEAR at edge 0",
                   "CLEAR at edge 1", "CLEAR at edge 2", "CLEAR at edge 3"};
         foreach (names[i]) hits[names[i]] = 0;
@@ -1150,9 +1148,7 @@ module tb_sink;
           longint target;
           on_fetch = pulse % 2 == 1;
           after = $urandom_range(1);
-          mem_rst_delay = $urandom_range(2);
           b_taken_edges.delete();
-          b_shown_edges.delete();
           fetch_edges.delete();
           wait_cycles($urandom_range(300, 60));
           do begin
@@ -1164,20 +1160,15 @@ module tb_sink;
           if (after) #(PERIOD - 1 + offset);
           else #(offset - 1);
           fn_reset_pulse($urandom_range(12, 2), $urandom_range(PERIOD - 1, 1), edge0);
-          $display("pulse %0d: fall %0d into the cycle before edge %0d, %s at edge %0d, memory reset %0d edges late",
-                   pulse, offset, edge0, on_fetch ? "fetch" : "response", target - edge0, mem_rst_delay);
+          $display("pulse %0d: fall %0d into the cycle before edge %0d, %s at edge %0d", pulse, offset,
+                   edge0, on_fetch ? "fetch" : "response", target - edge0);
           if (edge_logged(b_taken_edges, edge0 - 1)) hits["B taken at edge -1"]++;
-          if (edge_logged(b_shown_edges, edge0)) hits["B shown at edge 0"]++;
-          if (edge_logged(b_shown_edges, edge0 + 1)) hits["B shown at edge 1"]++;
+          if (edge_logged(b_taken_edges, edge0)) hits["B taken at edge 0"]++;
           if (edge_logged(fetch_edges, edge0 - 1)) hits["fetch at edge -1"]++;
           if (edge_logged(fetch_edges, edge0)) hits["fetch at edge 0"]++;
           if (edge_logged(fetch_edges, edge0 + 1)) hits["fetch at edge 1"]++;
-          if (edge_logged(b_taken_edges, edge0) || edge_logged(b_taken_edges, edge0 + 1)) begin
-            fail("response handshake at edge 0 or 1 of the functional reset");
-          end
           check_counts($sformatf("after pulse %0d", pulse));
         end
-        mem_rst_delay = 0;
         edge_log_on = 1'b0;
         stop_source();
         finish_memory();
@@ -1251,7 +1242,6 @@ module tb_sink;
           if (kind == 1 && expect_clear) fail("no burst left open for the CLEAR");
 
           offset = $urandom_range(PERIOD - 1, 1);
-          mem_rst_delay = $urandom_range(2);
           clear_at_reset_edge(d, offset, edge0);
           hits[$sformatf("CLEAR at edge %0d", d)]++;
           begin
@@ -1273,7 +1263,6 @@ module tb_sink;
 
           // the sink finishes what it had, then takes a CLEAR again
           b_pct = 90;
-          mem_rst_delay = 0;
           wait_status(S_IDLE, 4000, "idle after the CLEAR trial");
           if (!expect_clear && kind == 1) begin
             check_ring(exp_stream.size());
@@ -1318,15 +1307,14 @@ module tb_sink;
 
 endmodule
 
-// The three nets nd_rst_sync makes from one reset input, after the cycle
-// table of the interface specification: the reset-pin net is low from the
-// fall and high from cycle L+1, the gate net high from cycle L+2, and the
-// clocked net low in cycles 1 to L+1 and high from cycle L+2.
+// The two nets of nd_rst_sync that the sink takes, after the cycle table of
+// the interface specification: the reset-pin net is low from the fall and
+// high from cycle L+1, and the clocked net low in cycles 1 to L+1 and high
+// from cycle L+2.
 module tb_sink_reset_nets (
     input  logic clk,
     input  logic rst_n,
     output logic rst_n_sync,
-    output logic rst_n_gate,
     output logic rst_n_clk
 );
 
@@ -1335,7 +1323,6 @@ module tb_sink_reset_nets (
 
   initial begin
     rst_n_sync = 1'b0;
-    rst_n_gate = 1'b0;
     rst_n_clk  = 1'b0;
   end
 
@@ -1343,11 +1330,9 @@ module tb_sink_reset_nets (
     if (!rst_n) begin
       rst_n_first <= 1'b0;
       rst_n_sync  <= 1'b0;
-      rst_n_gate  <= 1'b0;
     end else begin
       rst_n_first <= 1'b1;
       rst_n_sync  <= rst_n_first;
-      rst_n_gate  <= rst_n_sync;
     end
   end
 

@@ -483,10 +483,12 @@ module tb_top
   wire snk_bready;
   wire [5:0] snk_bid;
   wire [1:0] snk_bresp;
+  wire snk_rst_n;
 
+  // the memory side takes the reset the block gives it
   nd_tb_ddr_port u_ddr_port (
       .clk(clk),
-      .rst_n(model_rst_n),
+      .rst_n(snk_rst_n),
       .awvalid(snk_awvalid),
       .awready(snk_awready),
       .awid(snk_awid),
@@ -652,6 +654,7 @@ module tb_top
       .snk_bready(snk_bready),
       .snk_bid(snk_bid),
       .snk_bresp(snk_bresp),
+      .snk_rst_n(snk_rst_n),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
