@@ -1077,22 +1077,26 @@ def check_funnel_counts(chk, trace, failures):
 # open in cycle L+2, whose handshakes are logged at c + 3, and the sink raises AWVALID from cycle L+3.
 FN_OPEN_AFTER = 3
 SNK_OPEN_AFTER = 4
+# The sink port and its memory side still take the handshakes of edges 0 and 1, logged at a and a + 1.
+SNK_QUIET_FROM = 2
 
 
 def check_reset_quiet(chk, failures):
-    """No handshake on any port from the fall of the functional reset to cycle L+1, none on the sink port to L+2.
+    """No handshake on any port from the fall of the functional reset to cycle L+1.
 
-    A reset logged at cycle a is first seen by the edge of cycle a.
+    The sink port still takes the handshakes of edges 0 and 1 and has none from edge 2 to L+2. A reset
+    logged at cycle a is first seen by the edge of cycle a.
     """
     for start, release in chk.fn_releases:
         for fields in chk.port_lines:
             cycle = int(fields[0])
             if fields[1] == "top" or fields[2] == "BLOCK":
                 continue
+            first = start + (SNK_QUIET_FROM if fields[1] == "snk" else 0)
             last = release + (SNK_OPEN_AFTER if fields[1] == "snk" else FN_OPEN_AFTER) - 1
-            if not start <= cycle <= last:
+            if not first <= cycle <= last:
                 continue
-            failures.append((cycle, "no handshake from cycle %d to %d (functional reset)" % (start, last),
+            failures.append((cycle, "no handshake from cycle %d to %d (functional reset)" % (first, last),
                              " ".join(fields[1:4])))
             return
         chk.count("quiet functional resets")
