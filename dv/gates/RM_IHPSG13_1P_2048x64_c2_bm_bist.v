@@ -37,6 +37,12 @@ module RM_IHPSG13_1P_2048x64_c2_bm_bist (
   wire             access = A_MEN & (A_WEN | A_REN);
   wire [WIDTH-1:0] merged = (sram_mem[A_ADDR] & ~A_BM) | (A_DIN & A_BM);
 
+  // The sink closes the RAM with a flop on its clocked debug reset, which is
+  // unknown up to the second clock edge after power-up, so the enables are
+  // checked from the third edge on.
+  integer clk_edges = 0;
+  always @(posedge A_CLK) clk_edges <= clk_edges + 1;
+
   // Pin checks
   always @(posedge A_CLK) begin
     if (A_BIST_EN !== 1'b0) begin
@@ -46,7 +52,7 @@ module RM_IHPSG13_1P_2048x64_c2_bm_bist (
     if (A_DLY !== 1'b1) begin
       $display("SRAM ERROR %m: A_DLY is %b at %0t, must be tied high", A_DLY, $time);
     end
-    if (^{A_MEN, A_MEN & A_WEN, A_MEN & A_REN} === 1'bx) begin
+    if (clk_edges >= 2 && ^{A_MEN, A_MEN & A_WEN, A_MEN & A_REN} === 1'bx) begin
       $display("SRAM ERROR %m: unknown enable MEN=%b WEN=%b REN=%b at %0t", A_MEN, A_WEN, A_REN,
                $time);
     end else if (access && (^A_ADDR === 1'bx)) begin

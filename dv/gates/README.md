@@ -41,7 +41,10 @@ here is our own behavioural model of the protocol in the datasheet.
 
 The array starts unknown (random in Verilator). The model prints a line
 starting with `SRAM ERROR` when A_BIST_EN is not low, A_DLY is not high, an
-enable is unknown at a clock edge, or an access has an unknown address. Every
+enable is unknown at a clock edge from the third one on, or an access has an
+unknown address. The first two edges are left out because the sink closes
+the RAM with a flop on the clocked debug reset, which is unknown until the
+second edge after power-up, so the RAM can take an unknown access there. Every
 runner here fails a run that prints such a line. An unknown enable or address
 also makes A_DOUT unknown, and an unknown write address poisons the whole
 array, so that a later read shows it. BIST mode is not modelled.
