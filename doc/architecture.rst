@@ -185,7 +185,10 @@ In buffer mode the sink writes a 4,096-word circular buffer in two
 2048 x 64 single-port SRAM macros behind ``nd_ram_sp``. In memory mode it is
 an AXI4 write master that writes 16-beat bursts to a ring. It keeps every
 word of a burst until the burst's response, so after a functional reset it
-writes the abandoned bursts again and nothing is lost. No record crosses a
+writes the abandoned bursts again and nothing is lost. The memory side of
+the port takes the block's clocked functional reset (``snk_rst_n``), so both
+sides drop their open bursts at the same edge, and every port output comes
+straight from a writer flop. No record crosses a
 64-word block, so a decoder can start at any block boundary, which it needs
 after a wrap.
 

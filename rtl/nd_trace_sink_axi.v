@@ -3,7 +3,7 @@
 // response, so after a functional reset, which the memory side shares through
 // snk_rst_n, we simply start again from there. During a debug reset the
 // bursts already raised are finished with WSTRB zero and their responses only
-// lower the stale count. Every port output comes straight from a flop.
+// lower the stale count. Every port output is a flop or a constant.
 module nd_trace_sink_axi (
     clk,
     fn_rst_n_clk,
