@@ -147,23 +147,23 @@ Unit testbenches
        idle and restarted), an error response, secure lock of the buffer.
        ``fn_reset_edge`` drops the functional reset just before or after the
        edge of a B response or a beat fetch (24 times, with the memory side
-       reset at the fall or one or two edges later) and with a CLEAR decided
-       at edges -1 to 3 of the reset (idle, bursts open, error with bursts
-       open). It checks SNK_WORDS, SNK_WRPTR, SNK_ERR_ADDR and STATUS.ERROR
-       against the response handshakes on the port, a quiet port from cycle
-       2 to cycle L+2, a register read raised in cycle L+3, the AW for the
-       oldest burst without a response in cycle L+3 and its handshake at
-       edge L+4, and the ring contents after the bursts are written again.
-       A response that the memory side takes at edge 0 or 1 is allowed only
-       while that side is still out of reset, and it is counted. The bench
-       drives the reset-pin, gate and clocked nets with the timing of the
-       interface tables.
+       on the clocked functional reset, as ``snk_rst_n`` at the top) and
+       with a CLEAR decided at edges -1 to 3 of the reset (idle, bursts
+       open, error with bursts open). It checks SNK_WORDS, SNK_WRPTR,
+       SNK_ERR_ADDR and STATUS.ERROR against the response handshakes on the
+       port, a quiet port from cycle 2 to cycle L+2, a register read raised
+       in cycle L+3, the AW for the oldest burst without a response in cycle
+       L+3 and its handshake at edge L+4, and the ring contents after the
+       bursts are written again. A response that the memory side takes at
+       edge 0 or 1 is counted. The bench drives the reset-pin and clocked
+       nets with the timing of the interface tables.
        The ``port_*`` tests hold the memory so that an AW, a W beat in the
        middle of a burst or a B response is taken four edges ahead, and let
        the reset fall so that this edge becomes edge -3 to 2 of the reset,
        which gives 18 resets per run. AWREADY and WREADY stay low from that
        edge to cycle L+2. In ``port_fn_reset`` the memory side enters its
-       reset at the fall or one or two edges later. The port must be quiet
+       reset just after edge 1, as with ``snk_rst_n``, or just after edge 0,
+       which meets the integration rule as well. The port must be quiet
        from cycle 2 to cycle L+2, the first AW after the reset must go to
        the oldest burst without a response, and a read of SNK_WRPTR,
        SNK_WORDS or STATUS raised in cycle L+1 or L+3 (the other two follow)

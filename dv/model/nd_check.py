@@ -1087,14 +1087,15 @@ def check_funnel_counts(chk, trace, failures):
 # open in cycle L+2, whose handshakes are logged at c + 3, and the sink raises AWVALID from cycle L+3.
 FN_OPEN_AFTER = 3
 SNK_OPEN_AFTER = 4
+# The sink port and its memory side still take the handshakes of edges 0 and 1, logged at a and a + 1.
 SNK_QUIET_FROM = 2
 
 
 def check_reset_quiet(chk, failures):
-    """No handshake on any port from the fall of the functional reset to cycle L+1, none on the sink port from edge 2 to L+2.
+    """No handshake on any port from the fall of the functional reset to cycle L+1.
 
-    A reset logged at cycle a is first seen by the edge of cycle a. The memory side of the sink port
-    takes snk_rst_n, so it can still take a handshake at edges 0 and 1.
+    The sink port still takes the handshakes of edges 0 and 1 and has none from edge 2 to L+2. A reset
+    logged at cycle a is first seen by the edge of cycle a.
     """
     for start, release in chk.fn_releases:
         for fields in chk.port_lines:

@@ -118,8 +118,7 @@
       open_cycle_cmds = $countones((a_m_awvalid & a_m_awready) | (a_m_arvalid & a_m_arready));
   end
 
-  // The block's side of every port 1 ps after the fall. The sink port keeps its flops' values up to
-  // edge 2, and the memory port checker sees any change between edges.
+  // the block's side of every port 1 ps after the fall (the sink port runs on to edge 2)
   task automatic fall_quiet_check(input int fall_offset);
     logic [P-1:0] driven;
     #1;
@@ -620,7 +619,7 @@
       @(posedge clk);
       #1;
     end
-    taken = pos <= 0;
+    taken = pos <= 2;
     #(edge_fall_ps(2, pos, early, 1));
     edge_fall_now(offset);
     $display("fn_reset_edge_clear: error response at edge %0d of the reset, fall %0d ps after edge %0d (%s)", pos,
