@@ -174,17 +174,17 @@ Unit testbenches
        before edge 2 gets one response from edge 2 on, only the first beat
        taken from edge 2 may carry strobes, strobed beats must equal the
        ring word of their offset, and a read raised in cycle L+3 must find
-       SNK_WRPTR and SNK_WORDS at 0 and STATUS at 0x80. SNK_WRPTR and
-       SNK_WORDS must still read 0 after the stale responses. ``dbg_reset_late_fall`` lets the debug reset fall one time
+       SNK_WRPTR and SNK_WORDS at 0 and STATUS at 0 while the stale bursts
+       wait for their responses. After the stale responses SNK_WRPTR and
+       SNK_WORDS must still read 0 and STATUS 0x80. ``dbg_reset_late_fall`` lets the debug reset fall one time
        unit before or after the edge of a beat fetch (12 resets), and
-       ``dbg_reset_late_b`` holds two or more responses across the reset,
-       starts a new ring and lets them come 200 to 400 cycles later. No
-       burst of the new ring may be raised before the last of them, they
-       must not move SNK_WRPTR, and the first new burst goes to offset 0.
-       Each of these tests ends with the ring contents, SNK_WORDS, SNK_WRPTR
-       and STATUS against the stream fed in. A wrong STATUS.IDLE or an
-       ignored CLEAR after a debug reset is reported when the test ends, so
-       that the checks after it still run.
+       ``dbg_reset_late_b`` holds two or more responses across the reset
+       and lets them come 200 to 400 cycles later. A CLEAR written while
+       they are out must be ignored, no burst may be raised before the last
+       of them, they must not move SNK_WRPTR, and after them a CLEAR starts
+       a new ring whose first burst goes to offset 0. Each of these tests
+       ends with the ring contents, SNK_WORDS, SNK_WRPTR and STATUS against
+       the stream fed in.
    * - regs
      - ``apb_basic``, ``arb``, ``commit``, ``secure``, ``dbg_reset``,
        ``dbg_reset_edge``, ``random``, ``port_map``, ``commit_all``

@@ -1067,6 +1067,9 @@ def check_funnel_counts(chk, trace, failures):
     for cycle, op, addr, data, err in chk.reads:
         if err or cycle < quiet_from:
             continue
+        # a port whose records failed to compare has no count to compare against
+        if not isinstance(trace.records[(addr - REG_FN_LOSS) // 4 % NUM_PORTS], int):
+            continue
         if REG_FN_RECORDS <= addr < REG_FN_RECORDS + 4 * NUM_PORTS:
             port = (addr - REG_FN_RECORDS) // 4
             chk.count("funnel counters")
@@ -1155,7 +1158,7 @@ def check_record_accounting(chk, trace, failures):
     if trace is None or not trace.complete:
         failures.append((0, "a complete trace stream from a block boundary", "none or incomplete"))
         return
-    if sum(trace.records) == 0:
+    if sum(n for n in trace.records if isinstance(n, int)) == 0:
         failures.append((0, "transaction records in the ring", "none"))
         return
     quiet_from = max((int(f[0]) for f in chk.port_lines), default=0) + 64
@@ -1164,6 +1167,8 @@ def check_record_accounting(chk, trace, failures):
         if err or cycle < quiet_from or not REG_FN_LOSS <= addr < REG_FN_LOSS + 4 * NUM_PORTS:
             continue
         port = (addr - REG_FN_LOSS) // 4
+        if not isinstance(trace.records[port], int):
+            continue
         lo, hi = trace.traced[port]
         compared += 1
         chk.count("records plus losses")

@@ -34,8 +34,8 @@ class Ring:
     a response, and the sink issues them again with the same data. A debug reset
     leaves the memory side live: the bursts raised before edge 2 are stale, get
     their beats (strobes only on the beat already loaded at edge 1) and their
-    responses, and move no pointer. No burst of a new ring is raised while a
-    stale one waits for its response.
+    responses, and move no pointer. STATUS reads 0 until they are answered, and
+    a CLEAR is ignored until then, so no burst of a new ring comes before.
     """
 
     def __init__(self, chk, failures):
@@ -46,9 +46,8 @@ class Ring:
         self.enable = False
         self.memory = False
         self.known = True
-        self.history = []       # (cycle, wrptr, words low, words high, err_addr, stopped, after debug reset)
+        self.history = []       # (cycle, wrptr, words low, words high, err_addr, stopped, after debug reset, stale open)
         self.failures_seen = False
-        self.late_failures = []
         self.stale = []         # bursts raised before a debug reset's edge 2 and not yet answered
         self.stale_from = None  # edge 2 of the last debug reset while its bursts may still be raised
         self.stale_aw_left = 0
@@ -74,7 +73,7 @@ class Ring:
 
     def note(self, cycle):
         value = (self.acked, self.words, min(self.words + self.words_after_error, MASK32), self.err_addr,
-                 self.stopped, self.after_debug)
+                 self.stopped, self.after_debug, bool(self.stale))
         if not self.history or self.history[-1][1:] != value:
             self.history.append((cycle,) + value)
 
@@ -82,11 +81,6 @@ class Ring:
         if not self.failures_seen:
             self.failures.append((cycle, expected, seen))
         self.failures_seen = True
-
-    def fail_late(self, cycle, expected, seen):
-        """Reported after every other failure, so that it hides none of them."""
-        if not self.late_failures:
-            self.late_failures.append((cycle, expected, seen))
 
     # register writes and resets
 
@@ -98,7 +92,8 @@ class Ring:
         elif addr == REG_SNK_RING_SIZE and strb & 1:
             self.size_reg = min(max(data & 0x1F, RING_SIZE_MIN), RING_SIZE_MAX)
         elif addr == REG_SNK_CTRL and strb & 1:
-            if data & CTRL_CLEAR and not self.enable:
+            # a CLEAR needs the sink idle, which it is not while stale bursts are open
+            if data & CTRL_CLEAR and not self.enable and not self.stale:
                 self.memory = bool(data & CTRL_MODE)
                 self.known = True
                 self.stale_from = None
@@ -157,9 +152,6 @@ class Ring:
         if self.stale_from is not None:
             self.on_stale_aw(cycle, values)
             return
-        if self.stale:
-            self.fail(cycle, "no burst of a new ring while %d stale bursts wait for their responses" % len(self.stale),
-                      "AW %08x" % values["addr"])
         if self.dbg_fall is not None:
             if self.stale_aw_left == 0:
                 self.fail(cycle, "at most one AW raised at edge 0 or 1 of the debug reset", "AW %08x" % values["addr"])
@@ -198,6 +190,7 @@ class Ring:
         self.stale_next = self.base + (self.stale_next - self.base + BURST_BYTES) % (1 << self.size)
         self.stale.append({"addr": values["addr"], "seq": None, "beats": []})
         self.chk.count("sink stale bursts")
+        self.note(cycle)
         self.replay_early(cycle)
 
     def on_stale_w(self, cycle, burst, strb, last):
@@ -251,6 +244,7 @@ class Ring:
             if len(burst["beats"]) != BURST_BEATS:
                 self.fail(cycle, "stale B after the last of %d beats" % BURST_BEATS, "after %d" % len(burst["beats"]))
             self.chk.count("sink stale responses")
+            self.note(cycle)
             return
         if not self.memory:
             return
@@ -293,9 +287,9 @@ class Ring:
         if held is None:
             self.chk.notes.append("cycle %d: sink register %04x not compared, it changed while read" % (cycle, addr))
             return
-        acked, words_lo, words_hi, err_addr, stopped, after_debug = held
+        acked, words_lo, words_hi, err_addr, stopped, after_debug, stale_open = held
         if addr == REG_SNK_STATUS:
-            self.read_status(cycle, data, stopped, after_debug)
+            self.read_status(cycle, data, stopped, after_debug, stale_open)
             return
         if addr == REG_SNK_ERR_ADDR:
             ok, want = data == err_addr, "%08x" % err_addr
@@ -312,16 +306,14 @@ class Ring:
         if not ok:
             self.fail(cycle, "APBR %04x = %s" % (addr, want), "%08x" % data)
 
-    def read_status(self, cycle, data, stopped, after_debug):
-        """ERROR in memory mode, and the reset value after a debug reset until ENABLE or CLEAR."""
+    def read_status(self, cycle, data, stopped, after_debug, stale_open):
+        """ERROR in memory mode. After a debug reset until ENABLE or CLEAR, 0 while stale bursts are open and 0x80 after."""
         self.chk.count("sink status reads")
         if after_debug:
-            if data & 0x7F:
-                self.fail(cycle, "APBR %04x = %08x after the debug reset" % (REG_SNK_STATUS, STATUS_RESET),
-                          "%08x" % data)
-            elif data != STATUS_RESET:
-                self.fail_late(cycle, "APBR %04x = %08x after the debug reset (IDLE)" % (
-                    REG_SNK_STATUS, STATUS_RESET), "%08x" % data)
+            want = 0 if stale_open else STATUS_RESET
+            if data != want:
+                self.fail(cycle, "APBR %04x = %08x after the debug reset%s" % (
+                    REG_SNK_STATUS, want, ", stale bursts open" if stale_open else ""), "%08x" % data)
         elif self.memory and bool(data & 0x8) != stopped:
             self.fail(cycle, "APBR %04x with ERROR %d" % (REG_SNK_STATUS, stopped), "%08x" % data)
 
@@ -370,8 +362,4 @@ def check(chk, failures):
     """Sink bursts and the pointer registers of a run, when it wrote the ring."""
     if not any(fields[1] == "snk" for fields in chk.port_lines):
         return
-    ring = Ring(chk, failures)
-    ring.run()
-    last = max([chk.last_cycle] + [f[0] for f in failures]) + 1
-    for cycle, expected, seen in ring.late_failures:
-        failures.append((last, "%s in cycle %d" % (expected, cycle), seen))
+    Ring(chk, failures).run()

@@ -1066,7 +1066,8 @@ class SinkRingDebugReset(unittest.TestCase):
         "70 RST DBG 1",
         "82 APBR 040c 00000000 2 0",
         "84 APBR 0430 00000000 2 0",
-        "86 APBR 0404 00000080 2 0",
+        "86 APBR 0404 00000000 2 0",
+        "120 APBR 0404 00000080 2 0",
         "200 APBW 0410 20000000 f 2 0",
         "202 APBW 0400 0000000a f 2 0",
         "204 APBW 0400 00000003 f 2 0",
@@ -1096,18 +1097,18 @@ class SinkRingDebugReset(unittest.TestCase):
         status, out = run_logs(self.CMDS, self.ports())
         self.assertEqual(status, 0, out)
         self.assertIn("checked sink stale responses: 2", out)
-        self.assertIn("checked sink status reads: 1", out)
+        self.assertIn("checked sink status reads: 2", out)
 
     def test_faults(self):
         for name, ports, cmds, text in (
                 ("strobes after edge 2", self.ports(late_strobes=2), self.CMDS, "WSTRB 00 on every stale beat"),
-                ("new burst before the stale response", self.ports(new_aw=210, stale_b=240), self.CMDS,
-                 "no burst of a new ring while 1 stale"),
+                ("new burst before the stale response", self.ports(new_aw=210, stale_b=240),
+                 [x for x in self.CMDS if not x.startswith("120 ")], "stale AW at 20000180"),
                 ("two more AWs", self.ports(extra_aw=True), self.CMDS, "no AW raised from edge 2"),
                 ("pointer", self.ports(), [x.replace("040c 00000000", "040c 00000080") for x in self.CMDS],
                  "00000000 after the debug reset"),
-                ("status", self.ports(), [x.replace("0404 00000080", "0404 00000000") for x in self.CMDS],
-                 "after the debug reset (IDLE)")):
+                ("status", self.ports(), [x.replace("0404 00000000", "0404 00000080") for x in self.CMDS],
+                 "APBR 0404 = 00000000 after the debug reset, stale bursts open")):
             status, out = run_logs(cmds, ports)
             self.assertNotEqual(status, 0, "%s accepted: %s" % (name, out))
             self.assertIn(text, out, name)

@@ -129,14 +129,17 @@
     reg_write(ND_REG_SNK_CTRL, EDGE_SNK_ENABLE | EDGE_SNK_MEMORY);
   endtask
 
-  // filter 0 traces every command on every port
-  task automatic sp_trace_on();
+  // Filter 0 traces every command on every port. The commit is taken with the initiators idle,
+  // because the cycle in which a busy port copies its shadow is not exact in the model.
+  task automatic sp_trace_on(input bit traffic_after);
     reg_write(ND_REG_DBG_CTRL, 32'h1);
     for (int p = 0; p < P; p++) begin
       reg_write(flt_reg(p, 0, ND_REG_FLT_CTRL), FC_EN);
       reg_write(port_reg(p, ND_REG_PORT_TRACE), 32'h9);
     end
+    traffic_drain(2000);
     commit_ports(32'hFFFF, 4000);
+    traffic_enable(traffic_after);
   endtask
 
   task automatic sp_traffic_start();
@@ -198,7 +201,7 @@
     int taken;
     max_cycles = 600000;
     sp_traffic_start();
-    sp_trace_on();
+    sp_trace_on(1'b0);
     reg_write(ND_REG_SNK_SHARE, 32'd512);
     sp_ring_start();
     traffic_enable(1'b1);
@@ -254,7 +257,7 @@
         // Trace and the ring come back after every debug reset. Commands from before the reset are
         // left to complete first, so they never meet the new filters.
         wait_cycles(1500);
-        sp_trace_on();
+        sp_trace_on(1'b1);
         sp_ring_start();
         wait_cycles(300 + $urandom_range(300));
         sp_event_ready(kind);
@@ -289,7 +292,7 @@
 
     // a last session, read out whole
     wait_cycles(1500);
-    sp_trace_on();
+    sp_trace_on(1'b1);
     sp_ring_start();
     wait_cycles(6000);
     sp_read_out();

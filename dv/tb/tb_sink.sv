@@ -895,19 +895,25 @@ module tb_sink;
 
   localparam logic [15:0] PORT_REGS[3] = '{R_WRPTR, R_WORDS, R_STATUS};
 
-  // STATUS.IDLE and the CLEAR after a debug reset are reported at the end of
-  // the test, so that they do not hide the port checks that follow them.
-  int late_faults = 0;
-  string late_fault_text = "";
+  // After a debug reset STATUS reads 0 while the bursts raised before edge 2
+  // wait for their responses, and 0x80 once they are in. A response within two
+  // edges of the read may fall on either side of it.
+  longint dbg_edge0 = 0;
+  int dbg_stale = 0;
 
-  function automatic void late_fault(string text);
-    if (late_faults == 0) late_fault_text = $sformatf("%s (cycle %0d)", text, cycle);
-    late_faults++;
-  endfunction
-
-  task automatic check_reset_status(input logic [31:0] data, input string when);
-    if (data[6:0] !== 7'h00) fail($sformatf("%s: STATUS %h after the debug reset, expected 00000080", when, data));
-    if (data[S_IDLE] !== 1'b1) late_fault($sformatf("%s: STATUS %h, expected 00000080", when, data));
+  task automatic check_reset_status(input logic [31:0] data, input longint raised, input string when);
+    int in_early;
+    int in_late;
+    in_early = count_from(b_edges, dbg_edge0 + 2, raised - 2);
+    in_late = count_from(b_edges, dbg_edge0 + 2, raised + 2);
+    if (data[6:0] !== 7'h00) fail($sformatf("%s: STATUS %h after the debug reset", when, data));
+    if (in_late < dbg_stale && data[S_IDLE] !== 1'b0) begin
+      fail($sformatf("%s: STATUS %h with %0d of %0d stale responses in, expected 00000000", when, data, in_late,
+                     dbg_stale));
+    end
+    if (in_early >= dbg_stale && data[S_IDLE] !== 1'b1) begin
+      fail($sformatf("%s: STATUS %h with every stale response in, expected 00000080", when, data));
+    end
   endtask
 
   // A read raised in cycle raised, with staged words taken by then. After a
@@ -917,7 +923,7 @@ module tb_sink;
     int words;
     logic [31:0] expected;
     if (debug) begin
-      if (addr == R_STATUS) check_reset_status(data, when);
+      if (addr == R_STATUS) check_reset_status(data, raised, when);
       else if (data !== 32'h0) fail($sformatf("%s: register %h read %h after the debug reset, expected 0", when, addr, data));
       return;
     end
@@ -1034,6 +1040,8 @@ module tb_sink;
     into_cycle(edge0 + hold, $urandom_range(PERIOD - 1, 1));
     dbg_rst_n = 1'b1;
     edge_l = edge0 + hold + 1;
+    dbg_edge0 = edge0;
+    dbg_stale = stale;
     fork
       begin
         until_cycle(edge_l + $urandom_range(4, 1));
@@ -1056,6 +1064,7 @@ module tb_sink;
     check_debug_port(edge0, edge_no, stale, when);
     expect_reg(R_WRPTR, 32'h0, {when, ", SNK_WRPTR after the stale responses"});
     expect_reg(R_WORDS, 32'h0, {when, ", SNK_WORDS after the stale responses"});
+    expect_reg(R_STATUS, 32'h80, {when, ", STATUS after the stale responses"});
     $display("%s: %0d stale bursts, %0d beats and %0d responses after edge 1, released at edge %0d", when, stale,
              count_from(w_edges, edge0 + 2, edge_no), count_from(b_edges, edge0 + 2, edge_no), edge_l - edge0);
   endtask
@@ -1068,7 +1077,6 @@ module tb_sink;
         u_port_checker.held_checked == 0 || u_port_checker.output_changes == 0) begin
       fail("the memory port checker saw nothing to check");
     end
-    if (late_faults != 0) fail($sformatf("%0d faults after debug resets, first %s", late_faults, late_fault_text));
   endtask
 
   task automatic final_ring_check();
@@ -1808,7 +1816,6 @@ module tb_sink;
           logic [31:0] data;
           int stale;
           int guard;
-          bit clear_lost;
           string when;
           wait_cycles($urandom_range(600, 300));
           port_log_clear();
@@ -1841,21 +1848,14 @@ module tb_sink;
             if (guard > 5000) fail({when, ": stale bursts not written"});
           end
           if (b_due.size() != stale) fail($sformatf("%s: %0d responses due for %0d stale bursts", when, b_due.size(), stale));
-          rd(R_STATUS, data);
-          check_reset_status(data, {when, ", with only stale bursts open"});
 
-          // A new ring in use before the responses come. Should the CLEAR not
-          // take, the sink captures in buffer mode, and the ring is started
-          // again once the responses are in.
-          restart_memory(1024);
+          // a CLEAR while the stale responses are out is ignored
+          wr(R_CTRL, C_CLEAR | C_MODE);
           wait_cycles($urandom_range(400, 200));
-          rd(R_WRPTR, data);
-          clear_lost = data !== 32'h0;
-          if (clear_lost) late_fault($sformatf("%s: SNK_WRPTR %h with stale responses out, expected 0", when, data));
-          else expect_reg(R_WORDS, 32'h0, {when, ", SNK_WORDS with stale responses out"});
-          if (count_from(aw_raise_edges, edge0 + 2, edge_no) != 0) begin
-            fail($sformatf("%s: burst raised while %0d stale responses were out", when, stale));
-          end
+          rd_edge(R_STATUS, data, raised);
+          check_reset_status(data, raised, {when, ", with only stale bursts open"});
+          expect_reg(R_WRPTR, 32'h0, {when, ", SNK_WRPTR with stale responses out"});
+          expect_reg(R_WORDS, 32'h0, {when, ", SNK_WORDS with stale responses out"});
 
           // the late responses only lower the stale count
           hold_b = 1'b0;
@@ -1866,19 +1866,15 @@ module tb_sink;
             if (guard > 5000) fail({when, ": stale responses not taken"});
           end
           last_b = edge_no;
-          model_clear();
-          if (clear_lost) begin
-            stop_source();
-            wr(R_CTRL, 32'h0);
-            wait_status(S_IDLE, 200, "idle in buffer mode");
-            restart_memory(1024);
-          end
+          wait_cycles(4);
           rd_edge(R_WRPTR, data, raised);
-          if (data !== 32'(acked_words(raised) * 8)) begin
-            fail($sformatf("%s: SNK_WRPTR %h after the stale responses, expected %h", when, data,
-                           acked_words(raised) * 8));
-          end
-          check_debug_port(edge0, last_b, stale, when);
+          if (data !== 32'h0) fail($sformatf("%s: SNK_WRPTR %h after the stale responses, expected 0", when, data));
+          rd_edge(R_STATUS, data, raised);
+          check_reset_status(data, raised, {when, ", after the stale responses"});
+          check_debug_port(edge0, edge_no, stale, when);
+
+          // a new ring once the sink is idle, from offset 0
+          restart_memory(1024);
           guard = 0;
           while (count_from(aw_raise_edges, edge0 + 2, edge_no) == 0) begin
             @(negedge clk);
