@@ -5,6 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and saw only the requirements and the plan. They worked concrete cases
 through it and recomputed its budgets. A second reading of the plan later
 added the cases R16 to R20, and a code review of the RTL added R21 and R22.
+The reviews of the debug-reset change added R26 to R30, and a review of the
+sink's memory port across resets, given only the requirements and the
+specification, added R31 to R36.
 Every finding below held for the plan or the RTL, and the design carries the
 fix. The last column names the test or run that covers it, as ``unit/test``
 from ``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
@@ -277,9 +280,14 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        WVALID can drop in mid-cycle without a handshake at a functional
        reset, while the memory side is not in that reset.
      - serious
-     - Not fixed: the port must be driven from clocked flops only and a
-       raised burst finished with WSTRB zero. Listed as a known issue.
-     - none yet
+     - Every output of the port comes straight from a writer flop, and the
+       memory side takes the functional reset through the new output
+       ``snk_rst_n`` (the clocked net), so both sides act on the same
+       handshakes. The specification states the integration rule and what
+       the port does at each reset (see R31 to R36).
+     - ``sink/port_fn_reset``, ``sink/port_dbg_reset``,
+       ``top/sink_port_fn_reset``, ``top/sink_port_dbg_reset``, with the
+       port protocol checker bound in both benches
    * - R30
      - Smaller points of the same review: a match from cycle R-4 counts but
        its action is lost, the APB cycle of a waiting transfer was one off,
@@ -288,9 +296,87 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        tracked through a debug reset gets a wrapped latency, and the
        crossing tables had leftover text.
      - minor
-     - Specification corrected for the first two and the tables; the
-       others are listed as known issues.
-     - ``top/dbg_reset_time`` (APB cycle after release)
+     - Specification corrected for the first two and the tables. The beat
+       fetched at edge 0 is fixed with R29 (the trace RAM now closes on the
+       clocked net, so that beat is the stored word), and the wrapped
+       latency with R37. The stale sync request stays a known issue.
+     - ``top/dbg_reset_time`` (APB cycle after release),
+       ``sink/dbg_reset_late_fall``
+   * - R31
+     - The first rule let the memory side take ``fn_rst_n`` itself or
+       through a short synchronizer. The writer's outputs keep their old
+       values in cycle 1, so with L = 2 and raw ``fn_rst_n`` the memory
+       side is out of reset at edge 2, takes an orphan W beat (or sees
+       WVALID drop without a handshake), and the rewritten burst then lands
+       one beat off with strobes on.
+     - serious
+     - The block drives ``snk_rst_n`` from its clocked functional-reset net,
+       and the memory side must take it (or a reset with the same timing
+       at every L from 1 and with a late fall), so it is in reset at exactly
+       the edges at which the writer is cleared.
+     - ``sink/port_fn_reset``, ``top/sink_port_fn_reset``
+   * - R32
+     - AWCACHE was bufferable, so a write buffer on the path may send B
+       before the data reaches memory. A functional reset of that path
+       then loses a burst that SNK_WRPTR already counts as written, and the
+       loss is counted nowhere.
+     - serious
+     - AWCACHE is 4'b0010 (non-bufferable), so B comes from the memory.
+     - every memory-mode sink test (the bench checks the AW attributes),
+       the model's AW line in ``dv/model/test_nd_model.py``
+   * - R33
+     - BVALID and BRESP were sampled by two flops while the memory side's
+       reset could change them at any time, so an error response at the
+       fall could be counted as OKAY.
+     - serious
+     - With the memory side on ``snk_rst_n`` its outputs change only just
+       after clock edges, and this crossing is gone.
+     - ``sink/port_fn_reset`` (responses at edges 0 to 2). Simulation takes
+       one value for a sampled input, so the old fault could not be shown
+       there.
+   * - R34
+     - The text on a reset of the memory side alone said the sink would only
+       wait for lost responses. In fact it keeps sending the beats of the
+       abandoned bursts, which the memory side can pair with a later AW.
+     - minor
+     - The text says that such a reset breaks the integration rule and
+       leaves the ring invalid until a CLEAR.
+     - none (specification text)
+   * - R35
+     - The reset crossing tables of ``doc/architecture.rst`` and the reset
+       summary still described the gated port and WSTRB zero for a whole
+       burst, against the new text.
+     - minor
+     - Tables and summary rewritten with the RTL change.
+     - none (specification text)
+   * - R36
+     - Points two implementers would read differently: the regulator's
+       value after a functional reset (a full bucket lets 266 beats into a
+       window that spans a short reset), which bursts are stale when a
+       response is taken at edge 1 or 2, which reset wins when both act at
+       one edge, whether a functional reset retries a burst after an error,
+       how far apart AWs can be raised and whether an AW waits for its 16
+       words, and the names of the port's VALID and READY.
+     - minor
+     - Each is now stated: the regulator starts empty, the stale count is
+       the number of bursts still open after each edge 2 to L+2, the
+       functional reset wins, no retry after an error until a CLEAR, AWs at
+       least two edges apart and only with all 16 words in the RAM, and the
+       port table lists every signal.
+     - ``sink/port_dbg_reset``, ``sink/dbg_reset_late_b``,
+       ``sink/mem_refill_stall``, ``sink/mem_error``
+   * - R37
+     - A transaction open across a debug reset keeps an ISSUE time from the
+       old time base. If debug is enabled again before it completes, DONE
+       minus ISSUE wraps and enters the latency statistics, the histogram
+       and the trace record's latency as a huge value (listed in R30 as
+       minor, but it is wrong data).
+     - serious
+     - Each table entry carries a flag that is cleared at the first edge
+       that samples the debug reset. An old entry still pairs its
+       responses, but its beats make no match and it completes as
+       untracked, so it enters no statistic, signature or record.
+     - ``monitor/dbg_reset_open``, ``top/dbg_reset_open_stats``
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the
