@@ -1563,7 +1563,9 @@ lowers the stale count by one while it is above zero. A response for a
 stale burst, even one that arrives long after the release or after a
 CLEAR, only lowers that count. It never acknowledges a burst and never
 moves SNK_WRPTR, which the reset set to 0. No new burst is issued until a
-CLEAR sets MODE again after the release and the stale count is zero. When a
+CLEAR sets MODE again after the release, and a CLEAR is accepted only once
+the stale count is zero, because STATUS.IDLE is low until then (a CLEAR
+written earlier is ignored, like any CLEAR while the sink is not idle). When a
 functional reset acts at the same edge, it wins and the stale count is
 cleared, because the memory side abandons those bursts. The debug reset
 discards the buffer, the pointers and every count, so the words of those
@@ -1619,7 +1621,8 @@ The sink answers at 0x0400 to 0x04FF.
      - R
      - 0x80
      - Bit 0 FULL, bit 1 TRIGGERED, bit 2 FROZEN, bit 3 ERROR, bit 4 WRAPPED,
-       bit 5 SECURE, bit 6 LOCKED, bit 7 IDLE.
+       bit 5 SECURE, bit 6 LOCKED, bit 7 IDLE. After a debug reset IDLE
+       is low until the bursts raised before it have their responses.
    * - 0x0408
      - SNK_POST_TRIG
      - RW
@@ -1685,6 +1688,10 @@ pointer in memory mode. STATUS.WRAPPED is set once the write pointer has gone
 past the end of the buffer or ring. STATUS.IDLE is high when the sink holds no
 word that still has to be written and, in memory mode, every staged word is
 acknowledged (or the sink is stopped by an error) with no burst outstanding.
+The bursts that a debug reset left open on the memory port count as
+outstanding, so after a debug reset in mid-burst STATUS reads 0 (IDLE low)
+until their last beats are sent and their responses are in, and only then
+0x80.
 
 After a debug reset the sink behaves as if cleared with MODE 0 and STOP 0
 (buffer mode, wrap) until the first CLEAR.
