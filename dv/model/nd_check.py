@@ -494,6 +494,7 @@ class Checker:
             changes.append((reset, 0))
         for port in self.ports:
             port.on_dbg_reset(reset)
+            port.age_entries(reset, self.dbg_windows[-1][2] if self.dbg_windows else False)
 
         # The event unit work of earlier cycles is still queued, so the clear
         # waits in the same queue and runs before anything of the reset cycle.
@@ -772,7 +773,10 @@ def compare_reads(chk, failures):
             expect, why = snapshot_expect(chk, *expect[1:])
             if expect is None:
                 chk.notes.append("cycle %d: %s %04x not compared, %s" % (cycle, op, addr, why))
+                chk.count("snapshot reads not compared")
                 continue
+            if not err:
+                chk.count("snapshot reads")
         if expect is not None and not err:
             chk.count("register reads")
             kind = expect[0]
@@ -787,6 +791,14 @@ def compare_reads(chk, failures):
                     want = "one of " + ",".join("%x" % v for v in sorted(expect[1]))
                 failures.append((cycle, "%s %04x = %s" % (op, addr, want), "%08x" % data))
             continue
+
+def check_snapshots_compared(chk, failures):
+    """A test built around the statistics must have every snapshot read compared."""
+    compared = chk.checked.get("snapshot reads", 0)
+    skipped = chk.checked.get("snapshot reads not compared", 0)
+    if skipped or not compared:
+        failures.append((0, "every snapshot read compared", "%d compared, %d not" % (compared, skipped)))
+
 
 def snapshot_expect(chk, port, index, offset):
     """Expected value of a snapshot register, or a note when it is open."""
@@ -1354,6 +1366,8 @@ def main():
             failures.append((errors[0][0], "AXI4 legal traffic at the monitor", errors[0][1]))
             chk.notes.append("%d protocol errors in ports.log" % len(errors))
         compare_reads(chk, failures)
+        if args.test == "dbg_reset_open_stats":
+            check_snapshots_compared(chk, failures)
         check_stops(chk, failures)
         check_outputs(chk, failures)
         nd_ring.check(chk, failures)

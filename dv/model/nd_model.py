@@ -192,6 +192,7 @@ class Txn:
     match_cycle: list = field(default_factory=lambda: [None] * NUM_FILTERS)
     traced: bool = False
     lost: bool = False
+    stale: bool = False
     clock: object = field(default=None, repr=False, compare=False)
 
     @property
@@ -274,6 +275,7 @@ class PortModel:
         self.all_txns = []
         self.last_activity = -1
         self.errors = []
+        self.stale_until = None   # last cycle whose commands belong to the session before a debug reset
 
     # table
 
@@ -309,6 +311,8 @@ class PortModel:
 
     def _beat_matches(self, cycle, txn, beats):
         """beats: list of (beat number, data) judged in this cycle."""
+        if txn.stale:
+            return
         dbg_en = self.env.dbg_en(cycle)
         sec_en = self.env.sec_en(cycle)
         for index, flt in enumerate(self._filters(cycle)):
@@ -329,6 +333,7 @@ class PortModel:
         self.seq += 1
         txn = Txn(self.port, write, ident, addr, length, size, burst, prot, cycle, seq=self.seq,
                   clock=getattr(self.env, "time_of", None))
+        txn.stale = self.stale_until is not None and cycle <= self.stale_until
         self.all_txns.append(txn)
         self.last_activity = cycle
         return txn
@@ -456,7 +461,8 @@ class PortModel:
         if txn.tracked is not False:
             self.occupied -= 1
             self.freeing.append(cycle + self.free_delay)
-        txn.traced = txn.tracked is not False and self.env.dbg_en(cycle) and self._is_traced(cycle, txn)
+        txn.traced = (txn.tracked is not False and not txn.stale and self.env.dbg_en(cycle)
+                      and self._is_traced(cycle, txn))
         self.completions.append(txn)
 
     def on_dbg_reset(self, cycle):
@@ -469,6 +475,17 @@ class PortModel:
         for match in late:
             match.dropped = True
         return late
+
+    def age_entries(self, fall, late=False):
+        """Commands up to cycle 0 of a debug reset that falls in cycle fall are old.
+
+        Cycle 0 is fall + 1, or fall + 2 when the fall comes late and the clocked
+        net acts one edge later. Old transactions keep pairing but complete as
+        untracked and make no further match.
+        """
+        self.stale_until = fall + 1 + int(late)
+        for txn in self.writes + self.reads:
+            txn.stale = True
 
     def on_fn_reset(self, cycle):
         """A functional reset whose input fell before edge cycle ends every open transaction.
@@ -488,7 +505,7 @@ class PortModel:
         self.matches = [x for x in self.matches if x.cycle <= last]
         cfgs = self.env.filters(self.port, cycle)
         for txn in self.writes + self.reads + late:
-            if txn.tracked is False:
+            if txn.tracked is False or txn.stale:
                 continue
             txn.match_cycle = [c if c is not None and c <= last else None for c in txn.match_cycle]
             traced = any(txn.match_cycle[f] is not None and cfgs[f].trace_en for f in range(NUM_FILTERS))
@@ -598,7 +615,7 @@ class EventModel:
 
     def on_completion(self, cycle, txn):
         """Completions of one cycle must be given write first."""
-        if txn.tracked is False:
+        if txn.tracked is False or txn.stale:
             return
         if txn.tracked is None:
             self.uncertain = True

@@ -273,6 +273,48 @@ class Pairing(unittest.TestCase):
         self.assertEqual([x.dropped for x in port.matches], [False, True, True])
         self.assertEqual(len(port.reads), 3)
 
+    def test_dbg_reset_old_entries(self):
+        # a fall logged in cycle 10 makes cycle 11 the last old command
+        traced = m.FilterConfig(en=True, trace_en=True)
+        data = m.FilterConfig(en=True, data_en=True, data_val=0xAB, data_mask=0xFF, trace_en=True)
+        env = Env([traced, data])
+        port = m.PortModel(0, env)
+        port.on_ar(5, 1, 0x100, 1, 3, 1, 2)
+        port.on_dbg_reset(10)
+        port.age_entries(10)
+        port.on_ar(11, 2, 0x200, 0, 3, 1, 2)
+        port.on_ar(12, 3, 0x300, 0, 3, 1, 2)
+        port.on_ar(14, 4, 0x400, 0, 3, 1, 2)
+        port.on_r(20, 1, 0xAB, 0, 0)
+        port.on_r(21, 1, 0xAB, 0, 1)
+        port.on_r(22, 2, 0xAB, 0, 1)
+        port.on_r(23, 3, 0xAB, 0, 1)
+        port.on_r(24, 4, 0xAB, 0, 1)
+        self.assertEqual([t.stale for t in port.completions], [True, True, False, False])
+        self.assertEqual([t.traced for t in port.completions], [False, False, True, True])
+        self.assertFalse(any(x.txn.stale for x in port.matches if x.filt == 1))
+        self.assertEqual(sorted(x.txn.ident for x in port.matches if x.filt == 1), [3, 4])
+        ev = m.EventModel(0, env)
+        for txn in port.completions:
+            ev.on_completion(txn.done, txn)
+        self.assertEqual((ev.read.count, ev.crc_count), (2, 2))
+        self.assertEqual(ev.read.total, (23 - 12) + (24 - 14))
+
+    def test_dbg_reset_late_fall_moves_the_boundary(self):
+        port = m.PortModel(0, Env([m.FilterConfig(en=True)]))
+        port.age_entries(10, late=True)
+        port.on_aw(12, 1, 0, 0, 3, 1, 2)
+        port.on_aw(13, 2, 0, 0, 3, 1, 2)
+        self.assertEqual([t.stale for t in port.writes], [True, False])
+
+    def test_fn_reset_skips_old_entries(self):
+        port = m.PortModel(0, Env([m.FilterConfig(en=True, trace_en=True)]))
+        port.on_ar(5, 1, 0, 0, 3, 1, 2)
+        port.age_entries(10)
+        port.on_ar(30, 2, 0, 0, 3, 1, 2)
+        port.on_fn_reset(40)
+        self.assertEqual([t.ident for _, t in port.reset_lost], [2])
+
 
 class Events(unittest.TestCase):
     def test_threshold_crossing(self):
@@ -641,6 +683,21 @@ class Checker(unittest.TestCase):
         status, out = self.run_checker(cmds, self.PORTS, [], verbose=True)
         self.assertEqual(status, 0, out)
         self.assertIn("checked register reads: 2", out)
+
+    def test_open_across_dbg_reset_untracked(self):
+        # The read of cycle 30 is old for a fall logged in 32 and completes after debug is on
+        # again, so only the read of cycle 34 (time 0) counts, with latency 25 at time 25.
+        cmds = self.cmds()[:8] + ["32 RST DBG 0", "36 RST DBG 1", "44 APBW 0008 00000001 f 2 0",
+                                  "80 APBW 1100 00000001 f 2 0", "100 APBR 1134 {count:08x} 2 0",
+                                  "102 APBR 1124 00000019 2 0", "104 APBR 112c 00000019 2 0",
+                                  "106 APBR 114c 00000000 2 0", "200 END"]
+        ports = ["30 0 AR 05 00001000 00 3 1 2", "34 0 AR 06 00002000 00 3 1 2",
+                 "60 0 R 05 0000000000000001 0 1", "64 0 R 06 0000000000000002 0 1"]
+        status, out = self.run_checker([x.format(count=1) for x in cmds], ports, [], verbose=True)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked register reads: 4", out)
+        status, out = self.run_checker([x.format(count=2) for x in cmds], ports, [])
+        self.assertNotEqual(status, 0, out)
 
 
 
