@@ -112,6 +112,7 @@ module tb_monitor #(
   ) dut (
       .clk                 (clk),
       .dbg_rst_n           (dbg_pin_q),
+      .dbg_rst_n_clk       (dbg_rst_n_clk),
       .fn_rst_n_clk        (fn_rst_n_clk),
       .aw_valid            (aw_valid),
       .aw_ready            (aw_ready),
@@ -188,8 +189,9 @@ module tb_monitor #(
     fn_rst_n_clk  <= fn_clk_meta_q;
   end
 
-  // Debug reset nets in the same way. The monitor takes the pin net, and the
-  // clocked net only reaches it through the time base and the enables.
+  // Debug reset nets in the same way. The monitor takes the pin net for its
+  // outputs and the clocked net for the age of its table entries, and the
+  // clocked net also drives the time base and the enables.
   logic dbg_sync_q = 1'b0;
   logic dbg_clk_meta_q = 1'b0;
   logic dbg_rst_n_clk = 1'b0;
@@ -403,6 +405,32 @@ module tb_monitor #(
   int untr_count = 0;
   int last_hs = -10;
 
+  // A command up to reset cycle 0 (1 when the clocked net is late) is old, and
+  // every later handshake of it is judged as untracked, with no new match.
+  // Each mark is the bench cycle of that last old command.
+  int age_marks[$];
+
+  function automatic void note_dbg_fall(bit late);
+    age_marks.push_back(cyc + 2 + int'(late));
+  endfunction
+
+  function automatic bit is_old(Txn t, int c);
+    if (t.cmd_cycle < 0) return 0;
+    foreach (age_marks[i]) if (t.cmd_cycle <= age_marks[i] && age_marks[i] <= c) return 1;
+    return 0;
+  endfunction
+
+  // beats of old transactions that a data filter would have taken, had they been new
+  int old_beat_hits = 0;
+
+  function automatic void count_old_beat(Txn t, int n, int c);
+    for (int f = 0; f < F; f++)
+    if (f_data_en[f] && attrs_ok(f, t, c) && beat_ok(f, t, n) && !t.matched[f]) begin
+      old_beat_hits++;
+      return;
+    end
+  endfunction
+
   function automatic void touch(int c);
     if (!expect_q.exists(c)) begin
       exp_t e;
@@ -510,11 +538,12 @@ module tb_monitor #(
 
   function automatic bit [ND_CPL_W-1:0] bundle(Txn t, int c);
     bit [ND_CPL_W-1:0] v = '0;
-    v[ND_CPL_TRACKED] = t.tracked;
+    bit tracked = t.tracked && !is_old(t, c);
+    v[ND_CPL_TRACKED] = tracked;
     v[ND_CPL_WRITE] = t.write;
     v[ND_CPL_ID_LSB+:6] = t.id;
     v[ND_CPL_RESP_LSB+:2] = t.write ? t.bresp : t.rresp[t.len];
-    if (t.tracked) begin
+    if (tracked) begin
       v[ND_CPL_SECURE] = ~t.prot[1];
       v[ND_CPL_DATA_VALID] = 1'b1;
       v[ND_CPL_MATCH_LSB+:F] = t.matched;
@@ -576,9 +605,12 @@ module tb_monitor #(
 
     // responses
     if (r_t != null) begin
-      if (r_t.tracked)
+      if (r_t.tracked && !is_old(r_t, c)) begin
         for (int f = 0; f < F; f++)
         if (f_data_en[f] && attrs_ok(f, r_t, c) && beat_ok(f, r_t, r_n)) note_match(r_t, f, c);
+      end else if (r_t.tracked) begin
+        count_old_beat(r_t, r_n, c);
+      end
       if (r_n == r_t.len) complete(r_t, c);
     end
     if (b_t != null) complete(b_t, c);
@@ -604,7 +636,7 @@ module tb_monitor #(
         expect_q[c].untr++;
       end
       command_matches(aw_t, c);
-      if (aw_t.tracked && claimed)
+      if (aw_t.tracked && claimed && !is_old(aw_t, c))
         for (int f = 0; f < F; f++) begin
           bit hit = 0;
           if (!f_data_en[f] || !attrs_ok(f, aw_t, c)) continue;
@@ -647,9 +679,11 @@ module tb_monitor #(
           if (used < WAHEAD) w_t.e_count++;
           else w_t.e_dropped = 1;
         end
-      end else if (w_t.tracked) begin
+      end else if (w_t.tracked && !is_old(w_t, c)) begin
         for (int f = 0; f < F; f++)
         if (f_data_en[f] && attrs_ok(f, w_t, c) && beat_ok(f, w_t, w_n)) note_match(w_t, f, c);
+      end else if (w_t.tracked) begin
+        count_old_beat(w_t, w_n, c);
       end
     end
   endfunction
@@ -665,7 +699,7 @@ module tb_monitor #(
     int keys[$];
     foreach (all_txns[i]) begin
       Txn t = all_txns[i];
-      if (t.cmd_cycle < 0 || !t.tracked) continue;
+      if (t.cmd_cycle < 0 || !t.tracked || is_old(t, c)) continue;
       if (t.traced_cycle >= 0 && t.traced_cycle <= last && !(t.done_cycle >= 0 && t.done_cycle <= last))
         lost++;
     end
@@ -1440,6 +1474,7 @@ module tb_monitor #(
     @(negedge clk);
     #1;
     dbg_rst_n = 0;
+    note_dbg_fall(1'b0);
     wait_cycles(10);
     @(negedge clk);
     #1;
@@ -1455,9 +1490,11 @@ module tb_monitor #(
   // handshake in every cycle from -4 to L+4, all still open at the release,
   // and debug is enabled again after the release as software would do it.
   // The filters stay programmed through the reset, so the matches taken
-  // before it are known. The ISSUE and DONE fields of every completion seen
-  // are checked against the time the reset rules give, not the bench's own
-  // time source, and that source is checked against the same rule.
+  // before it are known. A command up to cycle 0 (1 when the clocked net is
+  // late) is old and must complete untracked. For the others the ISSUE and
+  // DONE fields of every completion seen are checked against the time the
+  // reset rules give, not the bench's own time source, and that source is
+  // checked against the same rule.
 
   localparam int DR_FIRST = -4;
   localparam int DR_LAST = 4;
@@ -1508,6 +1545,14 @@ module tb_monitor #(
     return $sformatf(" (neither the running time %0d nor 0)", dr_running(c));
   endfunction
 
+  function automatic bit [ND_CPL_W-1:0] untracked_fields();
+    bit [ND_CPL_W-1:0] keep = '0;
+    keep[ND_CPL_WRITE] = 1'b1;
+    keep[ND_CPL_ID_LSB+:6] = '1;
+    keep[ND_CPL_RESP_LSB+:2] = '1;
+    return keep;
+  endfunction
+
   task automatic watch_completion(bit write, bit [ND_CPL_W-1:0] cpl, int h);
     bit [T-1:0] issue = cpl[ND_CPL_ISSUE_LSB+:T];
     bit [T-1:0] done = cpl[ND_CPL_DONE_LSB+:T];
@@ -1516,7 +1561,21 @@ module tb_monitor #(
       int k = dr_cycle(t.cmd_cycle);
       if (t.write != write || t.id != cpl[ND_CPL_ID_LSB+:6] || t.done_cycle != h) continue;
 
-      // an untracked bundle is left to the model compare
+      if (k <= int'(dr_late)) begin
+        if (cpl[ND_CPL_TRACKED] || (cpl & ~untracked_fields()) != '0)
+          fail($sformatf(
+               "%s handshake in cycle %0d of a debug reset (%s) is old: completion expected untracked with only WRITE, ID and RESP, seen %h",
+               write ? "AW" : "AR",
+               k,
+               dr_round(),
+               cpl
+               ));
+        dr_seen[t.uid] = dr_seen.exists(t.uid) ? dr_seen[t.uid] + 1 : 1;
+        if (k >= DR_FIRST && k <= DR_LAST) dr_checked[write][k-DR_FIRST]++;
+        return;
+      end
+
+      // an untracked bundle of a new command is left to the model compare
       if (!cpl[ND_CPL_TRACKED]) return;
       if (issue != dr_time(t.cmd_cycle))
         fail($sformatf(
@@ -1618,6 +1677,7 @@ module tb_monitor #(
     #1;
     dbg_sync_late = late;
     dbg_rst_n = 0;
+    note_dbg_fall(late);
     @(posedge clk);
     #1;
     dbg_sync_late = 0;
@@ -1698,6 +1758,148 @@ module tb_monitor #(
            dr_checked[write][k-DR_FIRST],
            DR_RESETS
            ));
+  endtask
+
+  // Reads and writes open across a debug reset, with their commands in cycles
+  // -3 to 3 and L+2 of the reset. Their responses and W data wait until debug
+  // is enabled again, and every data beat carries a pattern that filters 1 to
+  // 3 take, so a beat of an old transaction that was still judged would show
+  // in the match counts. L is at least 3, because a handshake in cycle L-1 or
+  // later is the first whose outputs leave the reset, and from cycle 1 (2 when
+  // late) every entry's age is settled.
+
+  localparam int DO_FIRST = -3;
+  localparam int DO_LAST = 3;
+  localparam int DO_OFFSETS = DO_LAST - DO_FIRST + 2;
+  localparam int DO_RESETS = 8;
+  localparam bit [63:0] DO_MARK = 64'hD0D0_0000_0000_0000;
+  localparam bit [63:0] DO_MARK_MASK = 64'hFFFF_0000_0000_0000;
+
+  int do_checked[2][DO_OFFSETS];
+  int do_old = 0;
+  int do_new = 0;
+
+  task automatic dbg_reset_open_round(int hold, bit late);
+    int fall_cyc = cyc + $urandom_range(20, 40);
+    int offsets[$];
+    int hits_before = old_beat_hits;
+    Txn t;
+
+    dr_edge0 = fall_cyc + 1;
+    dr_hold = hold;
+    dr_late = late;
+    dr_origin = cyc - int'(time_hist[cyc]);
+    dr_enable = dr_edge0 + 1 + hold + 3 + $urandom_range(0, 12);
+    dr_from = cyc;
+    dr_seen.delete();
+    dr_txns = {};
+    dr_on = 1;
+
+    // one AW and one AR in each chosen cycle, answered after the enable
+    for (int k = DO_FIRST; k <= DO_LAST; k++) offsets.push_back(k);
+    offsets.push_back(hold + 2);
+    foreach (offsets[slot]) begin
+      int at = dr_edge0 + 1 + offsets[slot];
+      for (int write = 1; write >= 0; write--) begin
+        t = make(write, 6'(write ? slot : 32 + slot), 32'h1000_0000 + 64 * (2 * slot + write),
+                 $urandom_range(1, 3), 3, ND_BURST_INCR, at, dr_enable + $urandom_range(1, 24));
+        foreach (t.data[n]) t.data[n] = DO_MARK | 64'($urandom);
+        if (chance(30)) t.prot[1] = 1'b0;
+        queue_txn(t);
+        dr_txns.push_back(t);
+      end
+    end
+    p_w = 0;
+
+    // fall in cycle -1, input high again at edge L
+    do @(negedge clk); while (cyc != fall_cyc);
+    #1;
+    dbg_sync_late = late;
+    dbg_rst_n = 0;
+    note_dbg_fall(late);
+    @(posedge clk);
+    #1;
+    dbg_sync_late = 0;
+    do @(negedge clk); while (cyc != dr_edge0 + hold - 1);
+    #1;
+    dbg_rst_n = 1;
+
+    // debug enabled again, then the data and the responses
+    do begin
+      @(posedge clk);
+      #1;
+    end while (cyc != dr_enable - 1);
+    dbg_en = 1;
+    sec_dbg_en = 1;
+    p_w = 100;
+    wait_drained();
+
+    foreach (dr_txns[i]) begin
+      int k;
+      int index;
+      int seen;
+      t = dr_txns[i];
+      k = dr_cycle(t.issue_at);
+      index = (k > DO_LAST) ? DO_OFFSETS - 1 : k - DO_FIRST;
+      seen = dr_seen.exists(t.uid) ? dr_seen[t.uid] : 0;
+      if (t.cmd_cycle != t.issue_at)
+        fail($sformatf("%s planned for cycle %0d of a debug reset (%s) came in cycle %0d",
+                       t.write ? "AW" : "AR", k, dr_round(), dr_cycle(t.cmd_cycle)));
+      if (!t.tracked)
+        fail($sformatf("%s in cycle %0d of a debug reset (%s) found no table entry",
+                       t.write ? "AW" : "AR", k, dr_round()));
+      if (seen != 1)
+        fail($sformatf("%s from cycle %0d of a debug reset (%s) done in cycle %0d: %0d completions seen, expected 1",
+                       t.write ? "AW" : "AR", k, dr_round(), dr_cycle(t.done_cycle), seen));
+      do_checked[t.write][index] += seen;
+      if (k <= int'(late)) do_old += seen;
+      else do_new += seen;
+    end
+    if (old_beat_hits == hits_before)
+      fail($sformatf("no beat of an old transaction after the debug reset (%s) hit a data filter", dr_round()));
+    dr_on = 0;
+  endtask
+
+  task automatic test_dbg_reset_open();
+    int late_order[$];
+    for (int i = 0; i < DO_RESETS; i++) late_order.push_back(i % 2);
+    late_order.shuffle();
+
+    // every command, and the marked data in three ways
+    clear_filters();
+    f_en[0] = 1;
+    f_trace[0] = 1;
+    data_filter(1, DO_MARK, DO_MARK_MASK);
+    f_trace[1] = 1;
+    data_filter(2, DO_MARK, DO_MARK_MASK);
+    addr_filter(2, 32'h1000_0000, 32'h1000_0000 + 64 * 2 * DO_OFFSETS);
+    data_filter(3, DO_MARK, DO_MARK_MASK);
+    f_dir_en[3] = 1;
+    f_dir[3] = 1;
+    f_trace[3] = 1;
+    pack_filters();
+    handshake_rates(100, 100, 100, 100);
+    out_limit = 64;
+    enables_follow_reset = 1;
+    issue_watch = 1;
+
+    foreach (late_order[i]) begin
+      wait_cycles($urandom_range(5, 30));
+      dbg_reset_open_round($urandom_range(3, 6), late_order[i]);
+    end
+
+    for (int write = 0; write < 2; write++)
+    for (int index = 0; index < DO_OFFSETS; index++)
+    if (do_checked[write][index] != DO_RESETS)
+      fail($sformatf(
+           "%s completions from %s of a debug reset checked %0d times over %0d resets",
+           write ? "write" : "read",
+           index == DO_OFFSETS - 1 ? "cycle L+2" : $sformatf("cycle %0d", index + DO_FIRST),
+           do_checked[write][index],
+           DO_RESETS
+           ));
+    $display("dbg_reset_open: %0d old and %0d new completions, %0d beats of old transactions left unmatched",
+             do_old, do_new, old_beat_hits);
   endtask
 
   task automatic test_random();
@@ -1781,6 +1983,7 @@ module tb_monitor #(
       "fnrst_untraced": test_fnrst_untraced();
       "dbgrst": test_dbgrst();
       "dbgrst_issue": test_dbgrst_issue();
+      "dbg_reset_open": test_dbg_reset_open();
       "random": test_random();
       "random_lead": test_random_lead();
       "random_overflow": test_random_overflow();
