@@ -69,7 +69,7 @@ Unit testbenches
    * - monitor
      - ``b2b_beats``, ``single_read``, ``reuse``, ``full32``, ``overflow``,
        ``id_reuse``, ``wlead256``, ``fnrst``, ``fnrst_untraced``, ``dbgrst``,
-       ``dbgrst_issue``, ``random``,
+       ``dbgrst_issue``, ``dbg_reset_open``, ``random``,
        ``random_lead``, ``random_overflow``, ``random_enables``
      - Every match count, completion bundle and untracked count compared
        each cycle with an independent model of beat addresses, attribution
@@ -89,12 +89,23 @@ Unit testbenches
        clocked net one edge late and L from 1 to 6, with an AW and an AR
        handshake in every cycle from -4 to L+4. ``dbg_en`` follows DBG_CTRL
        (low from cycle 1) and is set again from cycle L+3, before the
-       transactions from cycles -4 to 4 complete. The ISSUE and DONE fields of every completion
-       are checked against the reset rule (the running time up to cycle 0,
-       0 through cycle L+2), a value that is neither is reported as such,
-       a filter without conditions must show in MATCH exactly when
-       ``dbg_en`` was high at the command, and a completion must appear
-       exactly when ``dbg_en`` was high at its B or last R handshake.
+       transactions from cycles -4 to 4 complete. A command up to cycle 0
+       (cycle 1 when the clocked net is late) is old and must complete
+       untracked, with only WRITE, ID and RESP set. For every later command
+       the ISSUE and DONE fields are checked against the reset rule (0
+       through cycle L+2), a value that is neither the running time nor 0 is
+       reported as such, a filter without conditions must show in MATCH
+       exactly when ``dbg_en`` was high at the command, and a completion
+       must appear exactly when ``dbg_en`` was high at its B or last R
+       handshake. In the bench model every later beat of an old transaction
+       matches nothing, which ``dbgrst`` checks under random traffic.
+       ``dbg_reset_open`` places eight debug resets per seed in the same
+       way with L from 3 to 6 and an AW and an AR in each of cycles -3 to
+       3 and L+2. Their W data and responses wait until debug is enabled
+       again, and every beat carries a pattern that three data filters
+       take, so an old transaction whose beats were still judged shows up
+       in the match counts. Every completion must be seen once, untracked
+       for the old commands and tracked with ISSUE 0 for the new ones.
    * - monitor_small
      - ``random_lead``, ``random_overflow``
      - The monitor bench with ``WAHEAD_BEATS`` at 16, where early bursts
@@ -241,7 +252,7 @@ Unit testbenches
        ``fairness_mem``, ``sink_share_default``, ``sink_share_other``,
        ``fn_reset_edge``, ``fn_reset_edge_dir``, ``fn_reset_edge_clear``,
        ``dbg_reset_edge``, ``port_en_change``, ``dbg_reset_stop_cut``,
-       ``dbg_reset_time``
+       ``dbg_reset_time``, ``dbg_reset_open_stats``
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -349,18 +360,32 @@ Unit testbenches
        histogram bin of every port through snapshots. Commands in cycles 1
        to L+2 carry ISSUE time 0 there. It then traces all ports and takes
        a stop, so the model checks record times and ``RC_STOP_TIME``
-       against the new time base.
+       against the new time base. ``dbg_reset_open_stats`` holds one
+       target's responses across four debug resets while most commands go
+       there, with commands needed in every cycle from -3 to 3 and in
+       cycles 1 to L+2 at that port. Debug is enabled again before the
+       target is released, and the filters, statistics and histogram
+       settings are written and committed, which each port takes once it is
+       idle. The model checks every latency statistic, histogram bin and
+       CRC of every port through snapshots after each reset, and fails the
+       run if any snapshot read was not compared. Old transactions must add
+       nothing, and the new ones count from ISSUE time 0. Trace is enabled
+       after the last reset and the decoded stream is compared with the
+       model. An old transaction cannot be traced at the top level, because
+       a port takes its new filters only once it is idle.
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,
        redaction, deltas, full-record period, losses, the monitor at a
-       functional reset, CRC bytes against zlib, histogram bins) and checker
+       functional reset, old table entries after a debug reset, CRC bytes
+       against zlib, histogram bins) and checker
        runs on hand-written logs with planted faults, among them stops with
        ``RC_PORT_EN`` changed between and during them, a handshake in the
        last closed cycle of a functional reset, the sink's ring with a
        burst written again and an error response, and a debug reset with
        its time base, a stop held through cycle 1, ``halt_req`` cleared at
-       edge 2 and ``RC_CMD`` writes caught by the fall.
+       edge 2, ``RC_CMD`` writes caught by the fall and a read open across
+       it that must not count.
 
 Top-level targets over seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

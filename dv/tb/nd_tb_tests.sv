@@ -1309,6 +1309,7 @@
           "dbg_reset_edge": test_dbg_reset_edge();
           "dbg_reset_stop_cut": test_dbg_reset_stop_cut();
           "dbg_reset_time": test_dbg_reset_time();
+          "dbg_reset_open_stats": test_dbg_reset_open_stats();
           "port_en_change": test_port_en_change();
           default: fail($sformatf("unknown test %s", test_name));
         endcase

@@ -683,5 +683,6 @@ module tb_top
 `include "nd_tb_tests_share.sv"
 `include "nd_tb_tests_reset.sv"
 `include "nd_tb_tests_cut.sv"
+`include "nd_tb_tests_dbgopen.sv"
 
 endmodule
