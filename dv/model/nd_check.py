@@ -628,6 +628,8 @@ class Checker:
             done.sort(key=lambda t: (not t.write, t.seq))
             for txn in done:
                 self.record_context[(port, txn.seq)] = (self.env.sec_en(), self.env.trace_data(port))
+                # the event unit runs behind the replay, and a commit can land in between
+                txn.stat_config = self.env.stats(port)
             if matches or done:
                 self.settle(cycle, 0, lambda c=cycle, p=port, x=matches, d=done: self._deliver(c, p, x, d))
 

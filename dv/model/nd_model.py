@@ -193,6 +193,7 @@ class Txn:
     traced: bool = False
     lost: bool = False
     stale: bool = False
+    stat_config: tuple = None
     clock: object = field(default=None, repr=False, compare=False)
 
     @property
@@ -619,7 +620,7 @@ class EventModel:
             return
         if txn.tracked is None:
             self.uncertain = True
-        stat_en, stat_sel, base, shift = self.env.stats(self.port, cycle)
+        stat_en, stat_sel, base, shift = txn.stat_config or self.env.stats(self.port, cycle)
         if not stat_en or txn.match_cycle[stat_sel] is not None:
             (self.write if txn.write else self.read).add(txn.latency, base, shift)
         if txn.match_mask:

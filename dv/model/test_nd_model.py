@@ -700,6 +700,20 @@ class Checker(unittest.TestCase):
         self.assertNotEqual(status, 0, out)
 
 
+    def test_commit_after_the_last_completion(self):
+        # The statistics filter is committed while the read is open, and the copy comes once the
+        # port is idle, within the event unit's lag (port 1 keeps the replay going). The read still
+        # counts under the old setting.
+        cmds = self.cmds()[:8] + ["32 APBW 1008 00000061 f 2 0", "34 APBW 0010 00000001 f 2 0",
+                                  "80 APBW 1100 00000001 f 2 0", "100 APBR 1134 {count:08x} 2 0", "200 END"]
+        ports = ["30 0 AR 05 00001000 00 3 1 2", "40 0 R 05 0000000000000001 0 1",
+                 "47 1 AR 01 00003000 00 3 1 2", "49 1 R 01 0000000000000003 0 1"]
+        status, out = self.run_checker([x.format(count=1) for x in cmds], ports, [], verbose=True)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked snapshot reads: 1", out)
+        status, out = self.run_checker([x.format(count=0) for x in cmds], ports, [])
+        self.assertNotEqual(status, 0, out)
+
 
 class DebugResetTiming(unittest.TestCase):
     """Time base, stop release and halt request around a debug reset that falls in cycle 60."""
