@@ -243,8 +243,9 @@ table.
    * - Unit
      - From the fall of the input
      - Leaves the reset
-   * - Configuration, event units, stop network state, funnel, monitor
-       outputs, APB response, the TAP crossing's tck side
+   * - Configuration, event units, stop network state, trace encoders
+       (queue, record state and loss count), funnel, monitor outputs, APB
+       response, the TAP crossing's tck side
      - Cleared at the fall. Monitor outputs and ``pready`` are low.
      - loads from edge L+2
    * - Register bus request side (arbitration and ``rb_*``), DBG_CTRL,
@@ -369,10 +370,11 @@ next edge. The reset then clears the counters, the trigger
 status, the statistics and the signature. After a debug reset every filter,
 trace and histogram register and every snapshot register reads its reset
 value until software writes it or takes a new snapshot. A transaction whose
-command came before a debug reset and that completes after it is still
-tracked, so its responses pair correctly, but it belongs to the session
-before the reset: it completes as untracked and enters no statistic,
-histogram, signature or trace record (see the monitor's "Debug reset").
+command handshake came in cycle L+1 or earlier of a debug reset (before the
+new time base runs) and that completes after it keeps its table entry, so
+its responses pair correctly, but it does not belong to the new session: it
+completes as untracked (TRACKED low) and enters no statistic, histogram,
+signature or trace record (see the monitor's "Debug reset").
 
 Time
 ----
@@ -859,25 +861,27 @@ Debug reset
 ~~~~~~~~~~~
 
 Tracking runs through a debug reset, but the time base restarts at 0 (see
-"Time"), so the ISSUE time of a transaction whose command handshake came in
-cycle 0 or earlier belongs to the old time base, and its filter matches were
-made against filters that the reset has cleared. Each table entry therefore
-carries a flag that says its command came after the reset. The flag is set
-in every entry at its allocation. It is cleared in every entry at the first
-edge at which the monitor samples the debug reset on ``dbg_rst_n_clk``
-(edge 2), and this includes the entry allocated at that edge, whose command
-handshake was in cycle 0. So a command whose handshake is in cycle 0 or
-earlier is old and one in cycle 1 or later is new, the same boundary as for
-the ISSUE time. The flag is not cleared again at edges 3 to L+2, because the
-commands taken during the reset already carry ISSUE times from the new time
-base. When the clocked net acts one edge late, the time base and the flag
-both act one edge later, and the boundary moves to cycles 1 and 2.
+"Time"). A command whose handshake came in cycle 0 or earlier has an ISSUE
+time from the old time base, and its filter matches were made against
+filters that the reset has cleared. A command taken in cycles 1 to L+1 has
+ISSUE 0 while the time base is held, so DONE minus ISSUE would be short by
+up to L+1 cycles. The first command with a true ISSUE time in the new time
+base is taken in cycle L+2 (time 0, and 1 in cycle L+3). Each table entry
+therefore carries a flag that says its command came in cycle L+2 or later
+(it is new). The flag is cleared in every entry at the first edge at which
+the monitor samples the debug reset on ``dbg_rst_n_clk`` (edge 2). A command
+is allocated two edges after its handshake, and an entry allocated at edges
+2 to L+3 gets the flag low, one allocated from edge L+4 gets it high. So a
+command whose handshake is in cycle L+1 or earlier is old and one in cycle
+L+2 or later is new. When the clocked net acts one edge late, the flags are
+cleared at edge 3 with the time base, and the boundary stays at cycle L+2,
+because the release is not late.
 
 The flag is read in the compare stage, where the entry is still held. A
 beat or response whose handshake is in cycle 0 reaches that stage in cycle
-2, so it already sees the flag of an old entry cleared. The command of an
-entry allocated at edge 2 is compared in cycle 2 as usual, but it never
-enters the count of open traced transactions.
+2, so it already sees the flag of an old entry cleared. A command allocated
+at edges 2 to L+3 is compared as usual, but it never enters the count of
+open traced transactions.
 
 A transaction whose entry is old:
 
@@ -895,9 +899,16 @@ A transaction whose entry is old:
   takes from ``mon_beat`` and not from the table.
 
 An untracked command (no entry) open across a debug reset completes as
-untracked, as it always does. A transaction whose command came in cycle 1 or
-later is tracked as usual, and its latency is DONE minus an ISSUE time from
-the new time base (0 for a handshake in cycles 1 to L+2).
+untracked, as it always does. A transaction whose command came in cycle
+L+2 or later is tracked as usual, and its latency is DONE minus an ISSUE
+time from the new time base. Debug can be enabled again from cycle L+8 at
+the earliest (the first APB write after the release), so every transaction
+taken in the reset's window has had its commands compared with debug off.
+The flag lives in the functional domain (``fn_rst_n_clk``), and the flop
+that detects the first edge of the reset is cleared by a functional reset,
+so a functional reset released inside a long debug reset clears no flag
+(every entry allocated there is old anyway, since ``dbg_rst_n_clk`` is
+low).
 
 Idle
 ~~~~

@@ -285,7 +285,7 @@ module nd_port_monitor #(
   wire b_ent_new;
   wire r_ent_new;
   wire w_ent_new;
-  wire session_clear;
+  wire alloc_old;
   wire table_idle;
 
   // --------------------------------------------------------------------------
@@ -359,7 +359,7 @@ module nd_port_monitor #(
       r_done_s2 <= r_valid_s1 & r_last_s1;
       dbg_en_s2 <= dbg_en_s1;
       sec_en_s2 <= sec_en_s1;
-      alloc_old_s2 <= session_clear;
+      alloc_old_s2 <= alloc_old;
     end
   end
 
@@ -468,7 +468,7 @@ module nd_port_monitor #(
       .b_ent_new       (b_ent_new),
       .r_ent_new       (r_ent_new),
       .w_ent_new       (w_ent_new),
-      .session_clear   (session_clear),
+      .alloc_old       (alloc_old),
       .table_idle      (table_idle)
   );
 
@@ -639,8 +639,8 @@ module nd_port_monitor #(
 
   // Traced opens and closes are counted a cycle late, because the close flags come out of the
   // table read. The count taken at a functional reset adds the cycle still pending. A command
-  // allocated at the edge that clears the new flags can still match when the filters outlive
-  // the reset (a bench driving them directly), so its open is dropped here.
+  // allocated old (in the debug reset's window) can still match when the filters outlive the
+  // reset (a bench driving them directly), so its open is dropped here.
   reg [LOST_W-1:0] lost_open_q;
   reg [3:0] lost_opened_q;
   reg [1:0] lost_closed_q;

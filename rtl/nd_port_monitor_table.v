@@ -83,7 +83,7 @@ module nd_port_monitor_table #(
     b_ent_new,
     r_ent_new,
     w_ent_new,
-    session_clear,
+    alloc_old,
     table_idle
 );
 
@@ -179,7 +179,7 @@ module nd_port_monitor_table #(
   output wire b_ent_new;
   output wire r_ent_new;
   output wire w_ent_new;
-  output wire session_clear;
+  output wire alloc_old;
 
   output wire table_idle;
 
@@ -563,13 +563,16 @@ module nd_port_monitor_table #(
     end
   end
 
-  // Entries allocated since the last debug reset. The flags are cleared only
-  // at the first edge that samples the reset, together with the entry
-  // allocated there, whose command came in the cycle before the time base
-  // restarted. Clearing at every edge of the reset would also catch commands
-  // taken during it, and those already carry ISSUE times of the new time base.
+  // Entries allocated since the last debug reset. The flags are cleared at
+  // the first edge that samples the reset. A command is allocated two edges
+  // after its handshake, so one allocated while the clocked net is low or at
+  // the edge after it rises (handshakes in cycles 0 to L+1) is old too: its
+  // ISSUE time is from the old time base or was taken while the time base was
+  // held at 0. The first command with a true ISSUE time comes in cycle L+2.
   reg dbg_rst_prev_q;
+  wire session_clear;
   assign session_clear = dbg_rst_prev_q & ~dbg_rst_n_clk;
+  assign alloc_old = ~(dbg_rst_prev_q & dbg_rst_n_clk);
 
   always @(posedge clk or negedge fn_rst_n_clk) begin : new_flag_regs
     integer i;
@@ -580,7 +583,7 @@ module nd_port_monitor_table #(
       dbg_rst_prev_q <= dbg_rst_n_clk;
       for (i = 0; i < ENTRIES; i = i + 1) begin
         if ((aw_alloc && (aw_idx == i[IDX_W-1:0])) || (ar_alloc && (ar_idx == i[IDX_W-1:0]))) begin
-          ent_new_q[i] <= ~session_clear;
+          ent_new_q[i] <= ~alloc_old;
         end else if (session_clear) begin
           ent_new_q[i] <= 1'b0;
         end

@@ -26,6 +26,7 @@ module nd_port_monitor_table_checker #(
     input wire [UNTR_W-1:0] wo_untr_q,
     input wire [OPEN_W-1:0] untr_open_q,
     input wire session_clear,
+    input wire alloc_old,
     input wire [ENTRIES-1:0] ent_new_q
 );
 
@@ -59,15 +60,18 @@ module nd_port_monitor_table_checker #(
   a_open_room :
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk) untr_open_q != {OPEN_W{1'b1}});
 
-  // new flags: every entry old after the clearing edge, new after any other allocation
+  // new flags: every entry old after the clearing edge, and an allocation new
+  // exactly when it is not made in the debug reset's window
   a_clear_all_old :
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk) session_clear |=> (ent_new_q == '0));
-  a_aw_alloc_new :
+  a_clear_in_window :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) session_clear |-> alloc_old);
+  a_aw_alloc_flag :
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
-      (aw_alloc && !session_clear) |=> ent_new_q[$past(aw_idx)]);
-  a_ar_alloc_new :
+      aw_alloc |=> (ent_new_q[$past(aw_idx)] == !$past(alloc_old)));
+  a_ar_alloc_flag :
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
-      (ar_alloc && !session_clear) |=> ent_new_q[$past(ar_idx)]);
+      ar_alloc |=> (ent_new_q[$past(ar_idx)] == !$past(alloc_old)));
 
   // cover points
   logic [ENTRIES-1:0] busy_d1, busy_d2;
