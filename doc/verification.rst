@@ -1617,37 +1617,35 @@ seed 12. These are the open points, each with its reason.
        a flop cleared at the fall of a reset and have exactly one sampling
        flop, which can take the old or the new value and is read a cycle
        later: the stop network's merge flops and interrupt status (from the
-       event units' triggers and the command flops), and the sink's BRESP
-       take flop, whose source is the memory side's reset and not ours (an
-       error response at that edge can be read as OKAY, and every counter
-       sees the same answer). Simulation cannot show any of them, because
-       Verilator takes one value for every flop.
-   * - The sink's memory port closes in mid-cycle at a functional reset
-     - ``snk_awvalid``, ``snk_wvalid`` and ``snk_bready`` are gated by
-       ``fn_rst_n_gate``, which falls with the functional reset input at any
-       point of the cycle. The memory side is not in that reset, so a raised
-       AWVALID or WVALID can drop without its handshake (which AXI forbids)
-       and a memory flop can sample it as it falls. Found by the design
-       review of the debug-reset change; the fix is to drive the port from
-       clocked flops only and finish a raised AW or W burst with WSTRB zero
-       before the sink leaves the port. Not fixed in this release, so this
-       is not release 1.0.
-   * - Latency of a transaction tracked through a debug reset
-     - The time base restarts at 0, and a transaction that stays tracked
-       through a debug reset keeps its ISSUE time from before it. If debug
-       is enabled again before it completes, its latency (DONE minus ISSUE)
-       wraps and enters the statistics and the histogram as a very large
-       value. Found by the design review; the monitor would have to mark
-       such entries and leave them out of the latency statistics.
-   * - Late fall of the debug reset at the sink (minor)
-     - When the input falls within a setup time of edge 0, the trace buffer
-       RAM is closed at edge 0 (pin net) while the writer's WSTRB-zero rule
-       starts at edge 3, so a beat fetched at edge 0 can go to memory with
-       its strobes and the held RAM output. With L = 1 and such a fall the
-       encoder can take the sink's sync request from before the reset at
-       edge 3 and send one extra sync record. Both were found by the design
-       review and concern trace words written during a debug reset, which
-       the reset discards.
+       event units' triggers and the command flops). Simulation cannot show
+       them, because Verilator takes one value for every flop. The sink's
+       response flops no longer belong here: the memory side takes
+       ``snk_rst_n``, so BVALID and BRESP change only just after clock edges.
+   * - A debug reset with L = 1 and a late fall (minor)
+     - When the input falls within a setup time of edge 0 and rises at edge
+       1, units on the pin net load again from edge 3 while the clocked net
+       acts only from edge 3. The encoder can then take the sink's sync
+       request from before the reset and send one extra sync record, and a
+       transaction whose B or last R came in cycle 0 still completes
+       tracked at edge 3 (its flag clears at edge 3) and can enter the new
+       session's statistics and signature, with a correct latency from the
+       old time base. Found by the design reviews; not simulated, because
+       the benches do not apply L = 1 with a late fall.
+   * - The memory side of the sink's port must follow the integration rule
+     - The block cannot see the memory side's reset. A memory side that is
+       reset alone, or that does not take ``snk_rst_n`` (or a reset with its
+       timing), can pair the beats of an abandoned burst with a later AW and
+       leave the ring invalid until a CLEAR (see the sink's "Resets"). The
+       port also keeps AWVALID and WVALID high in cycle 1 of a functional
+       reset, where the memory side is already in reset and ignores them,
+       while AXI4 asks a master to drive VALID low during reset.
+   * - The trace RAM can take an unknown access after power-up
+     - The RAM now closes on ``dbg_rst_n_clk``, so in the first two cycles
+       after power-up, before the clocked resets act, its enables and
+       address come from flops that are still unknown. The contents are
+       undefined then anyway. The SRAM model of ``make gates`` therefore
+       checks the enables from the third clock edge, where it checked them
+       from the first before.
    * - Pre-placement timing rests on the flow's buffering
      - The synthesized netlist is timed after ``remove_buffers`` and
        ``repair_design -pre_placement``, which add 367,966 buffers to the
