@@ -1601,6 +1601,20 @@ seed 12. These are the open points, each with its reason.
 
    * - Issue
      - Reason
+   * - Address base after a sync request answered by a redacted record
+     - The interface specification gives two readings. Its list of full
+       record rules calls the address base unknown to a decoder only when no
+       non-redacted full record has entered since the last enable or loss,
+       but its "Blocks" section lets a decoder start at any block boundary
+       and decode a port's compact records from its first full record on.
+       When the full record that answers a sync request is redacted, the
+       encoder also makes the next record that carries an address full,
+       which only the second reading asks for. The model follows the
+       encoder, because a compact address delta after that point could not
+       be decoded from the sync point. ``sink_port_dbg_reset`` shows it on
+       ports 6 and 12 of seed 1, port 8 of seed 2 and port 15 of seed 5. The
+       rule list should name the sync request next to the enable and the
+       loss.
    * - Hold before placement at the trace buffer macros
      - ``make synth`` gives -0.446 ns of hold slack at the slow corner and
        -0.158 ns at the fast one, from the write data staging flops of the

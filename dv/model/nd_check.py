@@ -993,14 +993,21 @@ class TraceChecker:
             if record.kind == r.TYPE_COMPACT and required:
                 self.fail(txn.done, "port %d full record for %s" % (port, txn.describe()), record.describe())
                 return
+            # a full record that no other rule asks for answers a sync request
             if record.kind == r.TYPE_FULL and not required and not falls:
                 sync_extra += 1
+                enc.sync()
             if record.kind == r.TYPE_FULL:
                 lo = model_losses_lo + sum(1 for e in events[consumed:] if e[0] + LOSS_WINDOW < txn.done and e[2])
                 hi = model_losses_hi + sum(1 for e in events[consumed:] if e[0] - LOSS_WINDOW <= txn.done)
                 stream_losses += record.tail
                 self._settle_losses(port, record, txn.done, stream_losses, lo, hi)
-                consumed = self._consume(events, consumed, stream_losses - model_losses_lo)
+
+                # Only events up to the record's window can ride on it. Losses beyond the
+                # certain skips may come from skipped transactions next to a reset, and a later
+                # event is left for the records after this one.
+                window_events = sum(1 for e in events[consumed:] if e[0] - LOSS_WINDOW <= txn.done)
+                consumed = self._consume(events, consumed, min(window_events, stream_losses - model_losses_lo))
                 model_losses_lo = model_losses_hi = stream_losses
             # a redacted record may or may not keep a zeroed data word
             wants = []

@@ -653,8 +653,18 @@ class EncoderModel:
         self.addr_known = False
 
     def request_full(self):
-        """A sink sync request or a fall of secure debug."""
+        """A fall of secure debug."""
         self.need_full = True
+
+    def sync(self):
+        """A sink sync request.
+
+        A decoder may start at the block after the request, so it has seen no address base
+        yet. When the record that answers the request is redacted, the next record that
+        carries an address must be full as well, as after a loss.
+        """
+        self.need_full = True
+        self.addr_known = False
 
     def full_required(self, txn, sec_en=True):
         delta = self.clock(txn.done) - self.time_base

@@ -478,6 +478,34 @@ class Records(unittest.TestCase):
         fourth = enc.build(d, enc.full_required(d), False, False)
         self.assertEqual((fourth.kind, fourth.tail, fourth.addr), (r.TYPE_COMPACT, 10, 0x40))
 
+    def test_sync_answered_by_redacted_record(self):
+        # the redacted answer gives no address base, so the next record with an address is full
+        enc = m.EncoderModel(1)
+        a = txn(addr=0x1000, done=10)
+        s1 = txn(addr=0x5000, prot=0, done=20)
+        s2 = txn(addr=0x5040, prot=0, done=30)
+        b = txn(addr=0x1040, done=40)
+        c = txn(addr=0x1080, done=50)
+        kinds = []
+        for t in (a, s1, s2, b, c):
+            if t is s1:
+                enc.sync()
+            record = enc.build(t, enc.full_required(t, False), False, False)
+            enc.enter(record, t)
+            kinds.append((record.kind, record.redacted))
+        self.assertEqual(kinds, [(r.TYPE_FULL, False), (r.TYPE_FULL, True), (r.TYPE_COMPACT, True),
+                                 (r.TYPE_FULL, False), (r.TYPE_COMPACT, False)])
+
+    def test_sync_answered_by_full_record(self):
+        enc = m.EncoderModel(1)
+        a, b, c = (txn(addr=0x40 * i, done=10 * i + 5) for i in range(3))
+        enc.enter(enc.build(a, enc.full_required(a), False, False), a)
+        enc.sync()
+        second = enc.build(b, enc.full_required(b), False, False)
+        enc.enter(second, b)
+        third = enc.build(c, enc.full_required(c), False, False)
+        self.assertEqual((second.kind, third.kind), (r.TYPE_FULL, r.TYPE_COMPACT))
+
     def test_full_after_loss_record(self):
         # a full record, then a standalone loss record: the losses it reports came later, so the next
         # record is full
@@ -489,6 +517,93 @@ class Records(unittest.TestCase):
         enc.enter(loss)
         second = enc.build(b, enc.full_required(b), False, False)
         self.assertEqual((second.kind, second.tail), (r.TYPE_FULL, 0))
+
+
+class PortStream(unittest.TestCase):
+    """One port's decoded records against the model, without the log replay."""
+
+    def checker(self, loss_events=(), fn_resets=()):
+        chk = type("Chk", (), {})()
+        chk.loss_events = [list(loss_events) if p == 3 else [] for p in range(c.NUM_PORTS)]
+        chk.fn_resets = list(fn_resets)
+        chk.dbg_changes = [(0, True)]
+        chk.sec_changes = []
+        chk.dbg_windows = []
+        chk.record_context = {}
+        chk.time_zero = 0
+        chk.time_of = lambda cycle: cycle
+        chk.checked = {}
+        chk.count = lambda what, n=1: chk.checked.__setitem__(what, chk.checked.get(what, 0) + n)
+        trace = c.TraceChecker(chk)
+        trace.sync_budget = 1
+        return trace
+
+    @staticmethod
+    def txns(*specs):
+        out = []
+        for seq, (addr, done, prot) in enumerate(specs):
+            t = txn(addr=addr, issue=done - 10, done=done, prot=prot)
+            t.seq = seq
+            t.port = 3
+            t.traced = True
+            out.append(t)
+        return out
+
+    @staticmethod
+    def records(txns, plan):
+        """plan: per transaction, full, compact or None (lost), with the TAIL of full records."""
+        enc = m.EncoderModel(3)
+        out = []
+        for t, (kind, tail) in zip(txns, plan):
+            if kind is None:
+                continue
+            record = enc.build(t, kind == r.TYPE_FULL, False, False)
+            if kind == r.TYPE_FULL:
+                record.tail = tail
+            record = r.decode_record(r.encode(record))
+            enc.enter(record, t)
+            out.append(record)
+        return out
+
+    @staticmethod
+    def loss(time, count):
+        return r.decode_record(r.encode(r.Record(kind=r.TYPE_LOSS, port=3, tail=count, time=time)))
+
+    def test_losses_before_a_reset_leave_its_events(self):
+        # Three records are lost ahead of a full record at 570, the last of them next to the
+        # functional reset at 575, and two transactions open at the reset follow in a loss record.
+        txns = self.txns((0x100, 517, 2), (0x140, 555, 2), (0x180, 560, 2), (0x1c0, 568, 2), (0x200, 570, 2))
+        opened = self.txns((0x300, 0, 2), (0x340, 0, 2))
+        events = [(575, t, True) for t in opened]
+        plan = [(r.TYPE_FULL, 0), (None, 0), (None, 0), (None, 0), (r.TYPE_FULL, 3)]
+        trace = self.checker(events, [575])
+        trace.check_port(3, self.records(txns, plan) + [self.loss(609, 2)], txns)
+        self.assertEqual(trace.failures, [])
+        self.assertEqual(trace.loss_total[3], 5)
+
+        # one more loss than the reset can explain
+        trace = self.checker(events, [575])
+        trace.check_port(3, self.records(txns, plan) + [self.loss(609, 3)], txns)
+        self.assertTrue(any("cumulative losses" in f[1] for f in trace.failures), trace.failures)
+
+    def test_sync_answered_by_redacted_record(self):
+        txns = self.txns((0x1000, 10, 2), (0x5000, 20, 0), (0x1040, 30, 2), (0x1080, 40, 2))
+        plan = [(r.TYPE_FULL, 0), (r.TYPE_FULL, 0), (r.TYPE_FULL, 0), (r.TYPE_COMPACT, 0)]
+        trace = self.checker()
+        trace.check_port(3, self.records(txns, plan), txns)
+        self.assertEqual(trace.failures, [])
+
+        # a compact address delta after the redacted answer is not decodable from the sync point
+        plan[2] = (r.TYPE_COMPACT, 0)
+        trace = self.checker()
+        trace.check_port(3, self.records(txns, plan), txns)
+        self.assertTrue(any("full record" in f[1] for f in trace.failures), trace.failures)
+
+        # a second unexplained full record is over the budget of one sync request
+        plan = [(r.TYPE_FULL, 0), (r.TYPE_FULL, 0), (r.TYPE_FULL, 0), (r.TYPE_FULL, 0)]
+        trace = self.checker()
+        trace.check_port(3, self.records(txns, plan), txns)
+        self.assertTrue(any("sync requests" in f[1] for f in trace.failures), trace.failures)
 
 
 class Stream(unittest.TestCase):
