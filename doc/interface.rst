@@ -1175,7 +1175,9 @@ A transaction record is full when any of the following holds, and compact otherw
 * its time delta does not fit 29 bits (a DONE earlier than the time base also counts as not
   fitting);
 * it carries an address (it is not redacted) and the address base is not known to a decoder,
-  that is, no non-redacted full record has entered since the last enable or loss;
+  that is, no non-redacted full record has entered since the last enable, loss or sink sync
+  request (a decoder that starts at the block of a sync answer knows no earlier base, so when
+  that answer is redacted the next record with an address is full as well);
 * it carries a non-secure address and the address base is the address of a secure transaction.
 
 The last two rules keep compact deltas decodable and keep a secure address from leaking into a
