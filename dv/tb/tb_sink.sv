@@ -44,8 +44,14 @@ module tb_sink;
   wire fn_rst_n_clk;
 
   /* verilator lint_off PINCONNECTEMPTY */
+  // A fall within a setup time of an edge can be missed at that edge by the
+  // synchronizer's second stage, so the clocked net acts one edge late while
+  // the pin net has already fallen. dbg_late_fall models that for the next fall.
+  logic dbg_late_fall = 1'b0;
+
   tb_sink_reset_nets u_dbg_nets (
       .clk       (clk),
+      .late_fall (dbg_late_fall),
       .rst_n     (dbg_rst_n),
       .rst_n_sync(dbg_rst_n_sync),
       .rst_n_clk (dbg_rst_n_clk)
@@ -53,6 +59,7 @@ module tb_sink;
 
   tb_sink_reset_nets u_fn_nets (
       .clk       (clk),
+      .late_fall (1'b0),
       .rst_n     (fn_rst_n),
       .rst_n_sync(),
       .rst_n_clk (fn_rst_n_clk)
@@ -1770,15 +1777,35 @@ module tb_sink;
           wait_cycles($urandom_range(400, 150));
           port_log_clear();
 
-          // a beat fetch at the next edge, and the fall one time unit before or after it
+          // a beat fetch at the next edge, and the fall one time unit before or after it.
+          // Every other fall before the edge is also late for the synchronizer, and
+          // then the memory takes every beat and the fetch is one with at most two beats
+          // ahead of it in the queue, so its beat reaches the W register at edge 2, the
+          // last edge before the writer sees the reset.
+          fall_first = resets % 2 == 0;
+          dbg_late_fall = fall_first && (resets % 4 == 0);
+          if (dbg_late_fall) begin
+            // the source pauses at a record boundary until the writer has fetched
+            // everything, so the next burst starts its fetches with the queue empty
+            w_pct = 100;
+            aw_pct = 100;
+            gen_run = 1'b0;
+            guard = 0;
+            do begin
+              @(negedge clk);
+              guard++;
+              if (guard > 20000) fail("the writer did not drain within 20000 cycles");
+            end while (dut.u_axi.fetch_req || dut.u_axi.ax_fetch_pend_q || dut.u_axi.ax_queue_count_q != 0);
+            gen_run = 1'b1;
+          end
           guard = 0;
           do begin
             @(negedge clk);
             guard++;
             if (guard > 20000) fail("no beat fetch within 20000 cycles");
-          end while (!(dut.u_axi.fetch_req && dut.fetch_gnt));
+          end while (!(dut.u_axi.fetch_req && dut.fetch_gnt &&
+                       (!dbg_late_fall || (32'(dut.u_axi.ax_queue_count_q) + 32'(dut.u_axi.ax_fetch_pend_q) <= 2))));
           fetch_edge = edge_no + 1;
-          fall_first = resets % 2 == 0;
           if (fall_first) #(PERIOD / 2 - 1);
           else begin
             @(posedge clk);
@@ -1791,8 +1818,11 @@ module tb_sink;
           edge0 = fall_first ? fetch_edge : fetch_edge + 1;
           if (fall_first) fetch_at_zero++;
           side = fall_first ? "before" : "after";
-          when = $sformatf("debug reset %0d falling 1 unit %s the edge of a beat fetch", resets, side);
-          debug_reset_end(edge0, resets % 3, when, 0);
+          when = $sformatf("debug reset %0d falling 1 unit %s the edge of a beat fetch%s", resets, side,
+                           dbg_late_fall ? ", late for the synchronizer" : "");
+          // with a late fall every clocked effect comes one edge later
+          debug_reset_end(dbg_late_fall ? edge0 + 1 : edge0, resets % 3, when, 0);
+          dbg_late_fall = 1'b0;
           restart_memory(1024);
         end
         final_ring_check();
@@ -1928,6 +1958,7 @@ endmodule
 // from cycle L+2.
 module tb_sink_reset_nets (
     input  logic clk,
+    input  logic late_fall,
     input  logic rst_n,
     output logic rst_n_sync,
     output logic rst_n_clk
@@ -1951,8 +1982,14 @@ module tb_sink_reset_nets (
     end
   end
 
+  // the first edge after a late fall still samples the first stage as high
+  int falls = 0;
+  int falls_seen = 0;
+  always @(negedge rst_n) falls++;
+
   always @(posedge clk) begin
-    rst_n_meta <= rst_n_first;
+    rst_n_meta <= (late_fall && falls != falls_seen) ? 1'b1 : rst_n_first;
+    falls_seen <= falls;
     rst_n_clk  <= rst_n_meta;
   end
 
