@@ -89,8 +89,8 @@ Unit testbenches
        clocked net one edge late and L from 1 to 6, with an AW and an AR
        handshake in every cycle from -4 to L+4. ``dbg_en`` follows DBG_CTRL
        (low from cycle 1) and is set again from cycle L+3, before the
-       transactions from cycles -4 to 4 complete. A command up to cycle 0
-       (cycle 1 when the clocked net is late) is old and must complete
+       transactions from cycles -4 to 4 complete. A command up to cycle L+1
+       is old, whether the clocked net is late or not, and must complete
        untracked, with only WRITE, ID and RESP set. For every later command
        the ISSUE and DONE fields are checked against the reset rule (0
        through cycle L+2), a value that is neither the running time nor 0 is
@@ -101,7 +101,8 @@ Unit testbenches
        matches nothing, which ``dbgrst`` checks under random traffic.
        ``dbg_reset_open`` places eight debug resets per seed in the same
        way with L from 3 to 6 and an AW and an AR in each of cycles -3 to
-       3 and L+2. Their W data and responses wait until debug is enabled
+       3, L+1 and L+2, so the last old and the first new command are both
+       present. Their W data and responses wait until debug is enabled
        again, and every beat carries a pattern that three data filters
        take, so an old transaction whose beats were still judged shows up
        in the match counts. Every completion must be seen once, untracked
@@ -402,9 +403,9 @@ Unit testbenches
        debug once the time has passed that of the fall, releases the
        target and has the model check every latency statistic and
        histogram bin of every port through snapshots. Commands in cycles 1
-       to L+2 carry ISSUE time 0 there. It then traces all ports and takes
-       a stop, so the model checks record times and ``RC_STOP_TIME``
-       against the new time base. ``dbg_reset_open_stats`` holds one
+       to L+1 are old there, and those in cycle L+2 carry ISSUE time 0. It
+       then traces all ports and takes a stop, so the model checks record
+       times and ``RC_STOP_TIME`` against the new time base. ``dbg_reset_open_stats`` holds one
        target's responses across four debug resets while most commands go
        there, with commands needed in every cycle from -3 to 3 and in
        cycles 1 to L+2 at that port. Debug is enabled again before the
@@ -412,8 +413,9 @@ Unit testbenches
        settings are written and committed, which each port takes once it is
        idle. The model checks every latency statistic, histogram bin and
        CRC of every port through snapshots after each reset, and fails the
-       run if any snapshot read was not compared. Old transactions must add
-       nothing, and the new ones count from ISSUE time 0. Trace is enabled
+       run if any snapshot read was not compared. Old transactions, those
+       with commands up to cycle L+1, must add nothing, and the new ones
+       count from ISSUE time 0. Trace is enabled
        after the last reset and the decoded stream is compared with the
        model. An old transaction cannot be traced at the top level, because
        a port takes its new filters only once it is idle.

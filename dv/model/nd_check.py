@@ -429,6 +429,8 @@ class Checker:
                     self._set_dbg(cycle, self._debug_reset)
                 else:
                     self.time_zero = cycle + 3
+                    for port in self.ports:
+                        port.new_session(cycle)
                     if self.dbg_windows and self.dbg_windows[-1][1] is None:
                         self.dbg_windows[-1][1] = cycle
                     else:
@@ -494,7 +496,7 @@ class Checker:
             changes.append((reset, 0))
         for port in self.ports:
             port.on_dbg_reset(reset)
-            port.age_entries(reset, self.dbg_windows[-1][2] if self.dbg_windows else False)
+            port.age_entries()
 
         # The event unit work of earlier cycles is still queued, so the clear
         # waits in the same queue and runs before anything of the reset cycle.

@@ -16,6 +16,7 @@ MATCH_TO_EVENT = 3  # cycles from handshake to the event unit's input
 RESET_PIPE_KEEP = 1  # a handshake this many cycles before the first reset edge still leaves the monitor
 SYNC_PERIOD = 256
 TIME_MASK = (1 << 48) - 1
+NEVER = 1 << 62
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 
@@ -477,16 +478,24 @@ class PortModel:
             match.dropped = True
         return late
 
-    def age_entries(self, fall, late=False):
-        """Commands up to cycle 0 of a debug reset that falls in cycle fall are old.
+    def age_entries(self):
+        """A debug reset fell: every open command is old, and so is every later one until new_session.
 
-        Cycle 0 is fall + 1, or fall + 2 when the fall comes late and the clocked
-        net acts one edge later. Old transactions keep pairing but complete as
-        untracked and make no further match.
+        Old transactions keep pairing but complete as untracked and make no
+        further match. A late fall moves the clearing edge to edge 3 but not the
+        boundary, because the release is not late.
         """
-        self.stale_until = fall + 1 + int(late)
+        self.stale_until = NEVER
         for txn in self.writes + self.reads:
             txn.stale = True
+
+    def new_session(self, release):
+        """A debug reset released in log cycle release (cycle L-1 of the reset).
+
+        Commands up to cycle L+1 carry ISSUE 0 from the held time base and are
+        old. The first new command is taken in cycle L+2, log release + 3.
+        """
+        self.stale_until = release + 2
 
     def on_fn_reset(self, cycle):
         """A functional reset whose input fell before edge cycle ends every open transaction.

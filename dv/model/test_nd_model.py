@@ -274,43 +274,50 @@ class Pairing(unittest.TestCase):
         self.assertEqual(len(port.reads), 3)
 
     def test_dbg_reset_old_entries(self):
-        # a fall logged in cycle 10 makes cycle 11 the last old command
+        # fall logged in cycle 10, release in 14: cycle L+1 is log 16 and the last old command
         traced = m.FilterConfig(en=True, trace_en=True)
         data = m.FilterConfig(en=True, data_en=True, data_val=0xAB, data_mask=0xFF, trace_en=True)
         env = Env([traced, data])
         port = m.PortModel(0, env)
         port.on_ar(5, 1, 0x100, 1, 3, 1, 2)
         port.on_dbg_reset(10)
-        port.age_entries(10)
+        port.age_entries()
         port.on_ar(11, 2, 0x200, 0, 3, 1, 2)
-        port.on_ar(12, 3, 0x300, 0, 3, 1, 2)
-        port.on_ar(14, 4, 0x400, 0, 3, 1, 2)
+        port.new_session(14)
+        port.on_ar(16, 3, 0x300, 0, 3, 1, 2)
+        port.on_ar(17, 4, 0x400, 0, 3, 1, 2)
+        port.on_ar(19, 5, 0x500, 0, 3, 1, 2)
         port.on_r(20, 1, 0xAB, 0, 0)
         port.on_r(21, 1, 0xAB, 0, 1)
         port.on_r(22, 2, 0xAB, 0, 1)
         port.on_r(23, 3, 0xAB, 0, 1)
         port.on_r(24, 4, 0xAB, 0, 1)
-        self.assertEqual([t.stale for t in port.completions], [True, True, False, False])
-        self.assertEqual([t.traced for t in port.completions], [False, False, True, True])
+        port.on_r(25, 5, 0xAB, 0, 1)
+        self.assertEqual([t.stale for t in port.completions], [True, True, True, False, False])
+        self.assertEqual([t.traced for t in port.completions], [False, False, False, True, True])
         self.assertFalse(any(x.txn.stale for x in port.matches if x.filt == 1))
-        self.assertEqual(sorted(x.txn.ident for x in port.matches if x.filt == 1), [3, 4])
+        self.assertEqual(sorted(x.txn.ident for x in port.matches if x.filt == 1), [4, 5])
         ev = m.EventModel(0, env)
         for txn in port.completions:
             ev.on_completion(txn.done, txn)
         self.assertEqual((ev.read.count, ev.crc_count), (2, 2))
-        self.assertEqual(ev.read.total, (23 - 12) + (24 - 14))
+        self.assertEqual(ev.read.total, (24 - 17) + (25 - 19))
 
-    def test_dbg_reset_late_fall_moves_the_boundary(self):
+    def test_dbg_reset_commands_in_the_window_are_old(self):
         port = m.PortModel(0, Env([m.FilterConfig(en=True)]))
-        port.age_entries(10, late=True)
+        port.age_entries()
         port.on_aw(12, 1, 0, 0, 3, 1, 2)
-        port.on_aw(13, 2, 0, 0, 3, 1, 2)
-        self.assertEqual([t.stale for t in port.writes], [True, False])
+        port.on_aw(40, 2, 0, 0, 3, 1, 2)
+        port.new_session(41)
+        port.on_aw(43, 3, 0, 0, 3, 1, 2)
+        port.on_aw(44, 4, 0, 0, 3, 1, 2)
+        self.assertEqual([t.stale for t in port.writes], [True, True, True, False])
 
     def test_fn_reset_skips_old_entries(self):
         port = m.PortModel(0, Env([m.FilterConfig(en=True, trace_en=True)]))
         port.on_ar(5, 1, 0, 0, 3, 1, 2)
-        port.age_entries(10)
+        port.age_entries()
+        port.new_session(14)
         port.on_ar(30, 2, 0, 0, 3, 1, 2)
         port.on_fn_reset(40)
         self.assertEqual([t.ident for _, t in port.reset_lost], [2])
@@ -685,19 +692,22 @@ class Checker(unittest.TestCase):
         self.assertIn("checked register reads: 2", out)
 
     def test_open_across_dbg_reset_untracked(self):
-        # The read of cycle 30 is old for a fall logged in 32 and completes after debug is on
-        # again, so only the read of cycle 34 (time 0) counts, with latency 25 at time 25.
-        cmds = self.cmds()[:8] + ["32 RST DBG 0", "36 RST DBG 1", "44 APBW 0008 00000001 f 2 0",
+        # Fall logged in 32 and release in 36, so cycle L+1 is log 38. The reads of 30 and 38 are
+        # old and complete after debug is on again, so only the read of 39 (time 0) counts, with
+        # latency 25 at time 25. A fall on an edge leaves the boundary where it is.
+        cmds = self.cmds()[:8] + ["32 RST DBG 0{edge}", "36 RST DBG 1", "44 APBW 0008 00000001 f 2 0",
                                   "80 APBW 1100 00000001 f 2 0", "100 APBR 1134 {count:08x} 2 0",
                                   "102 APBR 1124 00000019 2 0", "104 APBR 112c 00000019 2 0",
                                   "106 APBR 114c 00000000 2 0", "200 END"]
-        ports = ["30 0 AR 05 00001000 00 3 1 2", "34 0 AR 06 00002000 00 3 1 2",
-                 "60 0 R 05 0000000000000001 0 1", "64 0 R 06 0000000000000002 0 1"]
-        status, out = self.run_checker([x.format(count=1) for x in cmds], ports, [], verbose=True)
-        self.assertEqual(status, 0, out)
-        self.assertIn("checked register reads: 4", out)
-        status, out = self.run_checker([x.format(count=2) for x in cmds], ports, [])
-        self.assertNotEqual(status, 0, out)
+        ports = ["30 0 AR 05 00001000 00 3 1 2", "38 0 AR 07 00003000 00 3 1 2",
+                 "39 0 AR 06 00002000 00 3 1 2", "60 0 R 05 0000000000000001 0 1",
+                 "62 0 R 07 0000000000000003 0 1", "64 0 R 06 0000000000000002 0 1"]
+        for edge in ("", " edge"):
+            status, out = self.run_checker([x.format(count=1, edge=edge) for x in cmds], ports, [], verbose=True)
+            self.assertEqual(status, 0, out)
+            self.assertIn("checked register reads: 4", out)
+            status, out = self.run_checker([x.format(count=2, edge=edge) for x in cmds], ports, [])
+            self.assertNotEqual(status, 0, out)
 
 
     def test_commit_after_the_last_completion(self):

@@ -404,18 +404,26 @@ module tb_monitor #(
   int untr_count = 0;
   int last_hs = -10;
 
-  // A command up to reset cycle 0 (1 when the clocked net is late) is old, and
-  // every later handshake of it is judged as untracked, with no new match.
-  // Each mark is the bench cycle of that last old command.
-  int age_marks[$];
+  // A command up to reset cycle L+1 is old. From reset cycle 0 (1 when the
+  // clocked net is late) every later handshake of it is judged as untracked,
+  // with no new match. The last old command is not known until the release,
+  // so until then every command counts as old.
+  int age_from[$];
+  int age_last[$];
 
   function automatic void note_dbg_fall(bit late);
-    age_marks.push_back(cyc + 2 + int'(late));
+    age_from.push_back(cyc + 2 + int'(late));
+    age_last.push_back(32'h7fff_ffff);
+  endfunction
+
+  // called just after the input rises in reset cycle L-1
+  function automatic void note_dbg_release();
+    if (age_last.size() != 0) age_last[$] = cyc + 3;
   endfunction
 
   function automatic bit is_old(Txn t, int c);
     if (t.cmd_cycle < 0) return 0;
-    foreach (age_marks[i]) if (t.cmd_cycle <= age_marks[i] && age_marks[i] <= c) return 1;
+    foreach (age_from[i]) if (t.cmd_cycle <= age_last[i] && age_from[i] <= c) return 1;
     return 0;
   endfunction
 
@@ -1477,7 +1485,8 @@ module tb_monitor #(
     wait_cycles(10);
     @(negedge clk);
     #1;
-    dbg_rst_n   = 1;
+    dbg_rst_n = 1;
+    note_dbg_release();
     done_before = model_tracked_done;
     wait_cycles(800);
     gen_until = cyc;
@@ -1489,8 +1498,8 @@ module tb_monitor #(
   // handshake in every cycle from -4 to L+4, all still open at the release,
   // and debug is enabled again after the release as software would do it.
   // The filters stay programmed through the reset, so the matches taken
-  // before it are known. A command up to cycle 0 (1 when the clocked net is
-  // late) is old and must complete untracked. For the others the ISSUE and
+  // before it are known. A command up to cycle L+1 is old and must complete
+  // untracked, with the clocked net late or not. For the others the ISSUE and
   // DONE fields of every completion seen are checked against the time the
   // reset rules give, not the bench's own time source, and that source is
   // checked against the same rule.
@@ -1560,7 +1569,7 @@ module tb_monitor #(
       int k = dr_cycle(t.cmd_cycle);
       if (t.write != write || t.id != cpl[ND_CPL_ID_LSB+:6] || t.done_cycle != h) continue;
 
-      if (k <= int'(dr_late)) begin
+      if (k <= dr_hold + 1) begin
         if (cpl[ND_CPL_TRACKED] || (cpl & ~untracked_fields()) != '0)
           fail($sformatf(
                "%s handshake in cycle %0d of a debug reset (%s) is old: completion expected untracked with only WRITE, ID and RESP, seen %h",
@@ -1683,6 +1692,7 @@ module tb_monitor #(
     do @(negedge clk); while (cyc != dr_edge0 + hold - 1);
     #1;
     dbg_rst_n = 1;
+    note_dbg_release();
 
     // DBG_CTRL written again
     do begin
@@ -1760,16 +1770,15 @@ module tb_monitor #(
   endtask
 
   // Reads and writes open across a debug reset, with their commands in cycles
-  // -3 to 3 and L+2 of the reset. Their responses and W data wait until debug
-  // is enabled again, and every data beat carries a pattern that filters 1 to
-  // 3 take, so a beat of an old transaction that was still judged would show
-  // in the match counts. L is at least 3, because a handshake in cycle L-1 or
-  // later is the first whose outputs leave the reset, and from cycle 1 (2 when
-  // late) every entry's age is settled.
+  // -3 to 3, L+1 (the last old one) and L+2 (the first new one) of the reset.
+  // Their responses and W data wait until debug is enabled again, and every
+  // data beat carries a pattern that filters 1 to 3 take, so a beat of an old
+  // transaction that was still judged would show in the match counts. L is at
+  // least 3, so cycles L+1 and L+2 come after the others.
 
   localparam int DO_FIRST = -3;
   localparam int DO_LAST = 3;
-  localparam int DO_OFFSETS = DO_LAST - DO_FIRST + 2;
+  localparam int DO_OFFSETS = DO_LAST - DO_FIRST + 3;
   localparam int DO_RESETS = 8;
   localparam bit [63:0] DO_MARK = 64'hD0D0_0000_0000_0000;
   localparam bit [63:0] DO_MARK_MASK = 64'hFFFF_0000_0000_0000;
@@ -1796,6 +1805,7 @@ module tb_monitor #(
 
     // one AW and one AR in each chosen cycle, answered after the enable
     for (int k = DO_FIRST; k <= DO_LAST; k++) offsets.push_back(k);
+    offsets.push_back(hold + 1);
     offsets.push_back(hold + 2);
     foreach (offsets[slot]) begin
       int at = dr_edge0 + 1 + offsets[slot];
@@ -1822,6 +1832,7 @@ module tb_monitor #(
     do @(negedge clk); while (cyc != dr_edge0 + hold - 1);
     #1;
     dbg_rst_n = 1;
+    note_dbg_release();
 
     // debug enabled again, then the data and the responses
     do begin
@@ -1839,7 +1850,7 @@ module tb_monitor #(
       int seen;
       t = dr_txns[i];
       k = dr_cycle(t.issue_at);
-      index = (k > DO_LAST) ? DO_OFFSETS - 1 : k - DO_FIRST;
+      index = (k > DO_LAST) ? DO_OFFSETS - 2 + k - hold - 1 : k - DO_FIRST;
       seen = dr_seen.exists(t.uid) ? dr_seen[t.uid] : 0;
       if (t.cmd_cycle != t.issue_at)
         fail($sformatf("%s planned for cycle %0d of a debug reset (%s) came in cycle %0d",
@@ -1851,7 +1862,7 @@ module tb_monitor #(
         fail($sformatf("%s from cycle %0d of a debug reset (%s) done in cycle %0d: %0d completions seen, expected 1",
                        t.write ? "AW" : "AR", k, dr_round(), dr_cycle(t.done_cycle), seen));
       do_checked[t.write][index] += seen;
-      if (k <= int'(late)) do_old += seen;
+      if (k <= hold + 1) do_old += seen;
       else do_new += seen;
     end
     if (old_beat_hits == hits_before)
@@ -1893,7 +1904,8 @@ module tb_monitor #(
       fail($sformatf(
            "%s completions from %s of a debug reset checked %0d times over %0d resets",
            write ? "write" : "read",
-           index == DO_OFFSETS - 1 ? "cycle L+2" : $sformatf("cycle %0d", index + DO_FIRST),
+           index == DO_OFFSETS - 1 ? "cycle L+2" : index == DO_OFFSETS - 2 ? "cycle L+1" :
+               $sformatf("cycle %0d", index + DO_FIRST),
            do_checked[write][index],
            DO_RESETS
            ));
