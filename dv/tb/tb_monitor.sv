@@ -1648,6 +1648,30 @@ module tb_monitor #(
     if (mon_cplr_valid) watch_completion(1'b0, mon_cplr, h);
   endtask
 
+
+  // A debug reset that falls in cycle -1 (fall_cyc) and whose input is high
+  // again at edge L, then debug enabled again in cycle dr_enable.
+  task automatic dr_reset_and_enable(input int fall_cyc, input int hold, input bit late);
+    do @(negedge clk); while (cyc != fall_cyc);
+    #1;
+    dbg_sync_late = late;
+    dbg_rst_n = 0;
+    note_dbg_fall(late);
+    @(posedge clk);
+    #1;
+    dbg_sync_late = 0;
+    do @(negedge clk); while (cyc != dr_edge0 + hold - 1);
+    #1;
+    dbg_rst_n = 1;
+    note_dbg_release();
+    do begin
+      @(posedge clk);
+      #1;
+    end while (cyc != dr_enable - 1);
+    dbg_en = 1;
+    sec_dbg_en = 1;
+  endtask
+
   task automatic dbgrst_issue_round(int hold, bit late);
     int fall_cyc = cyc + $urandom_range(20, 40);
     int slot = 0;
@@ -1680,27 +1704,8 @@ module tb_monitor #(
       slot++;
     end
 
-    // fall in cycle -1, input high again at edge L
-    do @(negedge clk); while (cyc != fall_cyc);
-    #1;
-    dbg_sync_late = late;
-    dbg_rst_n = 0;
-    note_dbg_fall(late);
-    @(posedge clk);
-    #1;
-    dbg_sync_late = 0;
-    do @(negedge clk); while (cyc != dr_edge0 + hold - 1);
-    #1;
-    dbg_rst_n = 1;
-    note_dbg_release();
-
-    // DBG_CTRL written again
-    do begin
-      @(posedge clk);
-      #1;
-    end while (cyc != dr_enable - 1);
-    dbg_en = 1;
-    sec_dbg_en = 1;
+    // fall in cycle -1, input high again at edge L, DBG_CTRL written again
+    dr_reset_and_enable(fall_cyc, hold, late);
     wait_drained();
 
     foreach (dr_txns[i]) begin
@@ -1820,27 +1825,8 @@ module tb_monitor #(
     end
     p_w = 0;
 
-    // fall in cycle -1, input high again at edge L
-    do @(negedge clk); while (cyc != fall_cyc);
-    #1;
-    dbg_sync_late = late;
-    dbg_rst_n = 0;
-    note_dbg_fall(late);
-    @(posedge clk);
-    #1;
-    dbg_sync_late = 0;
-    do @(negedge clk); while (cyc != dr_edge0 + hold - 1);
-    #1;
-    dbg_rst_n = 1;
-    note_dbg_release();
-
-    // debug enabled again, then the data and the responses
-    do begin
-      @(posedge clk);
-      #1;
-    end while (cyc != dr_enable - 1);
-    dbg_en = 1;
-    sec_dbg_en = 1;
+    // fall in cycle -1, input high again at edge L, debug enabled again before the data and the responses
+    dr_reset_and_enable(fall_cyc, hold, late);
     p_w = 100;
     wait_drained();
 
