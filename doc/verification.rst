@@ -466,18 +466,18 @@ those seeds, as printed by the bench (stop latency, passthrough) or by
    * - ``fairness_equal``
      - 1 to 12
      - 1 to 3
-     - 2.52 % (seed 12)
+     - 2.12 % (seed 9)
      - 5 %
    * - ``fairness_weights``
      - 1 to 12
      - 1 to 3, 12
-     - 5.97 % on seed 12, which fails. The worst of the 11 passing seeds
-       is 4.31 % (seed 1).
+     - 3.50 % (seed 11). Seed 12, which failed at 5.97 % on an earlier
+       design, is at 1.80 %.
      - 5 %
    * - ``fairness_mem``
      - 1 to 12
      - 1 to 3, 5
-     - 5.00 % (seed 5, 63 records against 66.3)
+     - 4.55 % (seed 5, 63 records in the worst window)
      - 5 %
    * - ``sink_share_default``
      - 1 to 12
@@ -490,15 +490,19 @@ those seeds, as printed by the bench (stop latency, passthrough) or by
      - 499 at share 500 (odd seeds), 100 at share 100 (even seeds)
      - the share
 
-Seed 3 of every test was added to ``make test`` as the next seed in
-order, together with ``passthrough`` seed 2, the failing
-``fairness_weights`` seed 12 and ``fairness_mem`` seed 5, the pass closest
-to the limit. The nine runs add about 900 s of run time with the model
+The three fairness rows were measured again with all twelve seeds on the
+current design (the sink and monitor changes of the memory port and the
+debug-reset flag; the funnel and encoders are unchanged). Seed 3 of every
+test was added to ``make test`` as the next seed in order, together with
+``passthrough`` seed 2, ``fairness_weights`` seed 12, which failed on an
+earlier design, and ``fairness_mem`` seed 5, the pass closest to the
+limit. The nine runs add about 900 s of run time with the model
 check, a little under 8 minutes on two jobs.
 
 The fairness figures are deviations of transaction records. Counting all
-records, no seed is worse than 1.77 %. The worst windows of
-``fairness_weights`` seed 12 and ``fairness_mem`` seed 5 look the same. A
+records, no seed is worse than 1.77 %. On the earlier design the worst
+windows of ``fairness_weights`` seed 12 (5.97 %) and ``fairness_mem`` seed
+5 (5.00 %) looked the same. A
 source with weight 1 sent three standalone loss records in the window,
 after gaps of 16 to 18 cycles between completions at its port, and each of
 them took one of its turns. It therefore delivered three transaction
@@ -1594,8 +1598,14 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. The list holds one case at present, ``fairness_weights``
-seed 12. These are the open points, each with its reason.
+fail on them. The list is empty at present: ``fairness_weights`` seed 12
+passes on the current design (see the fairness rows above), and the three
+top-level sink-port seeds that the model first rejected were model faults:
+a full record took losses from outside its window, and the model did not
+know that a redacted answer to a sync request leaves the address base
+unknown, which the specification's list of full-record rules now states
+(a decoder that starts at the block of a sync answer knows no earlier
+base). These are the open points, each with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -1603,20 +1613,6 @@ seed 12. These are the open points, each with its reason.
 
    * - Issue
      - Reason
-   * - Address base after a sync request answered by a redacted record
-     - The interface specification gives two readings. Its list of full
-       record rules calls the address base unknown to a decoder only when no
-       non-redacted full record has entered since the last enable or loss,
-       but its "Blocks" section lets a decoder start at any block boundary
-       and decode a port's compact records from its first full record on.
-       When the full record that answers a sync request is redacted, the
-       encoder also makes the next record that carries an address full,
-       which only the second reading asks for. The model follows the
-       encoder, because a compact address delta after that point could not
-       be decoded from the sync point. ``sink_port_dbg_reset`` shows it on
-       ports 6 and 12 of seed 1, port 8 of seed 2 and port 15 of seed 5. The
-       rule list should name the sync request next to the enable and the
-       loss.
    * - Hold before placement at the trace buffer macros
      - ``make synth`` gives -0.446 ns of hold slack at the slow corner and
        -0.158 ns at the fast one, from the write data staging flops of the
@@ -1729,11 +1725,14 @@ seed 12. These are the open points, each with its reason.
        ordering stalls in the NoC left gaps that put the share of
        transaction records far outside 5 %, while the share of all records
        still met it. Even with this traffic a port sees gaps of 16 to 18
-       cycles between completions, so ``fairness_weights`` seed 12 fails at
-       5.97 % and ``fairness_mem`` seed 5 passes at 5.00 %, while all
-       records stay within 1.77 % on every seed. We read this as a limit of
-       the bench's saturation and of a target stated for transaction
-       records, not as a funnel fault.
+       cycles between completions. On an earlier design this put
+       ``fairness_weights`` seed 12 at 5.97 % (a failure) and
+       ``fairness_mem`` seed 5 at 5.00 %. On the current design the worst
+       of twelve seeds is 3.50 % and 4.55 %, and all records stay within
+       1.77 % on every seed, but a small change of the traffic can bring
+       such a window back. We read this as a limit of the bench's
+       saturation and of a target stated for transaction records, not as
+       a funnel fault.
    * - Memory-mode fairness runs at a share of 512
      - At the default share of 25 % a source expects about 33 records per
        window, below the floor of 20 times (weight + 2) that the
