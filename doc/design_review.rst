@@ -7,7 +7,9 @@ through it and recomputed its budgets. A second reading of the plan later
 added the cases R16 to R20, and a code review of the RTL added R21 and R22.
 The reviews of the debug-reset change added R26 to R30, and a review of the
 sink's memory port across resets, given only the requirements and the
-specification, added R31 to R36.
+specification, added R31 to R36. A review of the monitor's flag for
+transactions open across a debug reset, given only the requirements and the
+interface specification, added R38 to R40.
 Every finding below held for the plan or the RTL, and the design carries the
 fix. The last column names the test or run that covers it, as ``unit/test``
 from ``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
@@ -377,6 +379,34 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        responses, but its beats make no match and it completes as
        untracked, so it enters no statistic, signature or record.
      - ``monitor/dbg_reset_open``, ``top/dbg_reset_open_stats``
+   * - R38
+     - With the first boundary (cycle 0 old, cycle 1 new), a command taken
+       while the debug reset holds the time base gets ISSUE 0. With L = 50
+       an AR in cycle 1 whose last R comes in cycle 70, after debug is
+       enabled again in cycle 58, enters a latency of 18 instead of 69.
+     - serious
+     - An entry allocated while the clocked net is low or at the edge after
+       it rises is old too, so the boundary is cycle L+1 old and L+2 new,
+       the first cycle with a true ISSUE time.
+     - ``monitor/dbg_reset_open`` (commands in cycles L+1 and L+2),
+       ``top/dbg_reset_open_stats``, mutant M40
+   * - R39
+     - With L = 1 and a late fall, a B taken in cycle 0 reaches the compare
+       stage in cycle 2, before the flag clears at edge 3, and leaves at
+       edge 3 when the event unit already runs again, so one completion of
+       the old session can enter the new session's statistics (with a
+       correct latency from the old time base).
+     - minor
+     - Not fixed; listed with the stale sync request of the same case.
+     - none (the benches do not apply L = 1 with a late fall)
+   * - R40
+     - The per-unit table of the debug reset did not name the trace
+       encoders, and the text used "tracked" for both an entry in the table
+       and the TRACKED field.
+     - minor
+     - The table names the encoders (queue, record state and loss count,
+       cleared at the fall) and the text says "keeps its table entry".
+     - none (specification text)
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the

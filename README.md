@@ -36,7 +36,10 @@ Software reaches it through APB4 or a JTAG TAP.
 - Monitor per port: 38-entry outstanding table (32 plus spares), beat
   addresses for INCR, WRAP and FIXED, 256-beat early write buffer, four
   filters on address, data under mask, ID, direction and AxPROT, untracked
-  overflow with correct attribution.
+  overflow with correct attribution. Tracking runs through a debug reset,
+  and a transaction whose command came before the new time base runs
+  completes as untracked, so no wrapped or shortened latency reaches the
+  statistics.
 - Event unit per port: match counters with thresholds and actions, total and
   busy cycles, read and write latency statistics with 16-bin histograms,
   CRC-32 signature (zlib conventions).
@@ -44,7 +47,10 @@ Software reaches it through APB4 or a JTAG TAP.
   deltas, sync records, loss records, secure redaction.
 - Trace funnel with deficit round-robin weights and per-source loss counters.
 - Trace sink: circular buffer in two 2048 x 64 SRAM macros, or an AXI4
-  write master to a ring in memory with a bandwidth regulator.
+  write master to a ring in memory with a bandwidth regulator. Every output
+  of the memory port comes straight from a flop, and the memory side takes
+  the functional reset through the `snk_rst_n` output, so the port keeps to
+  AXI4 across both resets.
 - APB4 registers with shadowed per-port configuration and commit at a
   quiescent boundary, secure and non-secure debug enables, and an IEEE 1149.1
   TAP with a register window.
@@ -93,15 +99,15 @@ once on the same bench.
 |---|---|---|---|
 | Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (12 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled (2 seeds) | `make test` (`top/stop_latency`, `top/stop_funnel_full`) |
 | Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,098 cycles and at least 1,915,335 handshakes each) | `make test` (`top/passthrough`) |
-| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records over 12 seeds: 2.52 % with equal weights, 5.00 % in memory mode at equal weights and 5.97 % with weights 1 to 4, where seed 12 fails and the other 11 seeds are within 4.31 % (at least 52 records per source and window); counting every delivered record, as the target is stated, no seed is worse than 1.77 % | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
+| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records over 12 seeds: 2.12 % with equal weights, 3.50 % with weights 1 to 4 and 4.55 % in memory mode at equal weights (at least 53 records per source and window); counting every delivered record, as the target is stated, no seed is worse than 1.77 % | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
 | Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 499 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default`, `top/sink_share_other`) |
 
-The failing seed and the 5.00 % pass have one cause. In the worst window
-a source with weight 1 sent three standalone loss records, each of which
-took one of its turns, so it delivered three transaction records fewer
-while its share of all records stayed within 0.8 %. The case is listed in
-`dv/tests/known_failures.txt` and explained under known issues in
-`doc/verification.rst`.
+The fairness rows were measured again on the current design. On an
+earlier design `fairness_weights` seed 12 failed at 5.97 % and
+`fairness_mem` seed 5 passed at 5.00 %: in the worst window a source with
+weight 1 sent three standalone loss records, each of which took one of its
+turns. That weakness can recur under other traffic and stays in the known
+issues of `doc/verification.rst`.
 
 Closure checks:
 
@@ -128,13 +134,14 @@ Slack is in ns.
 | Whole block at full size | within three hours and 20 GB, no negative slack | 3,333,081 cells and 2 macros, 353,502 flops, 50.1 mm2; synthesis 58 minutes and 6.5 GB, timing step 53 minutes and 12.7 GB; setup +0.848 slow, +3.251 fast; hold -0.446 slow, -0.158 fast, only at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
 | Port slice, full size | no negative slack | 191,715 cells, 20,755 flops; setup +1.664 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
-| Sink with both macros | no negative slack | 6,157 cells, 982 flops; setup +0.848 slow, +3.320 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
+| Sink with both macros | no negative slack | 6,250 cells, 982 flops; setup +0.848 slow, +5.475 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
+| Monitor, full size | no negative slack | 160,027 cells, 13,889 flops; setup +2.170 slow, +6.104 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=monitor` |
 | Register block with TAP, full size | no negative slack | 1,749 cells, 477 flops; setup +5.854 slow, +6.468 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
 | Stop network with timestamp, full size | no negative slack | 3,223 cells, 382 flops; setup +4.996 slow, +6.118 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast | `make pnr UNIT=regs` |
 | Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,491 cells, 1,529 nets all routed, 0 DRC; setup +4.186 slow, +5.854 fast; hold +0.171 slow, +0.187 fast | `make pnr UNIT=stop` |
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,962 cells, 14,412 nets all routed, 0 DRC; setup +1.173 slow, +4.687 fast; hold +0.472 slow, +0.194 fast | `make pnr UNIT=funnel` |
-| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,407 cells and 2 macros, 9,629 nets all routed, 0 DRC; setup +0.155 slow, +2.976 fast; hold +0.317 slow, +0.163 fast | `make pnr UNIT=sink` |
+| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,456 cells and 2 macros, 9,678 nets all routed, 0 DRC; setup +0.194 slow, +4.278 fast; hold +0.283 slow, +0.156 fast (laid out from the sink RTL of the memory-port change; its files have changed since in one comment line only) | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,672 cells, 12,138 nets all routed, 0 DRC; setup +0.662 slow, +4.455 fast; hold +0.324 slow, +0.190 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,290 cells, 8,314 nets all routed, 0 DRC; setup +2.699 slow, +5.286 fast; hold +0.462 slow, +0.191 fast | `make pnr UNIT=port_regs` |
