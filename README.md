@@ -147,7 +147,7 @@ Slack is in ns.
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,290 cells, 8,314 nets all routed, 0 DRC; setup +2.699 slow, +5.286 fast; hold +0.462 slow, +0.191 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,429 cells (22,924 after synthesis), 25,902 nets all routed, 0 DRC; setup +0.262 slow, +2.381 fast; hold +0.341 slow, +0.190 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 60,910 cells, 61,759 nets all routed, 0 DRC; setup +0.934 slow, +4.713 fast; hold +0.324 slow, +0.139 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 216,835 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X, and no unknown SRAM enable; sink tests 33 of 33 pass on the SRAM macro model; synthesis 336 s, whole target 1,657 s | `make gates` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 216,952 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output, `snk_rst_n` among them, known 68 cycles after reset from X, and no unknown SRAM enable from the third clock edge (the trace RAM now closes on the clocked net, see the known issues); sink tests 43 of 43 pass on the SRAM macro model; synthesis 474 s, whole target 2,352 s on one core shared with other runs | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
