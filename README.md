@@ -146,7 +146,7 @@ Slack is in ns.
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,672 cells, 12,138 nets all routed, 0 DRC; setup +0.662 slow, +4.455 fast; hold +0.324 slow, +0.190 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,290 cells, 8,314 nets all routed, 0 DRC; setup +2.699 slow, +5.286 fast; hold +0.462 slow, +0.191 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,429 cells (22,924 after synthesis), 25,902 nets all routed, 0 DRC; setup +0.262 slow, +2.381 fast; hold +0.341 slow, +0.190 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
-| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 60,910 cells, 61,759 nets all routed, 0 DRC; setup +0.934 slow, +4.713 fast; hold +0.324 slow, +0.139 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
+| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 59,197 cells, 60,052 nets all routed, 0 DRC; setup +0.637 slow, +5.015 fast; hold +0.320 slow, +0.136 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
 | Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 216,952 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output, `snk_rst_n` among them, known 68 cycles after reset from X, and no unknown SRAM enable from the third clock edge (the trace RAM now closes on the clocked net, see the known issues); sink tests 43 of 43 pass on the SRAM macro model; synthesis 474 s, whole target 2,352 s on one core shared with other runs | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
@@ -154,16 +154,18 @@ trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
 the clock is still ideal there. The layout's hold repair fixes it (see the
 sink layout).
 
-This is not release 1.0. Every unit is laid out and passes on its current
-RTL, and `make synth` and `make gates` pass on the final RTL apart from the
-hold slack at the macros before placement.
-What keeps the release back are two data faults that the design review of
-the debug-reset change found and that are still open: the sink's memory
-port can drop AWVALID or WVALID in mid-cycle at a functional reset, and a
-transaction tracked through a debug reset enters a wrapped latency into the
-statistics if debug is enabled again before it completes (known issues).
+This is release 1.0. Every unit is laid out and passes on the final RTL
+(the sink and the monitor were laid out again after this release's
+changes; the other units' RTL is unchanged since their layouts), `make
+synth` of the whole block and `make gates` pass on the final RTL, and the
+only negative slack before placement is the hold at the trace buffer
+macros' data inputs, which the sink's layout repairs. The release fixes the
+two data faults that kept the block back: the sink's memory port is now
+driven from flops only, with the memory side on `snk_rst_n`, and a
+transaction open across a debug reset no longer enters a wrapped or
+shortened latency into the statistics.
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
-The main ones: the sink's memory port closes in mid-cycle at a functional reset, with the memory side outside that reset, so a raised AWVALID or WVALID can drop without its handshake; a transaction tracked through a debug reset gets a wrapped latency; APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; one seed of `fairness_weights` misses 5 % on transaction records alone (every record delivered stays within 1.77 %); and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
+The main ones: the memory side of the sink's port must take `snk_rst_n` (the block cannot see another reset of it); APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; a debug reset with L = 1 and a late fall can send one extra sync record and let one completion of the old session into the new statistics; standalone loss records take turns from transaction records, which put one fairness seed of an earlier design over 5 %; and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
