@@ -1685,17 +1685,16 @@ base). These are the open points, each with its reason.
        target-side port is tested on the netlist. The reference model keeps
        its 256-beat early-write buffer, and the four runs never filled the
        16-beat one (at most 6 beats ahead of their AW).
-   * - ``.ci/run`` on two cores leaves 29 minutes of its 100
+   * - ``.ci/run`` on two cores leaves 18 minutes of its 100
      - On a fresh clone with an empty HOME, pinned to two cores of the
        eight-core machine (``nproc`` gives 2) while layouts and the
-       whole-block synthesis ran on other cores, ``.ci/run`` took 4,264 s:
-       ``make test`` 3,428 s (351 passed, 0 failed, one listed known
-       failure), ``make mutants`` 826 s, lint 150 s, elab 271 s and formal
-       572 s. ``make coverage`` failed in that run, because an exclusion
-       named the old line of the port registers' filter decode ``default``,
-       which the GRAN change had moved; with the exclusion on its new line
-       it passes on the same data (99.8 % of lines, 98.5 % of branches, 41
-       of 41 cover points).
+       whole-block synthesis ran on other cores, ``.ci/run`` took 4,946 s:
+       ``make test`` 3,800 s (373 passed, 0 failed, no known failure),
+       ``make coverage`` 3 s, ``make mutants`` 1,133 s, lint 183 s, elab
+       362 s and formal 558 s, with 463 passed and 0 failed in all. The
+       tests added for the memory port and the debug-reset flag cost about
+       six minutes; more top-level tests would need seeds moved out of the
+       run.
    * - Some checker cover points are reached only in the unit testbenches
      - Every checker also runs in ``tb_top`` (see "Bound checkers"), and all
        42 top-level runs pass with them. Those runs alone hit 23 of the 38
@@ -1708,7 +1707,11 @@ base). These are the open points, each with its reason.
        the reset gate, the smaller monitor and the encoder's timing change,
        and their text is nowhere in their files, so they are kept as
        line-gone. M35 was drawn to replace M16. M08 and M31 were found at
-       new lines in their files and are run again (both killed). The eqy
+       new lines in their files and are run again (both killed). M36 to M40
+       were added with the memory-port and debug-reset changes (all
+       killed); M39 needs the sink bench's model of a fall that the
+       synchronizer misses, because with a normal fall the beat it spoils
+       is sent with WSTRB zero anyway. The eqy
        proof of M27 runs with ``dv/mutants/run.py --ids M27 --prove``, not
        in ``make mutants``.
    * - Buffer-mode fairness windows rest on a probe inside the block

@@ -113,11 +113,11 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (1,951 of 1,954), 98.5 % of branches (892 of 906), 41 of 41 cover points, over 350 passing runs of the unit testbenches, the OpenOCD bench and the system bench (the two-core CI run's data, with the exclusion on its moved line) | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (1,965 of 1,968), 98.5 % of branches (897 of 911), 44 of 44 cover points, over 372 passing runs of the unit testbenches, the OpenOCD bench and the system bench (the two-core CI run's data) | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
-| Mutants | every mutant killed, at most two waived | 29 killed, 1 proven equivalent (eqy), 2 waived, 0 survived, of 32 run (three more rows are kept as line-gone); the register rows M02, M08, M18, M19 and M27 were run again after the APB front-end change | `make mutants`, `python3 dv/mutants/run.py --ids` for the register rows, and `python3 dv/mutants/run.py --ids M27 --prove` for the proof |
-| CI time | within 120 minutes, and 100 minutes on two cores | 4,264 s (71 minutes) on two cores, from a fresh clone with an empty HOME, while layouts and synthesis ran on other cores: 435 passed, 1 failed; `make test` 3,428 s (351 passed), `make mutants` 826 s, lint 150 s, elab 271 s, formal 572 s. The failure was `make coverage`: an exclusion still named the line of the filter decode's `default` before the GRAN change moved it; the exclusion now names its new line, and `make coverage` run again on that run's test data passes | `.ci/run` |
+| Mutants | every mutant killed, at most two waived | 34 killed, 1 proven equivalent (eqy, M27, proof from an earlier run on unchanged RTL), 2 waived, 0 survived, of 37 run in the two-core CI run (three more rows are kept as line-gone); M36 to M40 are new deliberate test bugs in the memory port and the monitor's flag, and every moved row was applied where its text now sits | `make mutants`, and `python3 dv/mutants/run.py --ids M27 --prove` for the proof |
+| CI time | within 120 minutes, and 100 minutes on two cores | 4,946 s (82 minutes) on two cores, from a fresh clone with an empty HOME, while layouts and synthesis ran on other cores: 463 passed, 0 failed; `make test` 3,800 s (373 passed, no known failure), `make coverage` 3 s, `make mutants` 1,133 s, lint 183 s, elab 362 s, formal 558 s (lint, elab and formal run alongside the others) | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
@@ -132,7 +132,7 @@ Slack is in ns.
 |---|---|---|---|
 | Port slice size | at most 110,000 cells | 105,901 cells | `make cells` |
 | Whole block at full size | within three hours and 20 GB, no negative slack | 3,359,694 cells and 2 macros, 354,142 flops, 50.4 mm2; synthesis 23 minutes and 6.5 GB, timing step 43 minutes and 12.8 GB (run a second time on the same netlist, because the first timing run was killed when other jobs filled the machine's memory); setup +0.848 slow, +3.251 fast; hold -0.446 slow, -0.158 fast, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
-| Port slice, full size | no negative slack | 191,715 cells, 20,755 flops; setup +1.664 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
+| Port slice, full size | no negative slack | 203,144 cells, 20,795 flops; setup +1.664 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
 | Sink with both macros | no negative slack | 6,250 cells, 982 flops; setup +0.848 slow, +5.475 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
 | Monitor, full size | no negative slack | 160,027 cells, 13,889 flops; setup +2.170 slow, +6.104 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=monitor` |
