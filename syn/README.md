@@ -28,9 +28,10 @@ paths between the five units stay timed at full size by
 
 The monitor stays large at any size. Its per-ID counts of untracked reads
 and writes (64 IDs, set by the 6-bit AXI ID) and its four filters do not
-depend on `NUM_OUTSTANDING` or `WAHEAD_BEATS`, so the monitor is 60,409
-cells after synthesis at four outstanding and a 16-beat early-write buffer,
-and still 54,014 at two and eight. We lay it out at the slice's reduced size,
+depend on `NUM_OUTSTANDING` or `WAHEAD_BEATS`, so the monitor is 58,106
+cells after synthesis at four outstanding and a 16-beat early-write buffer
+(in the layout flow of the current RTL), and an earlier design was still
+54,014 at two and eight. We lay it out at the slice's reduced size,
 the size at which `make gates` runs the top level.
 
 ## Synthesis
