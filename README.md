@@ -130,7 +130,7 @@ Slack is in ns.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Port slice size | at most 110,000 cells | 105,901 cells | `make cells` |
+| Port slice size | at most 110,000 cells | 106,155 cells | `make cells` |
 | Whole block at full size | within three hours and 20 GB, no negative slack | 3,359,694 cells and 2 macros, 354,142 flops, 50.4 mm2; synthesis 23 minutes and 6.5 GB, timing step 43 minutes and 12.8 GB (run a second time on the same netlist, because the first timing run was killed when other jobs filled the machine's memory); setup +0.848 slow, +3.251 fast; hold -0.446 slow, -0.158 fast, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
 | Port slice, full size | no negative slack | 203,144 cells, 20,795 flops; setup +1.664 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
