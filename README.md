@@ -102,7 +102,10 @@ once on the same bench.
 | Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records over 12 seeds: 2.12 % with equal weights, 3.50 % with weights 1 to 4 and 4.55 % in memory mode at equal weights (at least 53 records per source and window); counting every delivered record, as the target is stated, no seed is worse than 1.77 % | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
 | Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 499 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default`, `top/sink_share_other`) |
 
-The fairness rows were measured again on the current design. On an
+The fairness rows were measured again with all twelve seeds on the
+current design. The other rows come from twelve-seed runs on the design
+before this release's sink and monitor changes, and the seeds of them that
+`make test` runs pass on the current design. On an
 earlier design `fairness_weights` seed 12 failed at 5.97 % and
 `fairness_mem` seed 5 passed at 5.00 %: in the worst window a source with
 weight 1 sent three standalone loss records, each of which took one of its
