@@ -639,8 +639,12 @@ module nd_port_monitor #(
 
   // Traced opens and closes are counted a cycle late, because the close flags come out of the
   // table read. The count taken at a functional reset adds the cycle still pending. A command
-  // allocated old (in the debug reset's window) can still match when the filters outlive the
-  // reset (a bench driving them directly), so its open is dropped here.
+  // allocated old (in the debug reset's window) belongs to the session that the debug reset
+  // ended, whose open losses are already settled, so its open never counts in the new session.
+  localparam integer TRACED_R = 0;
+  localparam integer TRACED_AR = 1;
+  localparam integer TRACED_W = 2;
+  localparam integer TRACED_AW = 3;
   reg [LOST_W-1:0] lost_open_q;
   reg [3:0] lost_opened_q;
   reg [1:0] lost_closed_q;
@@ -682,7 +686,10 @@ module nd_port_monitor #(
       // The count watches a tracking flop rather than the reset net, so it is
       // taken at the first edge after the clear and the net drives reset pins only.
       mon_fnrst_lost_valid <= 1'b0;
-      lost_opened_q <= traced_open & ~{alloc_old_s2, 1'b0, alloc_old_s2, 1'b0};
+      lost_opened_q[TRACED_AW] <= traced_open[TRACED_AW] & ~alloc_old_s2;
+      lost_opened_q[TRACED_W] <= traced_open[TRACED_W];
+      lost_opened_q[TRACED_AR] <= traced_open[TRACED_AR] & ~alloc_old_s2;
+      lost_opened_q[TRACED_R] <= traced_open[TRACED_R];
       lost_closed_q <= traced_close;
       if (!track_live_q) begin
         if (lost_now != {LOST_W{1'b0}}) begin
