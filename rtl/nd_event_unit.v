@@ -24,6 +24,7 @@ module nd_event_unit (
     ev_trig_halt,
     ev_trig_irq,
     ev_trig_trace,
+    ev_seq_event,
     ev_idle,
     rb_valid,
     rb_write,
@@ -93,6 +94,7 @@ module nd_event_unit (
   output ev_trig_halt;
   output ev_trig_irq;
   output ev_trig_trace;
+  output [NUM_FILTERS-1:0] ev_seq_event;
   output ev_idle;
   input rb_valid;
   input rb_write;
@@ -142,8 +144,10 @@ module nd_event_unit (
   reg ev_trig_halt_q;
   reg ev_trig_irq_q;
   reg ev_trig_trace_q;
+  reg [NUM_FILTERS-1:0] ev_seq_event_q;
 
   reg [NUM_FILTERS-1:0] ev_fire;
+  reg [NUM_FILTERS-1:0] ev_seq_hit;
   reg [NUM_FILTERS-1:0] ev_act_stop;
   reg [NUM_FILTERS-1:0] ev_act_halt;
   reg [NUM_FILTERS-1:0] ev_act_irq;
@@ -170,6 +174,7 @@ module nd_event_unit (
       ev_act_halt[f] = cfg_filter[f*ND_FLT_W+ND_FLT_ACTION_LSB+ND_ACT_HALT];
       ev_act_irq[f] = cfg_filter[f*ND_FLT_W+ND_FLT_ACTION_LSB+ND_ACT_IRQ];
       ev_act_trace[f] = cfg_filter[f*ND_FLT_W+ND_FLT_ACTION_LSB+ND_ACT_TRACE];
+      ev_seq_hit[f] = dbg_en & cfg_filter[f*ND_FLT_W+ND_FLT_EN] & (mon_match_count[f*3+:3] != 3'd0);
     end
   end
 
@@ -184,6 +189,7 @@ module nd_event_unit (
       ev_trig_halt_q <= 1'b0;
       ev_trig_irq_q <= 1'b0;
       ev_trig_trace_q <= 1'b0;
+      ev_seq_event_q <= {NUM_FILTERS{1'b0}};
     end else begin
       for (f = 0; f < NUM_FILTERS; f = f + 1) begin
         ev_match_q[f] <= ev_clear_e0 ? {COUNT_W{1'b0}} : ev_match_next[f];
@@ -193,6 +199,10 @@ module nd_event_unit (
       ev_trig_halt_q <= |(ev_fire & ev_act_halt);
       ev_trig_irq_q <= |(ev_fire & ev_act_irq);
       ev_trig_trace_q <= |(ev_fire & ev_act_trace);
+
+      // Sequencer events ignore the counter, its threshold and its action, so a saturated or
+      // cleared counter never hides one.
+      ev_seq_event_q <= ev_seq_hit;
     end
   end
 
@@ -388,6 +398,7 @@ module nd_event_unit (
   assign ev_trig_halt = ev_trig_halt_q;
   assign ev_trig_irq = ev_trig_irq_q;
   assign ev_trig_trace = ev_trig_trace_q;
+  assign ev_seq_event = ev_seq_event_q;
   assign ev_idle = ~mon_cplw_valid & ~mon_cplr_valid & ~|mon_match_count &
       ~ev_rlat_busy & ~ev_wlat_busy & ~ev_crc_busy;
   assign rb_hit = ev_rb_hit_q;

@@ -316,6 +316,7 @@ module nd_fabric_debug #(
   wire [NUM_PORTS-1:0] ev_trig_halt;
   wire [NUM_PORTS-1:0] ev_trig_irq;
   wire [NUM_PORTS-1:0] ev_trig_trace;
+  wire [NUM_PORTS*ND_NUM_FILTERS-1:0] ev_seq_event;
   wire trace_trigger;
 
   // commit
@@ -475,6 +476,7 @@ module nd_fabric_debug #(
           .ev_trig_halt     (ev_trig_halt[p]),
           .ev_trig_irq      (ev_trig_irq[p]),
           .ev_trig_trace    (ev_trig_trace[p]),
+          .ev_seq_event     (ev_seq_event[p*ND_NUM_FILTERS+:ND_NUM_FILTERS]),
           .commit           (commit[p]),
           .commit_pending   (commit_pending[p]),
           .rb_valid         (rb_valid),
@@ -508,6 +510,7 @@ module nd_fabric_debug #(
       .ev_trig_halt   (ev_trig_halt),
       .ev_trig_irq    (ev_trig_irq),
       .ev_trig_trace  (ev_trig_trace),
+      .ev_seq_event   (ev_seq_event),
       .halt_in        (halt_in),
       .dbg_req        (dbg_req),
       .dbg_en         (dbg_en),

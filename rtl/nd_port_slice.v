@@ -101,6 +101,7 @@ module nd_port_slice #(
     ev_trig_halt,
     ev_trig_irq,
     ev_trig_trace,
+    ev_seq_event,
     commit,
     commit_pending,
     rb_valid,
@@ -228,6 +229,7 @@ module nd_port_slice #(
   output ev_trig_halt;
   output ev_trig_irq;
   output ev_trig_trace;
+  output [ND_NUM_FILTERS-1:0] ev_seq_event;
 
   // commit
   input commit;
@@ -432,6 +434,7 @@ module nd_port_slice #(
       .ev_trig_halt     (ev_trig_halt),
       .ev_trig_irq      (ev_trig_irq),
       .ev_trig_trace    (ev_trig_trace),
+      .ev_seq_event     (ev_seq_event),
       .ev_idle          (ev_idle),
       .rb_valid         (rb_valid),
       .rb_write         (rb_write),

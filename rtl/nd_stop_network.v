@@ -15,6 +15,7 @@ module nd_stop_network #(
     ev_trig_halt,
     ev_trig_irq,
     ev_trig_trace,
+    ev_seq_event,
     halt_in,
     dbg_req,
     dbg_en,
@@ -54,6 +55,9 @@ module nd_stop_network #(
   input [NUM_PORTS-1:0] ev_trig_halt;
   input [NUM_PORTS-1:0] ev_trig_irq;
   input [NUM_PORTS-1:0] ev_trig_trace;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [NUM_PORTS*ND_NUM_FILTERS-1:0] ev_seq_event;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [NUM_CLUSTERS-1:0] halt_in;
   input dbg_req;
   input dbg_en;

@@ -22,6 +22,7 @@ module tb_stop_network;
   logic dbg_rst_late = 1'b0;
   wire dbg_rst_n, dbg_rst_n_clk, dbg_rst_n_clk_next, dbg_rst_mismatch;
   logic [NP-1:0] ev_trig_stop, ev_trig_halt, ev_trig_irq, ev_trig_trace;
+  logic [NP*4-1:0] ev_seq_event = '0;
   logic [NC-1:0] halt_in;
   logic dbg_req;
   logic dbg_en;
@@ -58,6 +59,7 @@ module tb_stop_network;
       .ev_trig_halt   (ev_trig_halt),
       .ev_trig_irq    (ev_trig_irq),
       .ev_trig_trace  (ev_trig_trace),
+      .ev_seq_event   (ev_seq_event),
       .halt_in        (halt_in),
       .dbg_req        (dbg_req),
       .dbg_en         (dbg_en),
