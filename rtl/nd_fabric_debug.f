@@ -17,6 +17,7 @@ rtl/nd_trace_encoder_queue.v
 rtl/nd_trace_encoder.v
 rtl/nd_port_regs.v
 rtl/nd_port_slice.v
+rtl/nd_trigger_sequencer.v
 rtl/nd_stop_network.v
 rtl/nd_timestamp.v
 rtl/nd_trace_funnel.v

@@ -2,7 +2,8 @@
 // continue and step decision in the merge stage (the cycle after the trigger
 // flops), registered, and fanned out through one flop per shell, so every
 // enabled shell acts in the same cycle. Stop beats continue, and continue beats
-// step. With dbg_en low no pulse, halt request or interrupt leaves the network
+// step. The trigger sequencer inside drives its stage actions into the same
+// merge. With dbg_en low no pulse, halt request or interrupt leaves the network
 // and the stopped state is cleared.
 module nd_stop_network #(
     parameter integer NUM_PORTS    = 16,
@@ -55,9 +56,7 @@ module nd_stop_network #(
   input [NUM_PORTS-1:0] ev_trig_halt;
   input [NUM_PORTS-1:0] ev_trig_irq;
   input [NUM_PORTS-1:0] ev_trig_trace;
-  /* verilator lint_off UNUSEDSIGNAL */
   input [NUM_PORTS*ND_NUM_FILTERS-1:0] ev_seq_event;
-  /* verilator lint_on UNUSEDSIGNAL */
   input [NUM_CLUSTERS-1:0] halt_in;
   input dbg_req;
   input dbg_en;
@@ -92,10 +91,8 @@ module nd_stop_network #(
   output [ND_RB_DATA_W-1:0] rb_rdata;
 
   localparam integer SRC_EN_W = NUM_CLUSTERS + 2;
-  localparam integer STOP_SRC_W = 22;
-  localparam integer STOP_SRC_HALT_LSB = 16;
-  localparam integer STOP_SRC_PIN = 20;
-  localparam integer STOP_SRC_CMD = 21;
+  localparam integer STOP_SRC_W = ND_STOP_SRC_W;
+  localparam integer IRQ_W = ND_RC_IRQ_W;
   localparam integer HALT_TRIG_LSB = 8;
   localparam [7:0] RC_REGION = ND_REGION_RC[15:8];
   localparam [ND_TIME_W-1:0] RC_STOP_TIME_LEAD = 2;
@@ -106,9 +103,10 @@ module nd_stop_network #(
   reg [SRC_EN_W-1:0] rc_src_en_q;
   reg [NUM_CLUSTERS-1:0] rc_halt_on_stop_q;
   reg [NUM_CLUSTERS-1:0] rc_halt_on_trig_q;
-  reg [1:0] rc_irq_en_q;
-  reg [1:0] rc_irq_status_q;
+  reg [IRQ_W-1:0] rc_irq_en_q;
+  reg [IRQ_W-1:0] rc_irq_status_q;
   reg rc_trace_fired_q;
+  reg rc_stopped_q;
   reg [STOP_SRC_W-1:0] rc_stop_src_q;
   reg [ND_TIME_W-1:0] rc_stop_time_q;
   reg [ND_TIME_W-33:0] rc_time_hi_hold_q;
@@ -135,25 +133,62 @@ module nd_stop_network #(
       rc_async_rise[NUM_CLUSTERS-1:0] & rc_src_en_q[NUM_CLUSTERS:1];
   wire rc_pin_rise = rc_async_rise[NUM_CLUSTERS] & rc_src_en_q[NUM_CLUSTERS+1];
 
+  // Trigger sequencer, on the same merge cycle as the filter triggers
+  wire [ND_TIME_W-1:0] rc_time_lead = ts_time + RC_STOP_TIME_LEAD;
+  wire seq_rb_hit;
+  wire [ND_RB_DATA_W-1:0] seq_rb_rdata;
+  wire seq_stop;
+  wire seq_halt;
+  wire seq_irq;
+  wire seq_trace;
+  wire seq_done_set;
+
+  nd_trigger_sequencer #(
+      .NUM_PORTS   (NUM_PORTS),
+      .NUM_CLUSTERS(NUM_CLUSTERS)
+  ) u_trigger_sequencer (
+      .clk          (clk),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
+      .dbg_en       (dbg_en),
+      .ev_seq_event (ev_seq_event),
+      .rc_async_rise(rc_async_rise),
+      .rc_stopped   (rc_stopped_q),
+      .rc_time_lead (rc_time_lead),
+      .rb_valid     (rb_valid),
+      .rb_write     (rb_write),
+      .rb_addr      (rb_addr),
+      .rb_wdata     (rb_wdata),
+      .rb_wstrb     (rb_wstrb),
+      .seq_rb_hit   (seq_rb_hit),
+      .seq_rb_rdata (seq_rb_rdata),
+      .seq_stop     (seq_stop),
+      .seq_halt     (seq_halt),
+      .seq_irq      (seq_irq),
+      .seq_trace    (seq_trace),
+      .seq_done_set (seq_done_set)
+  );
+
   // Merge stage
   wire rc_trig_en = dbg_en & rc_src_en_q[0];
   wire [NUM_PORTS-1:0] rc_trig_stop = ev_trig_stop & {NUM_PORTS{rc_trig_en}};
 
-  wire rc_merge_stop = dbg_en & (|rc_trig_stop | |rc_halt_rise | rc_pin_rise | rc_cmd_stop_q);
+  wire rc_merge_stop = dbg_en &
+      (|rc_trig_stop | |rc_halt_rise | rc_pin_rise | rc_cmd_stop_q | seq_stop);
   wire rc_merge_continue = dbg_en & rc_cmd_continue_q & ~rc_merge_stop;
   wire rc_merge_step = dbg_en & rc_cmd_step_q & ~rc_cmd_continue_q & ~rc_merge_stop;
-  wire rc_merge_halt = rc_trig_en & |ev_trig_halt;
-  wire rc_merge_irq = rc_trig_en & |ev_trig_irq;
-  wire rc_merge_trace = rc_trig_en & |ev_trig_trace;
+  wire rc_merge_halt = (rc_trig_en & |ev_trig_halt) | seq_halt;
+  wire rc_merge_irq = (rc_trig_en & |ev_trig_irq) | seq_irq;
+  wire rc_merge_trace = (rc_trig_en & |ev_trig_trace) | seq_trace;
 
   reg [STOP_SRC_W-1:0] rc_merge_src;
 
   always @(*) begin
     rc_merge_src = {STOP_SRC_W{1'b0}};
     rc_merge_src[NUM_PORTS-1:0] = rc_trig_stop;
-    rc_merge_src[STOP_SRC_HALT_LSB+:NUM_CLUSTERS] = rc_halt_rise;
-    rc_merge_src[STOP_SRC_PIN] = rc_pin_rise;
-    rc_merge_src[STOP_SRC_CMD] = rc_cmd_stop_q;
+    rc_merge_src[ND_STOP_SRC_HALT_LSB+:NUM_CLUSTERS] = rc_halt_rise;
+    rc_merge_src[ND_STOP_SRC_PIN] = rc_pin_rise;
+    rc_merge_src[ND_STOP_SRC_CMD] = rc_cmd_stop_q;
+    rc_merge_src[ND_STOP_SRC_SEQ] = seq_stop;
   end
 
   reg  rc_stop_g_q;
@@ -161,7 +196,6 @@ module nd_stop_network #(
   reg  rc_step_g_q;
   reg  rc_halt_g_q;
   reg  rc_trace_q;
-  reg  rc_stopped_q;
 
   wire rc_first_stop = rc_merge_stop & ~rc_stopped_q;
 
@@ -204,7 +238,7 @@ module nd_stop_network #(
       // The shells block two cycles after the merge, and that is the stop time.
       if (rc_first_stop) begin
         rc_stop_src_q  <= rc_merge_src;
-        rc_stop_time_q <= ts_time + RC_STOP_TIME_LEAD;
+        rc_stop_time_q <= rc_time_lead;
       end
     end
   end
@@ -281,8 +315,8 @@ module nd_stop_network #(
       rc_step_mask_q    <= {NUM_PORTS{1'b1}};
       rc_halt_on_stop_q <= {NUM_CLUSTERS{1'b0}};
       rc_halt_on_trig_q <= {NUM_CLUSTERS{1'b1}};
-      rc_irq_en_q       <= 2'b00;
-      rc_irq_status_q   <= 2'b00;
+      rc_irq_en_q       <= {IRQ_W{1'b0}};
+      rc_irq_status_q   <= {IRQ_W{1'b0}};
     end else begin
       if (rc_write) begin
         case (rc_offset)
@@ -296,15 +330,20 @@ module nd_stop_network #(
             rc_halt_on_trig_q <= (rc_halt_on_trig_q & ~rc_lanes[HALT_TRIG_LSB+:NUM_CLUSTERS]) |
                 rc_wbits[HALT_TRIG_LSB+:NUM_CLUSTERS];
           end
-          ND_REG_RC_IRQ_EN[7:0]: rc_irq_en_q <= (rc_irq_en_q & ~rc_lanes[1:0]) | rc_wbits[1:0];
+          ND_REG_RC_IRQ_EN[7:0]:
+          rc_irq_en_q <= (rc_irq_en_q & ~rc_lanes[IRQ_W-1:0]) | rc_wbits[IRQ_W-1:0];
           default: ;
         endcase
       end
 
       // Sticky status, a new event wins over a clear in the same cycle. The
       // status flop is the only one that samples the merged sources.
-      rc_irq_status_q[0] <= rc_merge_irq | (rc_irq_status_q[0] & ~(rc_irq_clear & rc_wbits[0]));
-      rc_irq_status_q[1] <= rc_first_stop | (rc_irq_status_q[1] & ~(rc_irq_clear & rc_wbits[1]));
+      rc_irq_status_q[ND_RC_IRQ_TRIG] <= rc_merge_irq |
+          (rc_irq_status_q[ND_RC_IRQ_TRIG] & ~(rc_irq_clear & rc_wbits[ND_RC_IRQ_TRIG]));
+      rc_irq_status_q[ND_RC_IRQ_STOP] <= rc_first_stop |
+          (rc_irq_status_q[ND_RC_IRQ_STOP] & ~(rc_irq_clear & rc_wbits[ND_RC_IRQ_STOP]));
+      rc_irq_status_q[ND_RC_IRQ_SEQ_DONE] <= seq_done_set |
+          (rc_irq_status_q[ND_RC_IRQ_SEQ_DONE] & ~(rc_irq_clear & rc_wbits[ND_RC_IRQ_SEQ_DONE]));
     end
   end
 
@@ -322,12 +361,12 @@ module nd_stop_network #(
       end
 
       // Commands, one-cycle pulses into the merge stage
-      rc_cmd_stop_q      <= rc_cmd_write & rc_wbits[ND_RC_CMD_STOP];
-      rc_cmd_continue_q  <= rc_cmd_write & rc_wbits[ND_RC_CMD_CONTINUE];
-      rc_cmd_step_q      <= rc_cmd_write & rc_wbits[ND_RC_CMD_STEP];
+      rc_cmd_stop_q     <= rc_cmd_write & rc_wbits[ND_RC_CMD_STOP];
+      rc_cmd_continue_q <= rc_cmd_write & rc_wbits[ND_RC_CMD_CONTINUE];
+      rc_cmd_step_q     <= rc_cmd_write & rc_wbits[ND_RC_CMD_STEP];
 
       // Sticky status
-      rc_trace_fired_q   <= rc_merge_trace | (rc_trace_fired_q & ~(rc_status_clear & rc_wbits[4]));
+      rc_trace_fired_q  <= rc_merge_trace | (rc_trace_fired_q & ~(rc_status_clear & rc_wbits[4]));
 
       if (rc_time_lo_read) begin
         rc_time_hi_hold_q <= ts_time[ND_TIME_W-1:32];
@@ -335,7 +374,7 @@ module nd_stop_network #(
     end
   end
 
-  // Read path, data in cycle 1, again in cycle 2
+  // Read path for both regions, data in cycle 1, again in cycle 2
   wire rc_all_stopped = &(sh_stopped | ~rc_port_en_q);
   wire rc_all_settled = &(sh_settled | ~rc_port_en_q);
   reg [31:0] rc_rdata;
@@ -359,8 +398,8 @@ module nd_stop_network #(
       ND_REG_RC_SETTLED[7:0]: rc_rdata[NUM_PORTS-1:0] = sh_settled;
       ND_REG_RC_STEP_PENDING[7:0]: rc_rdata[NUM_PORTS-1:0] = sh_step_pending;
       ND_REG_RC_QUIESCENT[7:0]: rc_rdata[NUM_PORTS-1:0] = sh_quiescent;
-      ND_REG_RC_IRQ_STATUS[7:0]: rc_rdata[1:0] = rc_irq_status_q;
-      ND_REG_RC_IRQ_EN[7:0]: rc_rdata[1:0] = rc_irq_en_q;
+      ND_REG_RC_IRQ_STATUS[7:0]: rc_rdata[IRQ_W-1:0] = rc_irq_status_q;
+      ND_REG_RC_IRQ_EN[7:0]: rc_rdata[IRQ_W-1:0] = rc_irq_en_q;
       ND_REG_TIME_LO[7:0]: rc_rdata = ts_time[31:0];
       ND_REG_TIME_HI[7:0]: rc_rdata[ND_TIME_W-33:0] = rc_time_hi_hold_q;
       default: ;
@@ -379,8 +418,8 @@ module nd_stop_network #(
       rc_rdata_s1_q <= 32'd0;
       rc_rdata_s2_q <= 32'd0;
     end else begin
-      rc_hit_s1_q   <= rc_sel;
-      rc_rdata_s1_q <= (rc_sel && !rb_write) ? rc_rdata : 32'd0;
+      rc_hit_s1_q   <= rc_sel | seq_rb_hit;
+      rc_rdata_s1_q <= ((rc_sel && !rb_write) ? rc_rdata : 32'd0) | seq_rb_rdata;
       rc_hit_s2_q   <= rc_hit_s1_q;
       rc_rdata_s2_q <= rc_rdata_s1_q;
     end

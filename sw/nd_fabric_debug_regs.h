@@ -9,6 +9,7 @@
 #define ND_REGION_RC                0x0100u
 #define ND_REGION_FUNNEL            0x0200u
 #define ND_REGION_SINK              0x0400u
+#define ND_REGION_SEQ               0x0500u
 #define ND_PORT_BASE(p)             (0x1000u + 0x200u * (uint32_t)(p))
 
 /* Global control */
@@ -68,6 +69,41 @@
 
 #define ND_RC_IRQ_TRIGGER           (1u << 0)
 #define ND_RC_IRQ_STOP              (1u << 1)
+#define ND_RC_IRQ_SEQ_DONE          (1u << 2)
+
+#define ND_RC_STOP_SRC_PORT(p)      (1u << (p))
+#define ND_RC_STOP_SRC_HALT(c)      (1u << (16 + (c)))
+#define ND_RC_STOP_SRC_PIN          (1u << 20)
+#define ND_RC_STOP_SRC_CMD          (1u << 21)
+#define ND_RC_STOP_SRC_SEQ          (1u << 22)
+
+/* Trigger sequencer */
+#define ND_SEQ_CTRL                 0x0500u
+#define ND_SEQ_STATUS               0x0504u
+#define ND_SEQ_DONE_TIME_LO         0x0508u
+#define ND_SEQ_DONE_TIME_HI         0x050Cu
+#define ND_SEQ_STAGES               4u
+#define ND_SEQ_STAGE_BASE(s)        (0x0540u + 0x20u * (uint32_t)(s))
+#define ND_SEQ_MASK_LO(s)           (ND_SEQ_STAGE_BASE(s) + 0x00u)
+#define ND_SEQ_MASK_HI(s)           (ND_SEQ_STAGE_BASE(s) + 0x04u)
+#define ND_SEQ_MASK_EXT(s)          (ND_SEQ_STAGE_BASE(s) + 0x08u)
+#define ND_SEQ_COUNT(s)             (ND_SEQ_STAGE_BASE(s) + 0x0Cu)
+#define ND_SEQ_TIMEOUT(s)           (ND_SEQ_STAGE_BASE(s) + 0x10u)
+#define ND_SEQ_ACTION(s)            (ND_SEQ_STAGE_BASE(s) + 0x14u)
+
+#define ND_SEQ_CTRL_EN              (1u << 0)
+#define ND_SEQ_CTRL_ARM             (1u << 1)
+#define ND_SEQ_CTRL_LAST(s)         (((uint32_t)(s) & 3u) << 8)
+#define ND_SEQ_STATUS_STAGE(v)      ((uint32_t)(v) & 3u)
+#define ND_SEQ_STATUS_DONE          (1u << 4)
+#define ND_SEQ_STATUS_COUNT(v)      (((uint32_t)(v) >> 16) & 0xFFFFu)
+#define ND_SEQ_ACTION_RESTART       (1u << 8)
+
+/* Event lines: filter f of port p is line 4p+f (MASK_LO holds lines 31:0,
+   MASK_HI lines 63:32), MASK_EXT holds the halt inputs and the pin. */
+#define ND_SEQ_LINE(p, f)           (4u * (uint32_t)(p) + (uint32_t)(f))
+#define ND_SEQ_EXT_HALT(c)          (1u << (c))
+#define ND_SEQ_EXT_PIN              (1u << 4)
 
 /* Trace funnel */
 #define ND_FN_WEIGHT(k)             (0x0200u + 4u * (uint32_t)(k))

@@ -36,8 +36,10 @@ set jtag_outputs [get_ports -quiet {tdo tdo_en}]
 # Inputs that the port slice drives straight from a flop of the port registers
 # or the monitor, with no gate between the flop and the port. Such a unit laid
 # out alone only has to leave room for the flop's clock-to-output and a wire
-# across the slice, so these get 1.5 ns instead of 3.5. A port fed through any
-# logic, or from outside the slice, must stay off this list. get_ports is not
+# across the slice, so these get 1.5 ns instead of 3.5. The stop unit's
+# ev_seq_event is listed too, because each line is an event unit flop wired
+# through the slice to the stop network. A port fed through any logic, or from
+# outside the slice, must stay off this list. get_ports is not
 # quiet here, so a renamed port stops the flow instead of falling back.
 set slice_flop_names [dict create \
   nd_shell {cfg_gran} \
@@ -46,7 +48,8 @@ set slice_flop_names [dict create \
     mon_match_count mon_beat mon_cplw_valid mon_cplw mon_cplr_valid mon_cplr} \
   nd_trace_encoder {cfg_filter cfg_trace_data mon_cplw_valid mon_cplw mon_cplr_valid mon_cplr
     mon_untracked_lost mon_fnrst_lost_valid mon_fnrst_lost_count} \
-  nd_port_regs {mon_untracked_count}]
+  nd_port_regs {mon_untracked_count} \
+  nd_unit_stop {ev_seq_event}]
 set slice_flop_inputs {}
 if {[dict exists $slice_flop_names [current_design]]} {
   set slice_flop_inputs [get_ports [dict get $slice_flop_names [current_design]]]

@@ -10,6 +10,7 @@ module nd_unit_stop #(
     ev_trig_halt,
     ev_trig_irq,
     ev_trig_trace,
+    ev_seq_event,
     halt_in,
     dbg_req,
     dbg_en,
@@ -47,6 +48,7 @@ module nd_unit_stop #(
   input [NUM_PORTS-1:0] ev_trig_halt;
   input [NUM_PORTS-1:0] ev_trig_irq;
   input [NUM_PORTS-1:0] ev_trig_trace;
+  input [NUM_PORTS*ND_NUM_FILTERS-1:0] ev_seq_event;
   input [NUM_CLUSTERS-1:0] halt_in;
   input dbg_req;
   input dbg_en;
@@ -110,6 +112,7 @@ module nd_unit_stop #(
       .ev_trig_halt   (ev_trig_halt),
       .ev_trig_irq    (ev_trig_irq),
       .ev_trig_trace  (ev_trig_trace),
+      .ev_seq_event   (ev_seq_event),
       .halt_in        (halt_in),
       .dbg_req        (dbg_req),
       .dbg_en         (dbg_en),

@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Fails make elab when a unit input on the SDC's slice_flop_names list is not driven straight by a flop."""
+"""Fails make elab when a unit input on the SDC's slice_flop_names list is not driven straight by a flop.
+
+A listed unit outside the port slice is checked at the slice output of the same name, which the
+top level wires to that unit's input.
+"""
 
 import json
 import re
@@ -118,10 +122,17 @@ def main():
     checked = 0
     failures = []
     for unit, members in group.items():
+        nets = []
         if unit not in instances:
-            failures.append("%s is not instantiated in %s" % (unit, SLICE))
-            continue
-        for instance, module_name in instances[unit]:
+            for member in members:
+                label = "%s %s (%s output %s)" % (unit, member, SLICE, member)
+                port = module["ports"].get(member)
+                if port is None or port["direction"] != "output":
+                    failures.append("%s not found, %s is not in %s and %s has no such output"
+                                    % (label, unit, SLICE, SLICE))
+                    continue
+                nets.append((label, port["bits"]))
+        for instance, module_name in instances.get(unit, []):
             ports = hierarchy[module_name]["ports"]
             for member in members:
                 label = "%s %s (%s.%s)" % (unit, member, instance, member)
@@ -139,22 +150,24 @@ def main():
                     failures.append("%s is %d bits wide in the flattened slice, %d in %s"
                                     % (label, len(net["bits"]), len(ports[member]["bits"]), unit))
                     continue
+                nets.append((label, net["bits"]))
 
-                # every bit must come from a flop's Q, with nothing but wires between
-                wrong = {}
-                for position, bit in enumerate(net["bits"]):
-                    if isinstance(bit, str):
-                        driver = ("constant " + bit, "", "")
-                    else:
-                        driver = drivers.get(bit, ("no driver", "", ""))
-                    if driver[0] in FLOP_TYPES and driver[1] == "Q":
-                        continue
-                    wrong.setdefault(driver, []).append(position)
-                checked += 1
-                for (kind, port, cell), positions in wrong.items():
-                    where = "%s %s" % (kind, cell) if cell else kind
-                    failures.append("%s is not flop-driven, bit %s from %s"
-                                    % (label, ",".join(map(str, positions)), where))
+        # every bit must come from a flop's Q, with nothing but wires between
+        for label, bits in nets:
+            wrong = {}
+            for position, bit in enumerate(bits):
+                if isinstance(bit, str):
+                    driver = ("constant " + bit, "", "")
+                else:
+                    driver = drivers.get(bit, ("no driver", "", ""))
+                if driver[0] in FLOP_TYPES and driver[1] == "Q":
+                    continue
+                wrong.setdefault(driver, []).append(position)
+            checked += 1
+            for (kind, port, cell), positions in wrong.items():
+                where = "%s %s" % (kind, cell) if cell else kind
+                failures.append("%s is not flop-driven, bit %s from %s"
+                                % (label, ",".join(map(str, positions)), where))
 
     for failure in failures:
         print("slice flop check: " + failure)

@@ -156,6 +156,7 @@ localparam [15:0] ND_REGION_GLOBAL = 16'h0000;
 localparam [15:0] ND_REGION_RC = 16'h0100;
 localparam [15:0] ND_REGION_FUNNEL = 16'h0200;
 localparam [15:0] ND_REGION_SINK = 16'h0400;
+localparam [15:0] ND_REGION_SEQ = 16'h0500;
 localparam [15:0] ND_REGION_PORT = 16'h1000;
 localparam [15:0] ND_PORT_STRIDE = 16'h0200;
 localparam [15:0] ND_PORT_EVENT_OFFSET = 16'h0100;
@@ -195,6 +196,49 @@ localparam [15:0] ND_REG_RC_QUIESCENT = 16'h0140;
 localparam integer ND_RC_CMD_STOP = 0;
 localparam integer ND_RC_CMD_CONTINUE = 1;
 localparam integer ND_RC_CMD_STEP = 2;
+
+// RC_STOP_SRC bits above the ports, and RC_IRQ_STATUS / RC_IRQ_EN bits
+localparam integer ND_STOP_SRC_HALT_LSB = 16;
+localparam integer ND_STOP_SRC_PIN = 20;
+localparam integer ND_STOP_SRC_CMD = 21;
+localparam integer ND_STOP_SRC_SEQ = 22;
+localparam integer ND_STOP_SRC_W = 23;
+localparam integer ND_RC_IRQ_TRIG = 0;
+localparam integer ND_RC_IRQ_STOP = 1;
+localparam integer ND_RC_IRQ_SEQ_DONE = 2;
+localparam integer ND_RC_IRQ_W = 3;
+
+// Trigger sequencer registers
+localparam [15:0] ND_REG_SEQ_CTRL = 16'h0500;
+localparam [15:0] ND_REG_SEQ_STATUS = 16'h0504;
+localparam [15:0] ND_REG_SEQ_DONE_TIME_LO = 16'h0508;
+localparam [15:0] ND_REG_SEQ_DONE_TIME_HI = 16'h050C;
+localparam [15:0] ND_REG_SEQ_STAGE_BASE = 16'h0540;
+localparam [15:0] ND_REG_SEQ_STAGE_STRIDE = 16'h0020;
+localparam [15:0] ND_REG_SEQ_MASK_LO = 16'h0000;
+localparam [15:0] ND_REG_SEQ_MASK_HI = 16'h0004;
+localparam [15:0] ND_REG_SEQ_MASK_EXT = 16'h0008;
+localparam [15:0] ND_REG_SEQ_COUNT = 16'h000C;
+localparam [15:0] ND_REG_SEQ_TIMEOUT = 16'h0010;
+localparam [15:0] ND_REG_SEQ_ACTION = 16'h0014;
+
+localparam integer ND_SEQ_STAGES = 4;
+localparam integer ND_SEQ_STAGE_W = 2;
+localparam integer ND_SEQ_COUNT_W = 16;
+localparam integer ND_SEQ_TIMEOUT_W = 32;
+localparam integer ND_SEQ_CTRL_EN = 0;
+localparam integer ND_SEQ_CTRL_ARM = 1;
+localparam integer ND_SEQ_CTRL_LAST_LSB = 8;
+localparam integer ND_SEQ_STATUS_STAGE_LSB = 0;
+localparam integer ND_SEQ_STATUS_DONE = 4;
+localparam integer ND_SEQ_STATUS_COUNT_LSB = 16;
+localparam integer ND_SEQ_ACTION_RESTART = 8;
+
+// Sequencer event lines: filter f of port p is line 4p+f, then the halt inputs and the pin
+localparam integer ND_SEQ_PORT_LINES = 64;
+localparam integer ND_SEQ_LINE_HALT = 64;
+localparam integer ND_SEQ_LINE_PIN = 68;
+localparam integer ND_SEQ_LINES = 69;
 
 // Funnel registers
 localparam [15:0] ND_REG_FN_WEIGHT = 16'h0200;
