@@ -36,6 +36,7 @@ module tb_event_unit;
   wire ev_trig_halt;
   wire ev_trig_irq;
   wire ev_trig_trace;
+  wire [F-1:0] ev_seq_event;
   wire ev_idle;
   logic rb_valid = 1'b0;
   logic rb_write = 1'b0;
@@ -67,6 +68,7 @@ module tb_event_unit;
       .ev_trig_halt(ev_trig_halt),
       .ev_trig_irq(ev_trig_irq),
       .ev_trig_trace(ev_trig_trace),
+      .ev_seq_event(ev_seq_event),
       .ev_idle(ev_idle),
       .rb_valid(rb_valid),
       .rb_write(rb_write),
@@ -96,6 +98,8 @@ module tb_event_unit;
   int run_cycles;
   bit do_saturation;
   bit do_pair;
+  bit do_seq;
+  int p_en_flip;  // per mille per filter and cycle
 
   // model state
   typedef struct {
@@ -121,6 +125,7 @@ module tb_event_unit;
   int cyc = 0;
   bit started = 0;
   bit [3:0] exp_trig;  // stop, halt, irq, trace for the current cycle
+  bit [F-1:0] exp_seq;
   bit q_hist[2];  // qualified completion one and two cycles ago
   int snap_at = -1;
   int clear_at = -1;
@@ -140,6 +145,15 @@ module tb_event_unit;
   int reads = 0;
   bit [5:0] sat_seen = '0;  // match, cycles, busy, sum, count, bin
   int quiet = 0;
+
+  // sequencer event cases reached
+  int seq_events = 0;
+  int seq_saturated = 0;
+  int seq_in_clear = 0;
+  int seq_thresh_zero = 0;
+  int seq_no_action = 0;
+  int seq_en_off = 0;
+  int seq_dbg_off = 0;
   int dbg_off_left = 0;
   longint unsigned now_time;
 
@@ -241,6 +255,23 @@ module tb_event_unit;
   // Process the inputs of the cycle that ends at this edge.
   function automatic void model_step();
     bit [F-1:0] fire = '0;
+
+    // sequencer events, whatever the counter, THRESH and ACTION
+    for (int f = 0; f < F; f++) begin
+      bit present = mon_match_count[f*3+:3] != 0;
+      bit enabled = cfg_filter[f*ND_FLT_W+ND_FLT_EN];
+      exp_seq[f] = dbg_en && enabled && present;
+      if (exp_seq[f]) begin
+        seq_events++;
+        if (m_match[f] == Max32) seq_saturated++;
+        if (clear_at == cyc) seq_in_clear++;
+        if (thresh_of(f) == 0) seq_thresh_zero++;
+        if (action_of(f) == 0) seq_no_action++;
+      end
+      if (present && dbg_en && !enabled) seq_en_off++;
+      if (present && !dbg_en && enabled) seq_dbg_off++;
+    end
+
     if (snap_at == cyc) begin
       s_cycles = m_cycles;
       s_busy = m_busy;
@@ -427,13 +458,16 @@ module tb_event_unit;
   endtask
 
   task automatic drive_bus();
+    // The sequencer test forces match counters while clears are frequent. No access is started
+    // around a force, so that no clear or read meets the forced value in the DUT alone.
+    bit hold = do_seq && (cyc % 400) >= 190 && (cyc % 400) < 215;
     rb_valid <= 1'b0;
     rb_write <= 1'b0;
     rb_addr <= 16'($urandom);
     rb_wdata <= $urandom;
     rb_wstrb <= 4'($urandom);
     rb_secure <= $urandom;
-    if (cyc + 1 >= bus_busy_until && ops.size() == 0 && $urandom_range(99) < p_op) begin
+    if (cyc + 1 >= bus_busy_until && ops.size() == 0 && !hold && $urandom_range(99) < p_op) begin
       int kind = $urandom_range(99);
       if (kind < p_clear) push_write(PortBase + ND_REG_EV_CTRL, 32'h2 | 32'($urandom_range(1)), 4'h1);
       else if (kind < p_clear + p_snap) push_sweep();
@@ -451,7 +485,7 @@ module tb_event_unit;
         push_read(PortBase + ND_REG_EV_CTRL + 16'($urandom_range(63) * 4));
       end
     end
-    if (cyc + 1 >= bus_busy_until && ops.size() != 0) begin
+    if (cyc + 1 >= bus_busy_until && ops.size() != 0 && !hold) begin
       op_t o = ops.pop_front();
       rb_valid <= 1'b1;
       rb_write <= o.write;
@@ -472,7 +506,7 @@ module tb_event_unit;
   int force_step = 0;
 
   task automatic force_dut();
-    case (force_step % 4)
+    case (do_seq ? 0 : force_step % 4)
       0: begin
         force dut.ev_match_q[0] = 32'hFFFF_FFF0;
         force dut.ev_match_q[1] = 32'hFFFF_FFF1;
@@ -503,7 +537,7 @@ module tb_event_unit;
   endtask
 
   function automatic void force_model();
-    case (force_step % 4)
+    case (do_seq ? 0 : force_step % 4)
       0: begin
         for (int f = 0; f < F; f++) m_match[f] = 64'hFFFF_FFF0 + f;
       end
@@ -583,6 +617,8 @@ module tb_event_unit;
             ev_trig_irq,
             ev_trig_trace
         ));
+      if (ev_seq_event !== exp_seq)
+        fail($sformatf("ev_seq_event expected %b seen %b", exp_seq, ev_seq_event));
       begin
         bit exp_idle;
         exp_idle = !mon_cplw_valid && !mon_cplr_valid && mon_match_count == 0 &&
@@ -611,6 +647,11 @@ module tb_event_unit;
       else if ($urandom_range(999) < p_dbg_off) dbg_off_left = $urandom_range(40, 5);
       dbg_en <= (dbg_off_left == 0);
       if ($urandom_range(999) < p_sec_flip) sec_dbg_en <= ~sec_dbg_en;
+      if (do_seq) begin
+        for (int f = 0; f < F; f++)
+          if ($urandom_range(999) < p_en_flip)
+            cfg_filter[f*ND_FLT_W+ND_FLT_EN] <= ~cfg_filter[f*ND_FLT_W+ND_FLT_EN];
+      end
       mon_beat <= $urandom_range(1);
       begin
         logic [F*3-1:0] mc;
@@ -661,6 +702,8 @@ module tb_event_unit;
     run_cycles = 100000;
     do_saturation = 0;
     do_pair = 0;
+    do_seq = 0;
+    p_en_flip = 0;
     case (test_name)
       "random": ;
       "triggers": begin
@@ -694,13 +737,32 @@ module tb_event_unit;
         p_cpl = 60;
         p_big_lat = 100;
       end
+      "seq_event": begin
+        // Counters forced to saturation every 400 cycles, frequent clears, and filters that
+        // switch EN on and off and come with THRESH 0 or no ACTION
+        do_saturation = 1;
+        do_seq = 1;
+        p_en_flip = 20;
+        p_match = 50;
+        p_clear = 40;
+        p_op = 30;
+        p_dbg_off = 4;
+        thresh_max = 60;
+      end
       default: begin
         $display("RESULT FAIL %s seed=%0d cycle=0 unknown test", test_name, seed);
         $fatal(1);
       end
     endcase
+    // The cycle process draws from the thread's generator, which the process seed above does
+    // not reach. The older tests keep their stimulus.
+    if (do_seq) void'($urandom(seed));
     random_config();
-    if (do_saturation) begin
+    if (do_seq) begin
+      cfg_filter[1*ND_FLT_W+ND_FLT_THRESH_LSB+:ND_THRESH_W] = 32'd0;
+      cfg_filter[2*ND_FLT_W+ND_FLT_ACTION_LSB+:ND_ACT_W] = 4'd0;
+    end
+    if (do_saturation && !do_seq) begin
       for (int f = 0; f < F; f++)
         cfg_filter[f*ND_FLT_W+ND_FLT_THRESH_LSB+:ND_THRESH_W] = (f == 3) ? 32'hFFFF_FFFF : 32'hFFFF_FFF4 + 32'(f);
     end
@@ -718,6 +780,7 @@ module tb_event_unit;
     s_lat[1] = lat_init();
     s_crc = 0;
     exp_trig = '0;
+    exp_seq = '0;
     q_hist[0] = 0;
     q_hist[1] = 0;
     repeat (3) @(posedge clk);
@@ -738,7 +801,16 @@ module tb_event_unit;
     if (snaps == 0 || reads == 0) fail("no snapshot read");
     if (do_pair && fired_pairs == 0) fail("no two filters fired in one cycle");
     if (test_name == "clear" && clears < 20) fail("too few clears");
-    if (do_saturation && sat_seen != '1) fail($sformatf("saturation not reached %b", sat_seen));
+    if (do_saturation && !do_seq && sat_seen != '1)
+      fail($sformatf("saturation not reached %b", sat_seen));
+    if (do_seq) begin
+      $display("sequencer events %0d: saturated %0d, in a clear %0d, THRESH 0 %0d, no ACTION %0d",
+               seq_events, seq_saturated, seq_in_clear, seq_thresh_zero, seq_no_action);
+      $display("sequencer events withheld: EN off %0d, dbg_en off %0d", seq_en_off, seq_dbg_off);
+      if (seq_saturated == 0 || seq_in_clear == 0 || seq_thresh_zero == 0 || seq_no_action == 0 ||
+          seq_en_off == 0 || seq_dbg_off == 0)
+        fail("a sequencer event case was not reached");
+    end
     $display("fires=%0d pairs=%0d clears=%0d snapshots=%0d reads=%0d", fires, fired_pairs, clears,
              snaps, reads);
     $display("RESULT PASS %s seed=%0d", test_name, seed);
