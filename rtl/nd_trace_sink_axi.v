@@ -126,14 +126,17 @@ module nd_trace_sink_axi (
   reg [ND_DATA_W-1:0] ax_wdata_q;
   reg [ND_STRB_W-1:0] ax_wstrb_q;
   reg ax_wlast_q;
-  reg ax_bready_q;
   reg ax_b_take_q;
   reg ax_b_resp_q;
+  reg ax_port_awvalid_q;
+  reg ax_port_wvalid_q;
+  reg ax_port_bready_q;
 
   // The writer clears at edge 2 of a functional reset, through fn_rst_n_clk,
   // because the debug-domain pointers sample its flags and requests. At edges
   // 0 and 1 it runs on and takes the same handshakes as the memory side,
-  // which leaves them with its own reset on snk_rst_n just after edge 1.
+  // which leaves them with its own reset on snk_rst_n just after edge 1. The
+  // port's VALIDs and BREADY leave with it (see the port flops below).
 
   // BVALID can fall at any time when the memory side enters reset, so one
   // flop takes the handshake and every response count follows that flop.
@@ -172,10 +175,8 @@ module nd_trace_sink_axi (
       ax_awaddr_q  <= {ND_ADDR_W{1'b0}};
       ax_ahead_q   <= {OUTST_W{1'b0}};
       ax_stale_q   <= {OUTST_W{1'b0}};
-      ax_bready_q  <= 1'b0;
     end else begin
-      ax_bready_q <= 1'b1;
-      ax_ahead_q  <= ahead_nxt;
+      ax_ahead_q <= ahead_nxt;
       if (aw_issue) begin
         ax_awvalid_q <= 1'b1;
         ax_awaddr_q  <= cfg_ring_base | {{(ND_ADDR_W - OFF_W) {1'b0}}, issue_off};
@@ -260,6 +261,26 @@ module nd_trace_sink_axi (
     end
   end
 
+  // Port flops of AWVALID, WVALID and BREADY. The VALIDs copy the writer's
+  // own VALID flops, and all three take fn_rst_n_clk (snk_rst_n outside) on
+  // their reset pins, so the port goes quiet just after edge 1 together with
+  // the memory side, while the writer flops that the debug domain samples run
+  // to edge 2. The clear is kept in D too, so a release close to edge L+2
+  // still loads what the writer flops load there.
+  wire aw_valid_nxt = aw_issue | (ax_awvalid_q & ~snk_awready);
+
+  always @(posedge clk or negedge fn_rst_n_clk) begin
+    if (!fn_rst_n_clk) begin
+      ax_port_awvalid_q <= 1'b0;
+      ax_port_wvalid_q  <= 1'b0;
+      ax_port_bready_q  <= 1'b0;
+    end else begin
+      ax_port_awvalid_q <= fn_rst_n_clk & aw_valid_nxt;
+      ax_port_wvalid_q  <= fn_rst_n_clk & w_valid_nxt;
+      ax_port_bready_q  <= fn_rst_n_clk;
+    end
+  end
+
   nd_trace_sink_regulator u_regulator (
       .clk           (clk),
       .fn_rst_n_clk  (fn_rst_n_clk),
@@ -275,7 +296,7 @@ module nd_trace_sink_axi (
        ~ax_fetch_pend_q;
   assign ax_ring_wait = ~ax_awvalid_q & issue_ready & ~ring_room;
 
-  assign snk_awvalid = ax_awvalid_q;
+  assign snk_awvalid = ax_port_awvalid_q;
   assign snk_awid = {ND_ID_W{1'b0}};
   assign snk_awaddr = ax_awaddr_q;
   assign snk_awlen = AW_LEN;
@@ -283,10 +304,10 @@ module nd_trace_sink_axi (
   assign snk_awburst = ND_BURST_INCR;
   assign snk_awcache = AW_CACHE;
   assign snk_awprot = AW_PROT;
-  assign snk_wvalid = ax_wvalid_q;
+  assign snk_wvalid = ax_port_wvalid_q;
   assign snk_wdata = ax_wdata_q;
   assign snk_wstrb = ax_wstrb_q;
   assign snk_wlast = ax_wlast_q;
-  assign snk_bready = ax_bready_q;
+  assign snk_bready = ax_port_bready_q;
 
 endmodule

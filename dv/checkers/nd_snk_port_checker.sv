@@ -33,6 +33,7 @@ module nd_snk_port_checker (
   longint unsigned b_checked = 0;
   longint unsigned held_checked = 0;
   longint unsigned output_changes = 0;
+  longint unsigned reset_checked = 0;
 
   function automatic void fault(string text);
     if (faults == 0) fault_text = $sformatf("%s (memory-port edge %0d)", text, edges);
@@ -56,9 +57,15 @@ module nd_snk_port_checker (
   wire [57:0] aw_payload = {snk_awid, snk_awaddr, snk_awlen, snk_awsize, snk_awburst, snk_awcache, snk_awprot};
   wire [72:0] w_payload = {snk_wdata, snk_wstrb, snk_wlast};
 
+  // VALIDs low while the memory side is in reset
+  assert property (@(posedge clk) !mem_rst_n |-> !snk_awvalid && !snk_wvalid)
+  else fault($sformatf("AWVALID %b WVALID %b while the memory side is in reset", $sampled(snk_awvalid),
+                       $sampled(snk_wvalid)));
+
   always @(posedge clk) begin
     edges++;
     if (!mem_rst_n) begin
+      reset_checked++;
       aw_taken = 0;
       w_bursts = 0;
       w_beat = 0;

@@ -46,8 +46,10 @@ module tb_sink;
   /* verilator lint_off PINCONNECTEMPTY */
   // A fall within a setup time of an edge can be missed at that edge by the
   // synchronizer's second stage, so the clocked net acts one edge late while
-  // the pin net has already fallen. dbg_late_fall models that for the next fall.
+  // the pin net has already fallen. dbg_late_fall and fn_late_fall model that
+  // for the next fall.
   logic dbg_late_fall = 1'b0;
+  logic fn_late_fall = 1'b0;
 
   tb_sink_reset_nets u_dbg_nets (
       .clk       (clk),
@@ -59,7 +61,7 @@ module tb_sink;
 
   tb_sink_reset_nets u_fn_nets (
       .clk       (clk),
-      .late_fall (1'b0),
+      .late_fall (fn_late_fall),
       .rst_n     (fn_rst_n),
       .rst_n_sync(),
       .rst_n_clk (fn_rst_n_clk)
@@ -277,13 +279,13 @@ module tb_sink;
     if (dbg_rst_n && snk_sync_req) sync_pulses++;
   end
 
-  // The memory side takes the clocked functional reset, as snk_rst_n at the top.
-  // With mem_rst_delay 1 it enters that reset one edge earlier, just after edge
-  // 0, which meets the integration rule as well.
-  int mem_rst_delay = 2;
-  logic fn_rst_sampled = 1'b0;
-  always @(posedge clk) fn_rst_sampled <= fn_rst_n;
-  wire mem_rst_n = fn_rst_n_clk && (mem_rst_delay == 2 || fn_rst_sampled);
+  // The memory side takes the clocked functional reset, as snk_rst_n at the
+  // top, on its reset pins. With mem_clocked set it samples that reset at clock
+  // edges instead, which the integration rule allows as well, and then still
+  // drives its outputs of edge 1 in cycle 1.
+  bit mem_clocked = 1'b0;
+  wire mem_rst_n = fn_rst_n_clk;
+  wire mem_rst_pin_n = mem_clocked || mem_rst_n;
 
   nd_snk_port_checker u_port_checker (
       .clk        (clk),
@@ -310,7 +312,7 @@ module tb_sink;
     if (u_port_checker.faults != 0) fail({"memory port: ", u_port_checker.fault_text});
   end
 
-  always @(posedge clk or negedge mem_rst_n) begin
+  always @(posedge clk or negedge mem_rst_pin_n) begin
     if (!mem_rst_n) begin
       aw_q.delete();
       wbeat_q.delete();
@@ -692,6 +694,18 @@ module tb_sink;
     return snk_awvalid || snk_wvalid || snk_bready;
   endfunction
 
+  // cycles of a functional reset in which the port must be quiet, checked at falling edges
+  longint quiet_edge0 = 0;
+  longint quiet_from = 0;
+  longint quiet_to = -1;
+  string quiet_when = "";
+
+  always @(negedge clk) begin
+    if (edge_no >= quiet_from && edge_no <= quiet_to && port_driven()) begin
+      fail($sformatf("%s: memory port driven in cycle %0d", quiet_when, edge_no - quiet_edge0));
+    end
+  end
+
   // Bursts still open once both sides have taken the handshakes of edge 1
   longint fn_fall_edge = -10;
   bit fn_abandoned = 1'b0;
@@ -702,7 +716,7 @@ module tb_sink;
   // Drops fn_rst_n now, releases it at release_offset into a cycle about hold
   // cycles later, and checks the port up to the first AW after the reset, a
   // register read raised in cycle L+3 and the AW handshake at edge L+4. The
-  // port may still be driven in cycles 0 and 1.
+  // port may still be driven in cycle 0 only.
   task automatic fn_reset_pulse(input int hold, input int release_offset, output longint edge0);
     bit abandoned;
     bit aw_pending;
@@ -718,18 +732,18 @@ module tb_sink;
 
     repeat (hold) begin
       @(negedge clk);
-      if (edge_no >= edge0 + 2 && port_driven()) fail("memory port driven during the functional reset");
+      if (edge_no >= edge0 + 1 && port_driven()) fail("memory port driven during the functional reset");
     end
     @(posedge clk);
     #(release_offset);
     fn_rst_n = 1'b1;
     edge_l = edge_no + 1;
 
-    // quiet from cycle 2 up to cycle L+2
+    // quiet from cycle 1 up to cycle L+2
     do begin
       @(negedge clk);
-      if (edge_no >= edge0 + 2 && port_driven()) begin
-        fail($sformatf("memory port driven in cycle L+%0d", edge_no - edge_l));
+      if (edge_no >= edge0 + 1 && port_driven()) begin
+        fail($sformatf("memory port driven in cycle %0d, L = %0d", edge_no - edge0, edge_l - edge0));
       end
     end while (edge_no < edge_l + 2);
     abandoned = fn_abandoned;
@@ -1077,9 +1091,9 @@ module tb_sink;
   endtask
 
   task automatic report_port_checker();
-    $display("memory port checker: %0d AW, %0d W, %0d B handshakes, %0d held VALIDs, %0d output changes checked",
+    $display("memory port checker: %0d AW, %0d W, %0d B handshakes, %0d held VALIDs, %0d output changes, %0d reset edges",
              u_port_checker.aw_checked, u_port_checker.w_checked, u_port_checker.b_checked,
-             u_port_checker.held_checked, u_port_checker.output_changes);
+             u_port_checker.held_checked, u_port_checker.output_changes, u_port_checker.reset_checked);
     if (u_port_checker.aw_checked == 0 || u_port_checker.w_checked == 0 || u_port_checker.b_checked == 0 ||
         u_port_checker.held_checked == 0 || u_port_checker.output_changes == 0) begin
       fail("the memory port checker saw nothing to check");
@@ -1658,40 +1672,68 @@ module tb_sink;
         for (int kind = 0; kind < 3; kind++) begin
           for (int offset = -2; offset <= 3; offset++) begin
             longint edge0;
+            longint planned_edge0;
             longint h;
             longint edge_l;
             longint first;
-            int hold;
+            longint last_taken;
+            int pick;
+            int len;
+            int late;
             int unused_stale;
-            string outcome;
+            bit expect_taken;
+            bit is_taken;
             string when;
-            mem_rst_delay = 1 + (offset + 2 + kind) % 2;
+            string fall_name[2] = '{"normal", "late"};
+            string memory_name[2] = '{"asynchronous", "clocked"};
+            string taken_name[2] = '{"not taken", "taken"};
+
+            // L of 1, 3 or 4 to 11, either memory side and a late fall on about
+            // half of the resets, in turns that move with the seed
+            pick = offset + 2;
+            mem_clocked = (pick + kind + seed) % 2 == 1;
+            late = ((pick + seed) / 2 + kind) % 2;
+            case ((pick / 2 + seed) % 3)
+              0: len = 1;
+              1: len = 3;
+              default: len = $urandom_range(11, 4);
+            endcase
             wait_cycles($urandom_range(300, 80));
             port_log_clear();
             wait_event_ready(kind);
-            reset_around(kind, offset, 1'b0, edge0, h, unused_stale);
-            when = $sformatf("functional reset %0d, %s due at edge %0d, memory reset %0d edges late", resets,
-                             event_name(kind), h - edge0, mem_rst_delay);
 
-            // the writer's flops may drive the port in cycles 0 and 1 only
-            hold = $urandom_range(10, 3);
-            while (edge_no < edge0 + hold - 1) begin
-              @(negedge clk);
-              if (edge_no >= edge0 + 2 && port_driven()) begin
-                fail($sformatf("%s: memory port driven in cycle %0d", when, edge_no - edge0));
+            // Both sides take the handshakes up to edge 1 (edge 2 with a late
+            // fall), and the port is quiet from the cycle after that edge.
+            planned_edge0 = edge_no + 4 + offset;
+            edge_l = planned_edge0 + len;
+            last_taken = planned_edge0 + 1 + late;
+            when = $sformatf("functional reset %0d, %s due at edge %0d, L = %0d, %s fall, %s memory side", resets,
+                             event_name(kind), -offset, len, fall_name[late], memory_name[mem_clocked]);
+            quiet_when = when;
+            quiet_edge0 = planned_edge0;
+            quiet_from = last_taken;
+            quiet_to = edge_l + 2;
+            fn_late_fall = late != 0;
+            fork
+              reset_around(kind, offset, 1'b0, edge0, h, unused_stale);
+              if (len == 1) begin
+                into_cycle(planned_edge0, $urandom_range(PERIOD - 1, 1));
+                fn_rst_n = 1'b1;
               end
+            join
+            fn_late_fall = 1'b0;
+            if (edge0 != planned_edge0) begin
+              fail($sformatf("bench: reset placed at edge %0d, planned %0d", edge0, planned_edge0));
             end
-            into_cycle(edge0 + hold, $urandom_range(PERIOD - 1, 1));
-            fn_rst_n = 1'b1;
-            edge_l = edge0 + hold + 1;
+            if (len > 1) begin
+              into_cycle(edge0 + len - 1, $urandom_range(PERIOD - 1, 1));
+              fn_rst_n = 1'b1;
+            end
             first = (resets % 2 == 0) ? edge_l + 1 : edge_l + 3;
             fork
               begin
                 int guard;
-                while (edge_no < edge_l + 2) begin
-                  @(negedge clk);
-                  if (port_driven()) fail($sformatf("%s: memory port driven in cycle L+%0d", when, edge_no - edge_l));
-                end
+                until_cycle(edge_l + 2);
                 aw_pct = PORT_PCT;
                 w_pct = PORT_PCT;
                 b_pct = 80;
@@ -1705,23 +1747,32 @@ module tb_sink;
               end
               read_after_reset(first, resets % 3, 1'b0, when);
             join
-            if (count_from(b_edges, edge0 + 2, edge_l + 2) != 0) fail({when, ": response taken in cycles 2 to L+2"});
-            outcome = "not taken";
-            if ((kind == EVENT_AW && count_from(aw_edges, h, h) != 0) || (kind == EVENT_W && count_from(w_edges, h, h) != 0) ||
-                (kind == EVENT_B && count_from(b_edges, h, h) != 0)) begin
-              outcome = "taken";
-              taken++;
+
+            // no handshake on the wires from there to edge L+3, with either memory side
+            if (count_from(aw_edges, last_taken + 1, edge_l + 3) != 0 ||
+                count_from(w_edges, last_taken + 1, edge_l + 3) != 0 ||
+                count_from(b_edges, last_taken + 1, edge_l + 3) != 0) begin
+              fail($sformatf("%s: handshake on the port at edges %0d to L+3", when, last_taken + 1 - edge0));
             end
-            $display("%s: %s, fall in cycle %0d, released at edge %0d, first access in cycle L+%0d", when, outcome,
-                     edge0 - 1, edge_l - edge0, first - edge_l);
+            is_taken = (kind == EVENT_AW && count_from(aw_edges, h, h) != 0) ||
+                (kind == EVENT_W && count_from(w_edges, h, h) != 0) ||
+                (kind == EVENT_B && count_from(b_edges, h, h) != 0);
+            expect_taken = h <= last_taken;
+            if (is_taken != expect_taken) begin
+              fail($sformatf("%s: the %s due at edge %0d was %s", when, event_name(kind), h - edge0,
+                             taken_name[is_taken]));
+            end
+            if (is_taken) taken++;
+            $display("%s: %s, fall in cycle %0d, first access in cycle L+%0d", when, taken_name[is_taken], edge0 - 1,
+                     first - edge_l);
             resets++;
           end
         end
-        mem_rst_delay = 2;
+        mem_clocked = 1'b0;
         final_ring_check();
         report_port_checker();
-        $display("%0d functional resets, %0d planned handshakes taken", resets, taken);
-        if (taken == 0) fail("no planned handshake was taken");
+        $display("%0d functional resets, %0d planned handshakes taken, %0d edges checked with the memory side in reset",
+                 resets, taken, u_port_checker.reset_checked);
       end
 
       "port_dbg_reset": begin
