@@ -157,6 +157,62 @@ for all ports by one flop, so a source cleared by the fall reaches every
 shell in the same cycle or none. ``dbg_en`` gates the pulses through a single
 flop after the fan-out.
 
+Trigger sequencer
+~~~~~~~~~~~~~~~~~
+
+A filter trigger sees one condition at one port. The bring-up bugs that this
+block is for are orders of events across ports: a DMA writes a buffer, a
+cluster reads it too soon, and only then is it worth stopping the fabric.
+``nd_trigger_sequencer`` sits inside the stop network and walks through up
+to four stages. Each stage waits for a number of events picked by its mask
+over 69 lines (every filter of every port, the four halt inputs and the
+pin), and when it completes it fires its own actions and hands over to the
+next stage. Usually only the last stage carries the stop.
+
+The filter lines come from the event units, one flop per filter set beside
+the trigger flops whenever the monitor reports a match for an enabled filter.
+They ignore the match counter, its threshold and its action, so a filter
+with THRESH 0 can feed the sequencer alone, and a saturated or cleared
+counter never hides an event. The halt and pin lines are the network's own
+synchronized rising edges, taken before the RC_SRC_EN gates.
+
+The hard part is timing. A sequenced stop has to reach the shells at the
+same six cycles as a filter stop, so a stage must decide and fire in the
+merge cycle, the same cycle in which the filter triggers arrive. We keep
+everything the merge needs in flops: the current stage's mask and actions,
+the previous stage's mask for restart, and a flag that says the next event
+completes the stage. The merge cycle then adds only one AND-OR over the 69
+lines in front of the existing merge. The stage registers are muxed into
+those flops at arming, at every stage change, every counted event and every
+restart, which is ordinary next-state logic with the whole cycle to spare.
+
+The timeout counts down only in cycles in which the network is not stopped,
+because a debugger can keep the fabric frozen for seconds, and a timeout
+that ran on during the stop would throw away a sequence that the fabric
+itself never had a chance to finish. With RESTART set, an event of the
+previous stage while a stage is current enters the stage again, which is
+what "the read came within 1,000 cycles of the last write" needs.
+
+An example: stage 0 selects filter 0 of port 4 (DMA writes to a buffer)
+with COUNT 1 and no action. Stage 1 selects filter 1 of port 0 (cluster
+reads of that buffer) with COUNT 1, TIMEOUT 1,000, RESTART and the stop and
+interrupt actions, and SEQ_CTRL.LAST is 1. Writes at cycles 0, 200, 400,
+600 and 800 each enter or restart stage 1. A read at 1,100 completes it
+300 counted cycles after the last write, so every enabled shell withholds
+six cycles after that read's handshake, RC_STOP_SRC shows bit 22, and
+SEQ_DONE_TIME and RC_STOP_TIME hold the same time. Without RESTART, stage 1
+would have timed out at about cycle 1,000 and the read would have been
+missed.
+
+Stage registers and LAST can only be written while the sequencer is
+disabled. A running sequence therefore always matches what software reads
+back, and a mask that takes three register writes is never seen half
+written. A refused write is simply not answered by the target, which the
+register block already turns into PSLVERR or a TAP error. The sequencer's
+flops take the debug reset on the clocked net, like the merge flops they
+feed, and it has no functional reset at all, so a sequence armed before a
+functional reset catches the first transactions after it.
+
 Timestamp
 ~~~~~~~~~
 
@@ -432,14 +488,25 @@ fall of the input, "clocked" a flop that takes ``dbg_rst_n_clk`` or
        side enters its reset just after edge 1, so both sides take the same
        handshakes at edges 0 and 1 and none from edge 2. The debug domain
        sees only the writer's flops.
-   * - Writer flops ``ax_awvalid_q``, ``ax_awaddr_q``, ``ax_wvalid_q``,
-       ``ax_wdata_q``, ``ax_wstrb_q``, ``ax_wlast_q``, ``ax_bready_q``
-     - The memory side, through ``snk_aw*``, ``snk_w*`` and ``snk_bready``
+   * - Writer flops ``ax_awaddr_q``, ``ax_wdata_q``, ``ax_wstrb_q``,
+       ``ax_wlast_q``
+     - The memory side, through ``snk_aw*`` and ``snk_w*``
      - Each output comes straight from its flop (AWID, AWLEN, AWSIZE,
        AWBURST, AWCACHE and AWPROT are constants), with no gate or reset net
-       in between, so the port changes only just after clock edges. The flops take ``fn_rst_n_clk``
-       as a synchronous clear, so AWVALID and WVALID can stay high in cycle
-       1, where the memory side is already in reset and ignores them.
+       in between, so the port changes only just after clock edges. The flops
+       take ``fn_rst_n_clk`` as a synchronous clear at edge 2.
+   * - Port flops ``ax_port_awvalid_q``, ``ax_port_wvalid_q``,
+       ``ax_port_bready_q``
+     - The memory side, through ``snk_awvalid``, ``snk_wvalid`` and
+       ``snk_bready``
+     - Each loads what the writer's own flop loads (``ax_awvalid_q``,
+       ``ax_wvalid_q``, BREADY high out of reset) and takes ``fn_rst_n_clk``
+       on its reset pin, so all three fall with ``snk_rst_n`` just after
+       edge 1 and the port never shows VALID while the memory side is in
+       reset. Only the pins read these copies. The debug domain and the
+       response count keep reading the writer's flops, which run to edge 2,
+       so a response taken at edge 1 is still counted and a CLEAR at edge 2
+       sees the writer as it was before the reset.
    * - ``fn_rst_n_clk``, leaving the block as ``snk_rst_n``
      - The memory side's reset pins or its clocked reset logic
      - Ordinary clocked path. The net is low in cycles 1 to L+1, so the

@@ -9,7 +9,11 @@ The reviews of the debug-reset change added R26 to R30, and a review of the
 sink's memory port across resets, given only the requirements and the
 specification, added R31 to R36. A review of the monitor's flag for
 transactions open across a debug reset, given only the requirements and the
-interface specification, added R38 to R40.
+interface specification, added R38 to R40. The trigger sequencer's plan
+was read by one reviewer with the requirements and the existing design
+(R41 to R45), and its specification, with the event unit and run-control
+text, by another who saw no RTL (from R46 on), who also worked the memory
+port's new reset rule.
 Every finding below held for the plan or the RTL, and the design carries the
 fix. The last column names the test or run that covers it, as ``unit/test``
 from ``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
@@ -407,7 +411,171 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - The table names the encoders (queue, record state and loss count,
        cleared at the fall) and the text says "keeps its table entry".
      - none (specification text)
-
+   * - R41
+     - Stage 0 watches DMA writes into a region, stage 1 a cluster read of
+       it with TIMEOUT 1,000 and a stop. Writes at cycles 0, 200, 400, 600
+       and 800 and a read at 1,100: stage 1 was entered at cycle 0, times
+       out at 1,000 and the read 300 cycles after the last write is missed.
+     - serious
+     - A RESTART bit per stage: an event of the previous stage's mask while
+       the stage is current enters it again with count and timer cleared.
+       Completion beats restart, restart beats timeout.
+     - ``top/seq_restart`` (restart on and off), ``stop_network/seq_priority``,
+       the timeout proof of ``make formal``
+   * - R42
+     - The sequencer is armed while software writes stage 1's mask, and
+       stage 0 completes as the write takes effect, so stage 1 runs on a
+       mask that software no longer reads back. The 69-bit mask takes three
+       writes, so a running stage can see half of it. A "next event
+       completes" flag loaded only at stage changes never completes a stage
+       with COUNT of 2 or more.
+     - serious
+     - Stage registers and LAST are writable only while the sequencer is
+       disabled, and a write while enabled gets an error and changes
+       nothing. The flag is reloaded at every counted event and restart.
+     - ``top/seq_armed_writes``, ``stop_network/seq_regs``,
+       ``top/seq_counts`` (COUNT 1, 2 and 65,535)
+   * - R43
+     - Software stops one port alone for a commit (RC_PORT_EN set to it)
+       and a sequence completes in that window. The network already counts
+       as stopped, so the sequenced stop reaches that port alone and
+       RC_STOP_SRC, RC_STOP_TIME and the stop interrupt do not change.
+     - minor
+     - Not changed in run control, because RC_PORT_EN scopes every stop.
+       DONE, SEQ_DONE_TIME and RC_IRQ_STATUS[2] record the completion, and
+       the specification and the known issues state the limitation.
+     - ``top/seq_port_alone``, ``stop_network/seq_merge``
+   * - R44
+     - Stage 1 has a timeout of 10,000 cycles after a stage 0 that stops.
+       The debugger takes milliseconds before continue, stage 1 times out
+       while the fabric is frozen and its event right after continue is
+       missed.
+     - minor
+     - The timer counts only cycles in which the network is not stopped.
+     - ``top/seq_stop_long``, ``stop_network/seq_timeout_stopped``
+   * - R45
+     - A filter that only feeds the sequencer saturates its 32-bit counter
+       after minutes of polling traffic, or is cleared, and an event
+       defined as "the counter adds a nonzero count" disappears.
+     - minor
+     - The event is the monitor's nonzero match count with ``dbg_en`` high
+       and the filter enabled, independent of the counter.
+     - ``top/seq_counter_state``, ``event_unit/seq_event``
+   * - R46
+     - The specification gave SEQ_DONE_TIME once as the time of the
+       completion and once as two cycles later, equal to RC_STOP_TIME, so a
+       model and the RTL could differ by two.
+     - minor
+     - Both places say the cycle two after the completion.
+     - ``stop_network/seq_basic``, ``top/seq_random`` (done time against
+       the model)
+   * - R47
+     - EN is cleared at stage 2 with count 3, then ``dbg_en`` falls. One rule
+       kept the status for software, another returned to stage 0 in every
+       cycle with ``dbg_en`` low.
+     - minor
+     - The return on ``dbg_en`` low applies only while EN is set.
+     - ``stop_network/seq_dbg``, ``top/seq_resets``
+   * - R48
+     - Stage 1 with TIMEOUT 1,000 is entered at cycle 4. A stop of port 3
+       alone for a commit freezes the timer from 98 to 4,996 while port 0
+       runs, so a read at 4,000 still completes the stage.
+     - minor
+     - Not changed in the design. The specification states that every
+       network stop and the steps in it freeze the timer, names the timed
+       cycle, and gives the example. Listed as a known issue.
+     - ``stop_network/seq_timeout_stopped``, ``top/seq_stop_long``
+   * - R49
+     - An intermediate stage fires its interrupt and then times out. The
+       handler finds RC_IRQ_STATUS[0] set, no TRIG_STATUS bit and the
+       sequencer back at stage 0, with no record that it fired.
+     - minor
+     - Not changed. The specification says that only the last stage leaves
+       a record and that software clears EN and reads SEQ_STATUS before
+       arming again.
+     - none (specification text)
+   * - R50
+     - A filter stop and a stage with only the interrupt action complete in
+       one merge cycle. RC_STOP_SRC could read with or without bit 22.
+     - minor
+     - Bit 22, like the port bits, shows only a stop action that fired.
+     - ``stop_network/seq_merge``
+   * - R51
+     - The network is stopped, a STEP merges in the cycle of a stage that
+       completes with a stop, and the step is dropped with no status that
+       shows it.
+     - minor
+     - Not changed. The merge rule is older than the sequencer, and a
+       dropped continue leaves the network stopped. Listed as a known
+       issue.
+     - ``stop_network/seq_merge`` (the dropped step is checked against the
+       bench model)
+   * - R52
+     - The trace trigger and halt request rules, the debug reset table and
+       the PSLVERR and TAP error rules did not name the sequencer, so a
+       model written from them gave no trace pulse for a stage and no error
+       for a refused write.
+     - minor
+     - Those rules name the sequencer and refused writes.
+     - ``top/seq_armed_writes``, ``top/seq_tap``, ``stop_network/seq_basic``
+   * - R53
+     - With ``NUM_CLUSTERS`` other than 4 the halt lines, SEQ_MASK_EXT and
+       the pin line were undefined, and the event table used one letter for
+       the cluster and the cycle.
+     - minor
+     - The sequencer supports up to four clusters, lines of absent clusters
+       are never present and the pin is always line 68.
+     - ``make lint`` (two-port build), specification text
+   * - R54
+     - Functional reset, L = 3: AWVALID and WVALID are high in cycle 1 while
+       ``snk_rst_n`` is low. With a memory side that samples ``snk_rst_n`` at
+       edges, BVALID and BREADY are high in cycle 1 too, so the wires show AW,
+       W and B handshakes at edge 2 that neither side takes.
+     - serious
+     - Port copies of AWVALID, WVALID and BREADY take ``snk_rst_n``'s own net
+       on their reset pins and fall just after edge 1. The writer's flops are
+       unchanged. The specification states the edge rule.
+     - ``sink/port_fn_reset`` (L = 1, 3 and 4 to 11, a late fall, an
+       asynchronous and a clocked memory side), the checker's reset rule in
+       every sink and top-level reset test, mutant rows of the port flops
+   * - R55
+     - ``snk_rst_n`` moved one flop later: AWVALID rises just after edge L+3
+       together with ``snk_rst_n``, and a B raised at edge 1 is handed over
+       at edge 2 after the writer has cleared, so memory acknowledges a burst
+       that the writer never counts and writes again.
+     - serious
+     - Not adopted. Port copies instead (R54).
+     - ``sink/port_fn_reset`` (release checks, a B raised at edge 1)
+   * - R56
+     - ``snk_rst_n`` falling after the writer's clear edge and rising after
+       L+2: with a late fall and L = 1 it never goes low, the writer sends a
+       half-sent burst again from beat 0 and the memory appends those beats
+       to the old burst.
+     - serious
+     - Not adopted. Port copies instead (R54).
+     - ``sink/port_fn_reset`` (L = 1 with a late fall)
+   * - R57
+     - The port's reset put on the writer's own flops: a B taken at edge 1
+       is cleared before it is counted, and a CLEAR or STATUS at edge 2 sees
+       the VALIDs already low.
+     - minor
+     - Separate port flops drive the pins. ``ax_b_take_q`` and the writer
+       flops keep their clear at edge 2.
+     - ``sink/port_fn_reset`` (a B at edge 1), ``sink/mem_fn_reset``
+   * - R58
+     - A memory side that samples ``snk_rst_n`` at edges still drives BVALID
+       in cycle 1, while ``snk_rst_n`` is low.
+     - minor
+     - The specification says that the block ignores the memory side's
+       outputs from cycle 1 and that BREADY is low there. The checker treats
+       edge 2 as in reset.
+     - ``sink/port_fn_reset`` (clocked memory model)
+   * - R59
+     - Debug reset alone with a late fall: AWs are raised at edges 0 and 2,
+       but the reset table allowed only one.
+     - minor
+     - The table allows two AWs (edges 0 and 2) with a late fall.
+     - ``sink/dbg_reset_late_fall``
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the
 deepest stage is the read-beat lookup), the storage per port slice and the

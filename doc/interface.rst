@@ -95,8 +95,9 @@ is the slice ``[p*W +: W]``.
      - out
      - 1
      - reset for the memory side of the sink's port, active low: the
-       functional reset's clocked net (``fn_rst_n_clk``). The memory side
-       must take it (see the sink's "Resets").
+       functional reset's clocked net (``fn_rst_n_clk``). ``snk_awvalid``,
+       ``snk_wvalid`` and ``snk_bready`` are low in every cycle in which it
+       is low. The memory side must take it (see the sink's "Resets").
    * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``,
        ``pprot``
      - in
@@ -279,7 +280,8 @@ table.
      - loads from edge L+3
    * - Stop network pulses (``rc_stop``, ``rc_continue``, ``rc_step``,
        ``trace_trigger``) and ``RC_PORT_EN``, ``RC_STEP_MASK``,
-       ``RC_HALT_CTRL``, ``RC_IRQ_EN``, ``RC_IRQ_STATUS``
+       ``RC_HALT_CTRL``, ``RC_IRQ_EN``, ``RC_IRQ_STATUS``, and every
+       register and state of the trigger sequencer
      - A pulse merged from sources before the fall can still come in cycle
        0 or 1, on every enabled shell or on none (one flop merges each
        pulse for all ports). None comes from cycle 2. The registers keep
@@ -303,11 +305,13 @@ table.
    * - Sink AXI writer
      - The memory side is not in this reset, and the port keeps to AXI4
        throughout. At most one AW is raised at edge 0 or 1, and none from
-       edge 2. An AW or W beat already raised is held with its payload until
-       its handshake, and every burst raised gets its 16 beats. Beats loaded
-       into the W register at edges 0 and 1 were read from the RAM while it
-       was open and keep their strobes. Beats loaded from edge 2 carry WSTRB
-       zero until every burst raised before edge 2 has its B response.
+       edge 2. With a late fall up to two are raised, at edges 0 and 2, and
+       none from edge 3. An AW or W beat already raised is held with its
+       payload until its handshake, and every burst raised gets its 16
+       beats. Beats loaded into the W register at edges 0 and 1 were read
+       from the RAM while it was open and keep their strobes. Beats loaded
+       from edge 2 carry WSTRB zero until every burst raised before edge 2
+       has its B response.
      - issues once a CLEAR after the release sets MODE again and those
        responses are in
 
@@ -347,13 +351,13 @@ table.
      - takes completions from cycle L+3
    * - Sink AXI writer
      - The memory side takes ``snk_rst_n`` and is in reset from just after
-       edge 1 (integration rule in the sink's "Resets"). The writer runs on
-       at edges 0 and 1, where both sides take the same handshakes, and is
-       cleared at edge 2 through ``fn_rst_n_clk``, so ``snk_awvalid``,
-       ``snk_wvalid`` and ``snk_bready`` are low from cycle 2 through cycle
-       L+2. A response taken at edge 1 or earlier is counted at the next
-       edge. A CLEAR decided at edges 0 to 2 sees the writer as it was
-       before the reset.
+       edge 1 (integration rule in the sink's "Resets"). ``snk_awvalid``,
+       ``snk_wvalid`` and ``snk_bready`` fall with it and are low from cycle
+       1 through cycle L+2. The writer runs on at edges 0 and 1, where both
+       sides take the same handshakes, and is cleared at edge 2 through
+       ``fn_rst_n_clk``. A response taken at edge 1 or earlier is counted at
+       the next edge. A CLEAR decided at edges 0 to 2 sees the writer as it
+       was before the reset.
      - AWVALID from cycle L+3 at the earliest, for the oldest burst without a
        response
    * - DBG_STATUS ``fn_rst_active``
@@ -943,6 +947,11 @@ every filter. Each output is the OR over the filters that fired of the matching 
 that fire in one cycle both set their TRIG_STATUS bit and both drive their actions in the same
 cycle.
 
+Beside the trigger flops the unit registers one sequencer event per filter at the end of cycle 3.
+It is set when the monitor presents a nonzero match count for the filter while ``dbg_en`` is
+high and the filter's EN bit is set, whatever the counter, THRESH and ACTION are (see "Trigger
+sequencer").
+
 Cycle counts
 ~~~~~~~~~~~~
 
@@ -1015,6 +1024,215 @@ snapshot before the clear. Internally the latency statistics and the CRC are pip
 two cycles, and the snapshot and clear are delayed by the same amount, so the cut is the same for
 every value. A read requested three or more cycles after the SNAPSHOT write (the earliest the
 register bus allows) sees the complete snapshot.
+
+Trigger sequencer
+-----------------
+
+A filter trigger fires on one condition at one port. The trigger sequencer fires on an order of
+events across ports and time, for example a DMA write into a region, then a cluster read of the
+same region within 1,000 cycles, then a stop. It sits in the stop network and steps through up
+to four stages, 0 to ``SEQ_CTRL.LAST``. Each stage waits for its events, and when it completes
+it fires its own actions (stop, halt, interrupt, trace trigger) and hands over to the next
+stage. The last stage normally carries the stop. After the last stage the sequencer is done and
+fires nothing until software arms it again.
+
+Event lines
+~~~~~~~~~~~
+
+The sequencer watches 69 event lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Present in cycle n when
+   * - 4p + f (0 to 63)
+     - the monitor of port p presents a nonzero match count for filter f in cycle n-1, while
+       ``dbg_en`` is high and the filter's EN bit (active set) is set
+   * - 64 + k (64 to 67)
+     - halt_in[k] has a rising edge after its synchronizer, in the same cycle in which that
+       edge reaches the stop network's merge
+   * - 68
+     - dbg_req has a rising edge, as for halt_in
+
+A port line is the event unit's own flop, set at the end of cycle 3 of the stop pipeline beside
+the trigger flops, so a match whose handshake is in cycle 0 is present in cycle 4, the merge
+cycle. The line does not depend on the filter's match counter, its THRESH or its ACTION, so a
+saturated or freshly cleared counter still gives events, and a filter with THRESH 0 can serve
+the sequencer alone. The halt and pin lines are present whether or not their RC_SRC_EN bits are
+set. Lines of ports and clusters that the block does not have (``NUM_PORTS`` below 16,
+``NUM_CLUSTERS`` below 4) are never present, and the pin is line 68 whatever ``NUM_CLUSTERS`` is.
+The sequencer supports ``NUM_CLUSTERS`` up to 4.
+Only whether a line is present counts, never how many matches it stands for.
+
+Stages
+~~~~~~
+
+Each stage s has an event mask over the 69 lines, a 16-bit COUNT, a 32-bit TIMEOUT, a RESTART
+bit and an action mask. A stage is current from the cycle after it was entered. In a cycle in
+which the stage is current, the sequencer counts, and at least one line of the stage's mask is
+present, the stage has an event. The stage completes in the cycle of its COUNT-th event (a COUNT
+of 0 acts as 1). Several lines in one cycle make one event.
+
+In a cycle in which a stage completes, its actions join the merge of the stop network in that
+same cycle, and the next stage is current from the next cycle with its count and timer at zero.
+When the last stage completes, the sequencer is done: DONE is set, SEQ_DONE_TIME takes the global
+time of the cycle two after the completion and RC_IRQ_STATUS[2] is set, all at the end of that
+cycle.
+
+A timeout applies to every stage except stage 0. The timer of a current stage advances in every
+timed cycle, a cycle in which the sequencer counts and the network is not stopped (see "Stopped
+cycles"). If the stage is still current and has not completed or restarted at the end of the
+TIMEOUT-th timed cycle after it was last entered, the sequencer goes back to stage 0, which is
+current from the next cycle. A TIMEOUT of 0 means no timeout. TIMEOUT of stage 0 is ignored.
+
+With RESTART set on a stage s of 1 or more, an event of stage s-1's mask while stage s is
+current enters stage s again: its count and timer go back to zero as if it had just been
+entered, and no action fires. RESTART of stage 0 is ignored. This expresses "B within T of the
+last A". For example, stage 0 selects the DMA's write filter with COUNT 1 and no action, and
+stage 1 selects the cluster's read filter with COUNT 1, TIMEOUT 1,000, RESTART and the stop
+action. Writes at cycles 0, 200, 400, 600 and 800 and a read at 1,100 stop the fabric, because
+the write at 800 restarted stage 1. Without RESTART, stage 1 times out 1,000 counted cycles
+after the write at 0, the sequencer is back at stage 0 when the read comes, and nothing fires.
+
+Rules for one cycle
+~~~~~~~~~~~~~~~~~~~
+
+The sequencer changes its stage at most once per cycle. Only the stage that is current in a
+cycle can use that cycle's lines, so the events of two stages in one cycle complete at most one
+stage, and the next stage sees its own lines from the following cycle on. In a cycle in which
+the current stage s meets more than one of the following, the first one in the list happens and
+the others do not:
+
+1. completion (an event that reaches COUNT): actions fire, next stage or done;
+2. restart (RESTART set and an event of stage s-1's mask): stage s entered again;
+3. timeout (the TIMEOUT-th timed cycle): back to stage 0;
+4. an event below COUNT: the count adds one.
+
+So an event that is in both masks of a restarting stage restarts it unless it completes it.
+The cycle of a return to stage 0 by timeout counts toward no stage, so a stage-0 event in that
+cycle is lost. A stage-0 event in the cycle after the return counts normally.
+
+Stopped cycles
+~~~~~~~~~~~~~~
+
+No fabric time passes while the network is stopped, so the timer stands still. For the timer the
+network is stopped from the cycle after the merge cycle of a stop that stops a running network
+up to and including the merge cycle of the continue that releases it (RC_STATUS.STOPPED). In
+these cycles events still count and stages still complete, restart and fire. A stop of the
+sequencer's own, or any other stop, changes nothing else in the sequencer.
+
+The timer looks only at the network's stopped state, not at which ports the stop reached. A stop
+scoped by RC_PORT_EN (one port stopped alone for a commit, or the initiators only) and the steps
+taken while stopped therefore freeze the timer too, although the other ports run on. For
+example, stage 1 with TIMEOUT 1,000 is entered in cycle 4, software stops port 3 alone from
+cycle 98 to 4,996 to force a commit, and a read on port 0 at cycle 4,000 still completes stage 1
+although 4,000 fabric cycles have passed. Software that relies on a timeout should not scope
+RC_PORT_EN while such a stage is current.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+``SEQ_CTRL`` holds EN, the write-one ARM bit and LAST. The sequencer counts in a cycle when EN is
+set, ``dbg_en`` is high, DONE is clear and the cycle is not the arming cycle described below.
+
+Arming happens at a write that sets EN while it was clear, and at a write of ARM = 1 that leaves
+EN set. If the register bus carries the write in cycle w, cycle w+1 is the arming cycle: the
+sequencer counts nothing in it, and at its end the stage goes to 0, the count and timer to zero
+and DONE clears. Stage 0 is current and counting from cycle w+2. ARM with EN ending clear does
+nothing. Arming while a sequence is running starts it again, and arming while done starts a new
+sequence. Arming acts whatever ``dbg_en`` is. SEQ_DONE_TIME keeps its value until the next
+last-stage completion, so it reads consistently in two accesses once DONE is set.
+
+A write that clears EN in bus cycle w stops counting from cycle w+1. The stage, count, DONE and
+SEQ_DONE_TIME keep their values, so software reads where the sequence was. No action fires while
+EN is clear. LAST can then be written below the kept stage, and STAGE reads the kept stage until
+the next enable arms the sequencer. TIMEOUT and RESTART of stage 0 are stored and read back, but
+have no effect.
+
+While ``dbg_en`` is low the sequencer counts nothing and fires nothing. If EN is set, it also goes
+back to stage 0 with count and timer at zero at the end of every such cycle. DONE stays as it is,
+so a sequence that was done stays done, and one that was not starts again from stage 0 when
+``dbg_en`` returns. With EN clear nothing changes, so the status of a disabled sequencer is kept.
+
+``SEQ_STATUS`` shows the current stage, the current count and DONE. The count reads the events
+counted so far in the current stage (0 to COUNT-1). Once done, STAGE reads LAST and the count
+reads 0. SEQ_DONE_TIME is the global time of the cycle two after the completion, which is the
+time at which a stop fired by that completion blocks the shells, and equals RC_STOP_TIME when
+that completion stops a running network.
+
+Only the last stage leaves a record of its own. An earlier stage that fired its interrupt and
+was then left by a timeout shows nothing in SEQ_STATUS, and a last stage that completes in the
+bus cycle of an ARM write leaves DONE clear after the arming cycle. To see where a sequence
+stands, software clears EN and reads SEQ_STATUS before it arms again.
+
+Writes while enabled
+~~~~~~~~~~~~~~~~~~~~
+
+The stage registers and LAST can be written only while EN is clear. While EN is set, a write to
+any offset from 0x540 to 0x5BF, and a write to ``SEQ_CTRL`` whose LAST field (after its byte
+strobes) differs from the current LAST, is refused: it completes with ``pslverr`` (or the error
+status of a TAP access) and changes nothing, not even EN or ARM in the same word. So the running
+sequence always matches what software reads back. A write to ``SEQ_CTRL`` that leaves LAST as it
+is acts on EN and ARM normally, so software can disable, re-arm or enable by a read-modify-write
+or by writing the current LAST. Whether a write is refused depends only on EN in the cycle the
+register bus carries it, so a write in the cycle of a stage change, or of a completion, is
+treated like any other. Reads are never refused. A write that sets EN while it was clear may
+also change LAST and is taken whole.
+
+Actions and the stop network
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completing stage drives its actions into the merge cycle, the same cycle in which the filter
+triggers of its events arrive, so every action has the timing of a filter trigger of the event
+that completed the stage:
+
+* Stop: a stop source of the merge. Every enabled shell withholds from cycle 6 of the handshake
+  whose match completed the stage, in the same cycle on all ports. RC_STOP_SRC[22] shows the
+  sequencer, and is set only when the completing stage's stop action fired, as the port bits show
+  only stop actions. A halt or pin edge that completes a stage stops at the same time as the
+  edge's own stop would.
+* Halt: as a filter trigger with the halt action (RC_HALT_CTRL.HALT_ON_TRIG).
+* Interrupt: sets RC_IRQ_STATUS[0], as a filter trigger with the interrupt action.
+* Trace trigger: the trace_trigger pulse in cycle 5, and RC_STATUS[4].
+
+The sequencer's actions do not depend on RC_SRC_EN, because the sequencer has its own enable.
+They meet the other sources under the merge rules of the run-control registers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Same merge cycle
+     - Outcome
+   * - sequenced stop and a filter trigger stop
+     - one stop, RC_STOP_SRC shows both the port bits and bit 22
+   * - sequenced stop and a halt or pin stop
+     - one stop, RC_STOP_SRC shows both
+   * - sequenced stop and a continue or step command
+     - the stop is taken, the command is dropped
+   * - sequenced stop while the network is already stopped
+     - delivered to the enabled shells again, RC_STOP_SRC, RC_STOP_TIME and RC_IRQ_STATUS[1]
+       unchanged; the sequencer's status and RC_IRQ_STATUS[2] (when it was the last stage)
+       still record it
+   * - sequenced halt, interrupt or trace with the same action of a filter trigger
+     - one action
+
+A sequenced stop reaches only the ports that RC_PORT_EN enables, like every stop. While software
+has stopped one port alone to force a commit (RC_PORT_EN set to that port), a sequence that
+completes in that window stops that port alone, and because the network already counts as
+stopped, RC_STOP_SRC, RC_STOP_TIME and RC_IRQ_STATUS[1] do not change. Only DONE, SEQ_DONE_TIME
+and RC_IRQ_STATUS[2] record it. Software that uses the sequencer should not scope RC_PORT_EN
+while a sequence can complete.
+
+Resets
+~~~~~~
+
+A functional reset leaves the sequencer unchanged, including its stage, count, timer and DONE.
+The monitors present no match during it, so a sequence armed before a functional reset goes on
+with the first transactions after it. The debug reset clears every sequencer register and state
+at edges 2 to L+2 on the clocked net, like the merge flops of the stop network, and ``dbg_en`` is
+low from cycle 1, so the sequencer counts nothing from cycle 1 of a debug reset. After the reset
+EN is clear and every stage register reads 0.
 
 Trace records
 -------------
@@ -1493,11 +1711,14 @@ The debug-domain state in turn counts the writer's responses, follows its
 fetch requests and asks whether it is idle before a CLEAR. So the writer takes
 the functional reset at a clock edge too. It runs on at edges 0 and 1 and is
 cleared at edge 2 through ``fn_rst_n_clk``. Every output of the memory port
-(``snk_aw*``, ``snk_w*``, ``snk_bready``) comes straight from a writer flop
-or is a constant, and no gate or reset net is combined into it, so the port changes only just
-after clock edges. BVALID can fall at any time when the memory side enters
-reset, so a single flop takes the response handshake and every count follows
-that flop.
+(``snk_aw*``, ``snk_w*``, ``snk_bready``) comes straight from a flop or is a
+constant, and no gate or reset net is combined into it, so the port changes
+only just after clock edges. AWVALID, WVALID and BREADY come from port flops
+that load what the writer's flops load but also take ``fn_rst_n_clk`` on
+their asynchronous reset pins. They fall with ``snk_rst_n`` just after edge 1,
+one edge before the writer is cleared, and the writer flops that the
+debug-domain state samples are not changed by this. A single flop takes the
+response handshake, and every count follows that flop.
 
 Integration rule: the memory side of the port (the interconnect path and the
 memory port that the sink writes) takes ``snk_rst_n`` as its reset, on
@@ -1510,23 +1731,34 @@ its first AWVALID in cycle L+3, and its own outputs (AWREADY, WREADY,
 BVALID, BRESP) change only just after clock edges, so each of them is
 stable at every edge at which the writer samples it. Another reset may be
 used only if it meets the same three conditions at every functional reset,
-for any L from 1 and with a late fall; ``fn_rst_n`` itself does not,
+for any L from 1 and with a late fall. ``fn_rst_n`` itself does not,
 because it rises at edge L and falls at any point of a cycle. The memory
-side must never be reset while ``snk_rst_n`` is high.
+side must never be reset while ``snk_rst_n`` is high, and in particular it
+must not enter reset before ``snk_rst_n`` falls, because the port's VALIDs
+follow ``snk_rst_n`` and cannot fall earlier.
 
 Both sides of the port act on the same handshakes. The memory side can take
-a handshake at edge 0 or 1, where the writer takes it as well, and both
-then drop that state with their reset (a response taken at edge 1 or
-earlier is counted at the next edge, and the burst it belongs to is in
-memory). At edges 2 to L+2 the memory side is in reset while the writer's
-outputs still hold their old values in cycle 1, and no handshake happens.
-AXI4 asks a master to hold VALID low during reset; this port cannot drop
-VALID before the edge at which its flops are cleared, so AWVALID and WVALID
-can stay high in cycle 1 while the memory side is already in reset, which
-ignores them. With this rule, while the memory side is out of reset every
-raised AWVALID or WVALID stays with its payload until its handshake, every
-burst raised gets exactly 16 beats with WLAST on the last, and every B
-response is taken once and counted against the burst it belongs to.
+a handshake at edge 0 or 1, where the writer takes it as well, and both then
+drop that state with their reset (a response taken at edge 1 or earlier is
+counted at the next edge, and the burst it belongs to is in memory).
+AWVALID, WVALID and BREADY fall with ``snk_rst_n`` just after edge 1, stay
+low through cycle L+2 and can rise again from cycle L+3, one edge after
+``snk_rst_n`` has risen. So AWVALID and WVALID are low in every cycle and at
+every edge at which ``snk_rst_n`` is low, as AXI4 asks of a master during
+reset. No handshake happens at edges 2 to L+3, whatever the memory side
+drives, and the first AW handshake can come at edge L+4. A late fall moves
+the fall of ``snk_rst_n`` one edge later and leaves the release as it is, so
+both sides then take the handshakes at edges 0 to 2 and the port is low from
+cycle 2. A memory side that samples ``snk_rst_n`` at clock edges still
+drives its outputs of edge 1 in cycle 1, BVALID among them. The block
+ignores AWREADY, WREADY, BVALID and BRESP in that cycle, and with BREADY low
+no transfer appears on the wires. A checker of the AXI4 reset rules on this
+port should therefore treat every edge at which ``snk_rst_n`` is low as in
+reset, edge 2 included. With this rule, while the memory side is out of
+reset every raised AWVALID or WVALID stays with its payload until its
+handshake, every burst raised gets exactly 16 beats with WLAST on the last,
+and every B response is taken once and counted against the burst it belongs
+to.
 
 The writer raises an AW only when all 16 words of its burst are in the RAM,
 and only while AWVALID is low, so two AWs are raised at least two edges
@@ -1776,6 +2008,8 @@ none by the functional reset.
      - trace funnel
    * - ``0x0400``
      - trace sink
+   * - ``0x0500``
+     - trigger sequencer
    * - ``0x1000 + 0x200 * p``
      - port ``p``, registers and filters
    * - ``0x1100 + 0x200 * p``
@@ -1821,15 +2055,16 @@ bus to a TAP access waits four more cycles.
    * - PPROT
      - PPROT[1] low marks a secure access. PPROT[0] and PPROT[2] are ignored.
    * - PSLVERR
-     - Given with PREADY when no target answers the address (no region decodes it). A read
-       or write of an unused or read-only offset inside a region is answered, ignored and
-       reads as zero, with no error.
+     - Given with PREADY when no target answers the address (no region decodes it), and for
+       a write that the trigger sequencer refuses while it is enabled (see "Writes while
+       enabled"). Otherwise a read or write of an unused or read-only offset inside a region
+       is answered, ignored and reads as zero, with no error.
    * - PRDATA
      - Read data. Zero with PSLVERR.
    * - Debug reset
      - While dbg_rst_n is low, PREADY stays low and no transfer completes.
 
-Addresses without a target return PSLVERR. These are 0x0500 to 0x0FFF and everything
+Addresses without a target return PSLVERR. These are 0x0600 to 0x0FFF and everything
 from ``0x1000 + 0x200 * NUM_PORTS`` up (0x3000 with 16 ports).
 
 Global registers (0x0000 to 0x00FF)
@@ -2042,6 +2277,9 @@ Sources and their paths into the merge cycle:
    * - RC_CMD write
      - always enabled
      - In the cycle after the bus cycle of the write, so shells act three cycles after it
+   * - trigger sequencer stage actions
+     - SEQ_CTRL.EN
+     - In the cycle in which the stage completes, the merge cycle of its event
 
 Rules:
 
@@ -2053,11 +2291,14 @@ Rules:
 * rc_continue[p] = continue and RC_PORT_EN[p]. rc_step[p] = step and RC_STEP_MASK[p] and
   RC_PORT_EN[p]. RC_PORT_EN and RC_STEP_MASK are sampled in the fan-out cycle (cycle 5).
 * halt_req[c] is set in cycle 6 of a stop when RC_HALT_CTRL.HALT_ON_STOP[c] is set, and in
-  cycle 6 of a trigger with the halt action when RC_HALT_CTRL.HALT_ON_TRIG[c] is set. It is
+  cycle 6 of a trigger with the halt action (a filter trigger or a sequencer stage) when
+  RC_HALT_CTRL.HALT_ON_TRIG[c] is set. It is
   cleared when a continue is delivered. A set and a clear in one cycle leave it set.
-* trace_trigger is a one-cycle pulse in cycle 5 for any ev_trig_trace.
+* trace_trigger is a one-cycle pulse in cycle 5 for any ev_trig_trace and for a sequencer stage
+  with the trace action.
 * irq = OR of (RC_IRQ_STATUS and RC_IRQ_EN), registered. RC_IRQ_STATUS[0] is set by a
-  trigger with the interrupt action, RC_IRQ_STATUS[1] by a stop that stops a running
+  filter trigger or a sequencer stage with the interrupt action, RC_IRQ_STATUS[2] when the
+  sequencer's last stage completes, RC_IRQ_STATUS[1] by a stop that stops a running
   network. Write-1-to-clear. A new event in the same cycle as the clear keeps the bit.
 * Halt inputs and the pin act on edges only. A line that is already high when its
   enable, dbg_en or the reset goes away gives no stop.
@@ -2068,7 +2309,7 @@ Rules:
 * The debug reset clears the network at its fall, except for the flops that the shells,
   the sink and the block's outputs sample: the merge and fan-out flops of stop, continue,
   step and halt, the trace trigger, RC_PORT_EN, RC_STEP_MASK, RC_HALT_CTRL, RC_IRQ_EN,
-  RC_IRQ_STATUS, halt_req and irq. These take the reset at edges 2 to L+2, so halt_req and
+  RC_IRQ_STATUS, halt_req, irq and every register and state flop of the trigger sequencer. These take the reset at edges 2 to L+2, so halt_req and
   irq change only at clock edges.
 
 .. list-table:: Run-control registers (all cleared by the debug reset only)
@@ -2124,11 +2365,11 @@ Rules:
      - A trace trigger has fired
    * - 0x118
      - RC_STOP_SRC
-     - 15:0 / 19:16 / 20 / 21
+     - 15:0 / 19:16 / 20 / 21 / 22
      - RO
      - 0
      - Every source that fired in the merge cycle of the last stop: ports, halt inputs,
-       pin, command
+       pin, command, trigger sequencer
    * - 0x11C / 0x120
      - RC_STOP_TIME_LO / HI
      - 31:0 / 15:0
@@ -2155,13 +2396,13 @@ Rules:
      - Shell step pending bits
    * - 0x130
      - RC_IRQ_STATUS
-     - 0 / 1
+     - 0 / 1 / 2
      - W1C
      - 0
-     - Trigger with interrupt action, stop
+     - Trigger or sequencer stage with interrupt action, stop, sequencer done
    * - 0x134
      - RC_IRQ_EN
-     - 1:0
+     - 2:0
      - RW
      - 0
      - Interrupt enables
@@ -2188,6 +2429,94 @@ Rules:
 
 APB and the TAP share the TIME_HI capture, so a TIME_LO read by one of them between the
 other's TIME_LO and TIME_HI reads changes the value the other sees.
+
+Trigger sequencer registers (0x0500 to 0x05FF)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer answers at 0x0500 to 0x05FF, two cycles after the request like the run-control
+registers, and is open to non-secure access. Stage s (0 to 3) occupies 0x540 + s * 0x20. Unused
+offsets read 0 and ignore writes, except that a write to 0x540 to 0x5BF while EN is set is
+refused with an error (see "Writes while enabled").
+
+.. list-table:: Trigger sequencer registers (all cleared by the debug reset only)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x500
+     - SEQ_CTRL
+     - 0 EN
+     - RW
+     - 0
+     - Sequencer enabled. Setting it arms the sequencer
+   * -
+     -
+     - 1 ARM
+     - W1, reads 0
+     - 0
+     - Arm again (stage 0, count 0, DONE clear) when EN stays set
+   * -
+     -
+     - 9:8 LAST
+     - RW, refused while EN is set unless unchanged
+     - 0
+     - Index of the last stage
+   * - 0x504
+     - SEQ_STATUS
+     - 1:0 STAGE, 4 DONE, 31:16 COUNT
+     - RO
+     - 0
+     - Current stage, sequence done, events counted in the current stage
+   * - 0x508 / 0x50C
+     - SEQ_DONE_TIME_LO / HI
+     - 31:0 / 15:0
+     - RO
+     - 0
+     - Global time two cycles after the last stage completed
+   * - 0x540 + s * 0x20
+     - SEQ_MASK_LO(s)
+     - 31:0
+     - RW, refused while EN is set
+     - 0
+     - Event lines 31:0 (ports 0 to 7, line 4p + f)
+   * - 0x544 + s * 0x20
+     - SEQ_MASK_HI(s)
+     - 31:0
+     - RW, refused while EN is set
+     - 0
+     - Event lines 63:32 (ports 8 to 15)
+   * - 0x548 + s * 0x20
+     - SEQ_MASK_EXT(s)
+     - 3:0 HALT, 4 PIN
+     - RW, refused while EN is set
+     - 0
+     - Event lines 67:64 (halt_in rising edges) and 68 (dbg_req rising edge)
+   * - 0x54C + s * 0x20
+     - SEQ_COUNT(s)
+     - 15:0
+     - RW, refused while EN is set
+     - 0
+     - Events that complete the stage (0 acts as 1)
+   * - 0x550 + s * 0x20
+     - SEQ_TIMEOUT(s)
+     - 31:0
+     - RW, refused while EN is set
+     - 0
+     - Counted cycles before a return to stage 0 (0 no timeout, ignored for stage 0)
+   * - 0x554 + s * 0x20
+     - SEQ_ACTION(s)
+     - 3:0 ACTION, 8 RESTART
+     - RW, refused while EN is set
+     - 0
+     - Actions on completion (bit 0 stop, 1 halt, 2 interrupt, 3 trace trigger), restart by
+       an event of the previous stage
+
+Mask bits of lines that the block does not have (ports from ``NUM_PORTS`` up) are not stored and
+read 0.
 
 Event unit registers (port block + 0x100 to 0x1FF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2322,7 +2651,7 @@ accesses are never secure and always write all four bytes.
 
 A scan that captures BUSY, or that captures while the TCK side is in debug reset, issues
 nothing at its Update-DR, whatever GO says. ERROR is set when the last access found no
-target, when a debug reset has happened since the last completed access (an access in
+target or was a write that the trigger sequencer refused, when a debug reset has happened since the last completed access (an access in
 flight at the reset is lost), and while the TCK side is in debug reset.
 
 The crossing uses a request toggle on TCK and an acknowledge toggle on clk, each seen by
