@@ -33,6 +33,7 @@ UNIT_OF = [
     (r"nd_rst_sync\.v", "regs"),
     (r"nd_tap\.v", "tap"),
     (r"nd_stop_network\.v", "stop_network"),
+    (r"nd_trigger_sequencer\.v", "stop_network"),
     (r"nd_timestamp\.v", "top"),
     (r"nd_port_slice\.v", "top"),
     (r"nd_fabric_debug\.v", "top"),
@@ -240,6 +241,21 @@ def candidates():
                 yield fname, num, text, cls
 
 
+def changed_lines(rev):
+    """Lines of rtl/ added or changed since a git revision, as a set of (file, line number)."""
+    out = subprocess.run(["git", "diff", "-U0", rev, "--", "rtl"], cwd=ROOT, capture_output=True, text=True,
+                         check=True).stdout
+    lines, fname = set(), None
+    for text in out.splitlines():
+        if text.startswith("+++ "):
+            fname = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and fname:
+            m = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))?", text)
+            start, count = int(m.group(1)), int(m.group(2) or 1)
+            lines.update((fname[len("rtl/"):], n) for n in range(start, start + count))
+    return lines
+
+
 def seed_file(path, round_no):
     """Writes the shuf random source for a draw round, derived from a fixed string."""
     data = bytearray()
@@ -289,9 +305,14 @@ def main():
     parser.add_argument("--round", type=int,
                         help="draw round of a later draw, by default one past the random sources in --build")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
+    parser.add_argument("--since", metavar="REV",
+                        help="later draw: only lines added or changed in rtl/ since this git revision")
     args = parser.parse_args()
 
     cands = list(candidates())
+    if args.since:
+        changed = changed_lines(args.since)
+        cands = [c for c in cands if (c[0], c[1]) in changed]
     if args.list:
         for fname, num, text, cls in cands:
             print("%s:%d\t%s\t%s" % (fname, num, cls, text.strip()))
