@@ -1147,7 +1147,7 @@ last-stage completion, so it reads consistently in two accesses once DONE is set
 A write that clears EN in bus cycle w stops counting from cycle w+1. The stage, count, DONE and
 SEQ_DONE_TIME keep their values, so software reads where the sequence was. No action fires while
 EN is clear. LAST can then be written below the kept stage, and STAGE reads the kept stage until
-the next enable arms the sequencer. TIMEOUT and RESTART of stage 0 are stored and read back, but
+the next enable arms the sequencer (once DONE is set, STAGE reads LAST as it is now). TIMEOUT and RESTART of stage 0 are stored and read back, but
 have no effect.
 
 While ``dbg_en`` is low the sequencer counts nothing and fires nothing. If EN is set, it also goes

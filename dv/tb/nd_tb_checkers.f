@@ -7,5 +7,6 @@ dv/checkers/nd_trace_encoder_checker.sv
 dv/checkers/nd_trace_funnel_checker.sv
 dv/checkers/nd_trace_sink_checker.sv
 dv/checkers/nd_stop_network_checker.sv
+dv/checkers/nd_trigger_sequencer_checker.sv
 dv/checkers/nd_regs_checker.sv
 dv/checkers/nd_tap_checker.sv
