@@ -2,6 +2,7 @@
 """Compare a top-level run's logs against the reference model."""
 
 import argparse
+import bisect
 import heapq
 import os
 import sys
@@ -12,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import nd_model as m  # noqa: E402
 import nd_records as r  # noqa: E402
 import nd_ring  # noqa: E402
+import nd_sequencer as seq  # noqa: E402
 import nd_share  # noqa: E402
 
 NUM_PORTS = 16
@@ -24,15 +26,20 @@ REG_RC_CMD = 0x0100
 REG_RC_PORT_EN = 0x0104
 REG_RC_SRC_EN = 0x010C
 REG_RC_HALT_CTRL = 0x0110
+REG_RC_STATUS = 0x0114
+REG_RC_IRQ_STATUS = 0x0130
 REG_RC_IRQ_EN = 0x0134
 REG_TIME_LO = 0x0138
 REG_RC_STOP_SRC = 0x0118
 REG_RC_STOP_TIME_LO = 0x011C
 REG_RC_STOP_TIME_HI = 0x0120
+REG_RC_STOPPED = 0x0124
 REG_FN_CTRL = 0x0210
 REG_FN_LOSS = 0x0240
 REG_FN_RECORDS = 0x0280
 REG_SNK_RING_SIZE = 0x0414
+REG_SEQ = 0x0500
+REG_SEQ_END = 0x0600
 REG_PORT = 0x1000
 PORT_STRIDE = 0x200
 PORT_RC = 0x000
@@ -67,6 +74,7 @@ PIN_DBG_DELAY = 3      # dbgen and spiden reach dbg_en three cycles after the sa
 PIN_STOP_DELAY = 4     # halt and pin edges block two or three cycles after the merge
 SNAPSHOT_CUT = 6       # a snapshot written in PREADY cycle k holds handshakes up to k - 6
 CLEAR_CUT = 5          # a clear discards handshakes up to k - 5
+MERGE_AFTER = 4        # a handshake's triggers and sequencer lines reach the merge four cycles later
 
 # Timing the specification leaves open
 COMMIT_DRAIN = 6       # cycles after a port's last activity before a commit can copy
@@ -230,6 +238,14 @@ class Checker:
         self.fn_releases = []
         self.seen_done = [0] * NUM_PORTS
         self.writes_seen = []
+
+        self.seq_port_lines = {}    # merge cycle -> sequencer lines of the port filters
+        self.seq_writes = []        # (log cycle, op, addr, data, strobe, error) to 0x0500-0x05FF
+        self.trigger_actions = []   # (merge cycle, ACTION) of filter triggers that reach the merge
+        self.irq_clears = []        # (cycle at whose end, RC_IRQ_STATUS bits) W1C
+        self.trace_clears = []      # cycle at whose end RC_STATUS[4] is cleared
+        self.stop_reads = []        # (read index, cycle, addr, first cycle after the last debug reset)
+        self.seq_trace_fired = False
 
     def count(self, what, n=1):
         self.checked[what] = self.checked.get(what, 0) + n
@@ -401,6 +417,10 @@ class Checker:
                 strb, prot, err = parse_int(fields[4]), parse_int(fields[5]), int(fields[6])
             else:
                 strb, prot, err = 0xF, 2, parse_int(fields[4])
+            # the sequencer replay judges these itself, refused ones included
+            if REG_SEQ <= addr < REG_SEQ_END:
+                self.seq_writes.append((cycle, op, addr, data, strb, err))
+                return
             if err:
                 return
             mask = sum(0xFF << (8 * i) for i in range(4) if (strb >> i) & 1)
@@ -530,7 +550,16 @@ class Checker:
             env.rc_port_en = ((env.rc_port_en & ~mask) | data) & 0xFFFF
             self.port_en_changes.append((cycle, env.rc_port_en))
         elif addr in (REG_RC_IRQ_EN, REG_RC_HALT_CTRL):
-            self.enable_changes.setdefault(addr, []).append((cycle, data & (0x3 if addr == REG_RC_IRQ_EN else 0xF)))
+            # HALT_ON_TRIG sits in bits 11:8, above HALT_ON_STOP
+            changes = self.enable_changes.setdefault(addr, [])
+            reset, used = (0, 0x7) if addr == REG_RC_IRQ_EN else (0xF00, 0xF0F)
+            old = value_at(changes, cycle - 1, reset)
+            changes.append((cycle, ((old & ~mask) | data) & used))
+        elif addr == REG_RC_IRQ_STATUS:
+            self.irq_clears.append((cycle - 1, data & 0x7))
+        elif addr == REG_RC_STATUS:
+            if data & 0x10:
+                self.trace_clears.append(cycle - 1)
         elif addr == REG_RC_SRC_EN:
             env.rc_src_en = ((env.rc_src_en & ~mask) | data) & 0x3F
         elif addr == REG_SNK_RING_SIZE:
@@ -648,6 +677,16 @@ class Checker:
                     self._request(cycle + m.STOP_LATENCY, port, "stop", 0)
                 if (trig.action >> m.ACT_HALT) & 1 and self.env.rc_src_en & 1 and self.network_enabled(cycle + 4):
                     self.halt_triggers.append(cycle + m.STOP_LATENCY)
+                if self.env.rc_src_en & 1 and self.network_enabled(cycle + MERGE_AFTER):
+                    self.trigger_actions.append((cycle + MERGE_AFTER, trig.action))
+
+            # one sequencer line per filter with a match, set beside the trigger flops
+            if self.network_enabled(cycle + m.MATCH_TO_EVENT):
+                lines = self.seq_port_lines.get(cycle + MERGE_AFTER, 0)
+                for match in matches:
+                    if match.certain:
+                        lines |= 1 << seq.port_line(port, match.filt)
+                self.seq_port_lines[cycle + MERGE_AFTER] = lines
         for txn in done:
             if not txn.lost and self.env_dbg_at(cycle):
                 ev.on_completion(cycle, txn)
@@ -673,7 +712,9 @@ class Checker:
             # the time of the cycle in which the request is on the register bus
             expect = ("exact", self.time_of(cycle + REG_BUS_DELAY) & m.MASK32)
         elif addr in (REG_RC_STOP_SRC, REG_RC_STOP_TIME_LO, REG_RC_STOP_TIME_HI):
-            self.settle(cycle - READ_SETTLE, 3, lambda: self._set_expect(index, self._stop_source_expect(cycle, addr)))
+            # judged after the sequencer replay, whose stops are not known before
+            since = self.reset_hold(self.dbg_reset_cycle) + 1 if self.dbg_reset_cycle else 0
+            self.stop_reads.append((index, cycle, addr, since))
         elif REG_PORT <= addr < REG_PORT + NUM_PORTS * PORT_STRIDE:
             port = (addr - REG_PORT) // PORT_STRIDE
             offset = (addr - REG_PORT) % PORT_STRIDE
@@ -721,7 +762,11 @@ class Checker:
     def _recent_write(self, cycle, addr):
         return any(c >= cycle - 2 * READ_SETTLE for c, a in self.writes_seen if a == addr)
 
-    def _stop_source_expect(self, cycle, addr):
+    def resolve_stop_reads(self):
+        for index, cycle, addr, since in self.stop_reads:
+            self._set_expect(index, self._stop_source_expect(cycle, addr, since))
+
+    def _stop_source_expect(self, cycle, addr, since):
         """RC_STOP_SRC and RC_STOP_TIME: the merge cycle of the last running-to-stopped change.
 
         Pin and halt edges reach the merge two or three cycles after the change, so
@@ -732,7 +777,7 @@ class Checker:
         candidates = set()
         for shift in (0, 1):
             requests = [(x[0] + shift if 16 <= x[1] <= 20 else x[0],) + x[1:] for x in self.stop_requests]
-            when = self._last_transition(cycle - READ_SETTLE, requests)
+            when = self._last_transition(cycle - READ_SETTLE, requests, since)
             if when is None:
                 candidates.add(0)
             elif addr == REG_RC_STOP_SRC:
@@ -744,15 +789,17 @@ class Checker:
                 candidates.add(self.time_of(when) >> 32)
         return ("set", candidates)
 
-    def _last_transition(self, cycle, requests):
-        """Block cycle of the last stop that found the network running, since the debug reset."""
+    def _last_transition(self, cycle, requests, since):
+        """Block cycle of the last stop that found the network running, since the debug reset.
+
+        The network state is cleared at the fall, so pulses still due in cycles 0 and 1 set
+        nothing, and since is the first cycle after the last reset's cycle 1.
+        """
         releases = [(self.shell_release(when), 21, "continue", None) for when, enabled in self.dbg_changes
                     if not enabled]
         state = False
         last = None
         by_cycle = {}
-        # the network state is cleared at the fall, so pulses still due in cycles 0 and 1 set nothing
-        since = self.reset_hold(self.dbg_reset_cycle) + 1 if self.dbg_reset_cycle else 0
         for x in requests + releases:
             if since <= x[0] <= cycle:
                 by_cycle.setdefault(x[0], []).append(x)
@@ -1054,6 +1101,7 @@ class TraceChecker:
     def sink_may_stop(self):
         """The stream may end early: a trace trigger fired or the buffer filled."""
         fired = any((t.action >> m.ACT_TRACE) & 1 for ev in self.chk.events for t in ev.triggers)
+        fired = fired or self.chk.seq_trace_fired
         return fired or getattr(self, "total_words", 0) >= BUFFER_WORDS
 
     def _consume(self, events, consumed, amount):
@@ -1220,6 +1268,10 @@ def predicted_halt(chk):
         edits.append((start, 1, value_at(halt_ctrl, start - 1, 0xF00) & 0xF))
         if end < 1 << 60:
             edits.append((end, 0, 0xF))
+    # a continue clears the requests even when the network is running, for example after a halt action
+    for when, kind in getattr(chk, "stop_decisions", {}).items():
+        if kind == "continue":
+            edits.append((when, 0, 0xF))
     for when in chk.halt_triggers:
         edits.append((when, 1, (value_at(halt_ctrl, when - 1, 0xF00) >> 8) & 0xF))
     for when, enabled in chk.dbg_changes:
@@ -1245,28 +1297,15 @@ def predicted_halt(chk):
 
 
 def check_outputs(chk, failures):
-    """halt_req against its predicted changes, irq only for a cause."""
-    triggers = [t for ev in chk.events for t in ev.triggers]
-    stops = [start for start, _ in getattr(chk, "stop_intervals", [])]
+    """halt_req against its predicted changes (irq is compared by the network replay)."""
     seen_halt = []
     for fields in chk.port_lines:
-        if fields[1] != "top" or fields[2] not in ("IRQ", "HALTREQ"):
+        if fields[1] != "top" or fields[2] != "HALTREQ":
             continue
         cycle = int(fields[0])
         value = parse_int(fields[3])
-        if fields[2] == "HALTREQ":
-            if cycle > 1 or value:
-                seen_halt.append((cycle, value))
-            continue
-        if not value:
-            continue
-        chk.count("irq edges")
-        enable = value_at(chk.enable_changes.get(REG_RC_IRQ_EN, []), cycle - 1)
-        causes = [t.cycle for t in triggers if (t.action >> m.ACT_IRQ) & 1 and t.cycle < cycle]
-        causes += [s for s in stops if s <= cycle]
-        if not enable or not causes:
-            failures.append((cycle, "irq low (RC_IRQ_EN %x, %d causes)" % (enable, len(causes)), "irq 1"))
-            return
+        if cycle > 1 or value:
+            seen_halt.append((cycle, value))
     if not any(f[1] == "top" for f in chk.port_lines):
         return
     want = predicted_halt(chk)
@@ -1358,6 +1397,7 @@ def check_stops(chk, failures):
     if stopped_at is not None:
         intervals.append((stopped_at, 1 << 62))
     chk.stop_intervals = intervals
+    chk.stop_decisions = decisions
     chk.port_stop_intervals = port_intervals(chk, decisions)
     lines = [f for f in chk.port_lines if f[1] not in ("snk", "top")]
     for fields in lines:
@@ -1380,7 +1420,12 @@ def check_stops(chk, failures):
                 "BLOCK %s" % fields[3]))
             return
     steps = [c for c, b, k, s in requests if k == "step"]
+    by_port = [[] for _ in range(NUM_PORTS)]
+    for fields in lines:
+        by_port[int(fields[1], 16)].append((int(fields[0]), fields[2]))
     for port in range(NUM_PORTS):
+        events = sorted(by_port[port], key=lambda e: e[0])
+        cycles = [e[0] for e in events]
         for start, end in chk.port_stop_intervals[port]:
             if any(start <= c < end for c in steps):
                 chk.notes.append("stop of port %d at %d has steps, handshake counts not checked" % (port, start))
@@ -1388,13 +1433,10 @@ def check_stops(chk, failures):
             seen = {"AW": 0, "AR": 0}
             first_block = None
             # the continue point rests on an assumed command latency, so keep clear of it
-            for fields in lines:
-                cycle = int(fields[0])
-                if int(fields[1], 16) != port or not start <= cycle < end - 3:
-                    continue
-                if fields[2] in seen:
-                    seen[fields[2]] += 1
-                if fields[2] == "BLOCK" and first_block is None:
+            for cycle, op in events[bisect.bisect_left(cycles, start):bisect.bisect_left(cycles, end - 3)]:
+                if op in seen:
+                    seen[op] += 1
+                if op == "BLOCK" and first_block is None:
                     first_block = cycle
             chk.count("stopped ports")
             gran = value_at(chk.gran_changes[port], start - 1)
@@ -1404,6 +1446,443 @@ def check_stops(chk, failures):
                 return
             if first_block is not None and first_block < start:
                 failures.append((first_block, "port %d first BLOCK >= %d" % (port, start), "%d" % first_block))
+
+
+# Stop network registers and the trigger sequencer
+
+SEQ_READ_WINDOW = (3, 1)   # an APB read in PREADY cycle k sees a register as it stood in k - 3 to k - 1
+TAP_WINDOW = (500, 100)    # a TAP access is on the bus 100 to 500 cycles before its log line
+PIN_MERGE = (2, 3)         # halt and pin edges reach the merge two or three cycles after the change
+STOP_SRC_SEQ = 22
+TAP_BUSY = 2
+TAP_ERROR = 1
+LATENCY_WINDOW = 64        # cycles after a sequenced stop searched for its first BLOCK line
+SEQ_DYNAMIC = (seq.SEQ_CTRL, seq.SEQ_STATUS, seq.SEQ_DONE_TIME_LO, seq.SEQ_DONE_TIME_HI)
+SEQ_STAGE_WORDS = (seq.STAGE_END - seq.STAGE_BASE) // 4
+
+
+class Timeline:
+    """A value that changes at the start of given cycles, recorded in cycle order."""
+
+    def __init__(self, initial):
+        self.starts = [-(1 << 62)]
+        self.values = [initial]
+
+    def set(self, cycle, value):
+        if value == self.values[-1]:
+            return
+        if self.starts[-1] == cycle:
+            self.values[-1] = value
+        else:
+            self.starts.append(cycle)
+            self.values.append(value)
+
+    def at(self, cycle):
+        return self.values[bisect.bisect_right(self.starts, cycle) - 1]
+
+    def within(self, first, last):
+        low = bisect.bisect_right(self.starts, first) - 1
+        high = bisect.bisect_right(self.starts, last)
+        return self.values[low:high]
+
+    def changes(self):
+        return list(zip(self.starts[1:], self.values[1:]))
+
+
+class NetworkInputs:
+    """What the network replay takes from the logs, the same for every halt and pin timing."""
+
+    def __init__(self, chk):
+        self.chk = chk
+        ends = [int(f[0]) for f in chk.cmd_lines if f[1] == "END"]
+        self.last = max([chk.last_cycle] + ends)
+
+        # rising edges only, and none that a debug reset hides from the synchronizers
+        windows = [(fall, (release if release is not None else 1 << 62) + 2) for fall, release, _ in chk.dbg_windows]
+        self.edges = []
+        levels = {}
+        for fields in chk.cmd_lines:
+            if fields[1] == "PIN":
+                line, level = seq.LINE_PIN, int(fields[2])
+            elif fields[1] == "HALT":
+                line, level = seq.LINE_HALT + int(fields[2]), int(fields[3])
+            else:
+                continue
+            cycle = int(fields[0])
+            if level and not levels.get(line) and not any(low <= cycle <= high for low, high in windows):
+                self.edges.append((cycle, line))
+            levels[line] = level
+
+        self.merges = {}
+        for block, bit, kind, _ in chk.stop_requests:
+            if not chk.reset_drops(block):
+                self.merges.setdefault(block - 2, []).append((bit, kind))
+        self.trigger_actions = {}
+        for cycle, action in chk.trigger_actions:
+            self.trigger_actions[cycle] = self.trigger_actions.get(cycle, 0) | action
+        self.irq_clears = {}
+        for cycle, bits in chk.irq_clears:
+            self.irq_clears[cycle] = self.irq_clears.get(cycle, 0) | bits
+        self.trace_clears = set(chk.trace_clears)
+        self.irq_enables = chk.enable_changes.get(REG_RC_IRQ_EN, [])
+
+        # a debug reset clears the sequencer and the stop network's registers at edge 2, and from
+        # cycle 0 nothing merged changes the network's state until the reset is over
+        self.clears = set()
+        self.quiet = []
+        for fall, release, _ in chk.dbg_windows:
+            self.clears.add(chk.reset_hold(fall) + 1)
+            self.quiet.append((fall + 1, release + 3 if release is not None else 1 << 62))
+        self.tap_writes = any(w[1] == "TAPW" for w in chk.seq_writes)
+
+        # A TAP write is issued after the bench's previous access has ended, and reaches the bus
+        # well before its own log line, which follows a second scan.
+        previous = {}
+        last_access = 0
+        for fields in chk.cmd_lines:
+            if fields[1] == "TAPW":
+                previous[(int(fields[0]), parse_int(fields[2]), parse_int(fields[3]))] = last_access
+            if fields[1] in ("APBW", "APBR", "TAPW", "TAPR"):
+                last_access = int(fields[0])
+        self.tap_window = {}
+        for index, (cycle, op, addr, data, _, _) in enumerate(chk.seq_writes):
+            if op == "TAPW":
+                early = max(cycle - TAP_WINDOW[0], previous.get((cycle, addr, data), 0) + 1)
+                self.tap_window[index] = (early, max(early, cycle - TAP_WINDOW[1]))
+
+        points = set([1])
+        for cycle in list(self.merges) + list(self.trigger_actions) + list(self.irq_clears):
+            points.update((cycle - 1, cycle, cycle + 1))
+        points.update(self.trace_clears)
+        points.update(self.clears)
+        for low, high in self.quiet:
+            points.update((low - 1, low, high, high + 1))
+        for when, _ in chk.dbg_changes:
+            points.update(range(when - 2, when + 4))
+        for fall, _, _ in chk.dbg_windows:
+            points.update(range(fall - 1, fall + 5))
+        for when, _ in self.irq_enables:
+            points.update((when - 1, when, when + 1))
+        self.points = points
+
+    def in_quiet(self, cycle):
+        return any(low <= cycle <= high for low, high in self.quiet)
+
+
+class NetworkReplay:
+    """The merge, RC_IRQ_STATUS, RC_STATUS, irq and the trigger sequencer, cycle by cycle.
+
+    pin_delay is the cycle of the merge after a halt or pin change, tap_early places every TAP
+    write to the sequencer at the early end of its window instead of the late one.
+    """
+
+    def __init__(self, inputs, pin_delay, tap_early=False):
+        self.inputs = inputs
+        self.chk = inputs.chk
+        self.pin_delay = pin_delay
+        self.tap_early = tap_early
+        self.seq_requests = []
+        self.seq_halts = []
+        self.seq_trace = False
+        self.completions = []       # (merge cycle, Outcome, lines of the stage that completed it)
+        self.transitions = set()    # merge cycles of stops that found the network running
+        self.refused = {}           # index in chk.seq_writes -> refused
+        self.dynamic = Timeline((0, 0, 0, 0))
+        self.config = Timeline((0,) * SEQ_STAGE_WORDS)
+        self.irq_status = Timeline(0)
+        self.rc_status = Timeline(0)
+        self.irq = Timeline(0)
+        self.events = []            # (cycle, text) for the verbose listing
+
+    def run(self):
+        inputs = self.inputs
+        chk = self.chk
+        sequencer = seq.Sequencer(NUM_PORTS, NUM_CLUSTERS)
+        lines = dict(chk.seq_port_lines)
+        for cycle, line in inputs.edges:
+            lines[cycle + self.pin_delay] = lines.get(cycle + self.pin_delay, 0) | (1 << line)
+        shift = self.pin_delay - 2
+        merges = {}
+        for cycle, items in inputs.merges.items():
+            for bit, kind in items:
+                at = cycle + shift if 16 <= bit <= 20 else cycle
+                merges.setdefault(at, set()).add(kind)
+        writes = {}
+        for index, (cycle, op, _, _, _, _) in enumerate(chk.seq_writes):
+            if op == "APBW":
+                bus = cycle + REG_BUS_DELAY
+            else:
+                bus = inputs.tap_window[index][0 if self.tap_early else 1]
+            writes.setdefault(bus, []).append(index)
+        points = sorted(inputs.points | set(merges) | {c + d for c in merges for d in (-1, 1)}
+                        | {c + d for c in writes for d in (0, 1, 2)})
+
+        stopped = False
+        status = 0
+        trace = False
+        cycle = 1
+        while cycle <= inputs.last:
+            if cycle in inputs.clears:
+                sequencer.reset()
+                status = 0
+                trace = False
+                stopped = False
+                self.config.set(cycle, (0,) * SEQ_STAGE_WORDS)
+                self.dynamic.set(cycle, (0,) * len(SEQ_DYNAMIC))
+                self.irq_status.set(cycle, 0)
+                self.rc_status.set(cycle, 0)
+            net_en = chk.network_enabled(cycle)
+            quiet = inputs.in_quiet(cycle)
+            irq_next = net_en and bool(status & value_at(inputs.irq_enables, cycle))
+
+            batch = writes.get(cycle, [])
+            present = lines.get(cycle, 0)
+            bus = [(chk.seq_writes[i][2] & 0xFF, chk.seq_writes[i][3], chk.seq_writes[i][4]) for i in batch]
+            out = sequencer.step(present, stopped, net_en, bus, chk.time_of(cycle))
+            for index, refused in zip(batch, out.refused):
+                self.refused[index] = refused
+            if batch:
+                stage_words = tuple(sequencer.read(seq.STAGE_BASE + 4 * i) for i in range(SEQ_STAGE_WORDS))
+                self.config.set(cycle + 1, stage_words)
+
+            set_bits = 0
+            trace_set = False
+            seq_stop = False
+            if out.completed is not None:
+                self.completions.append((cycle, out, present & sequencer.stages[out.completed].mask))
+                self.events.append((cycle, "stage %d complete%s, actions %x" % (
+                    out.completed, ", done" if out.done else "", out.actions)))
+                seq_stop = bool(out.actions & seq.ACTION_STOP)
+                if seq_stop:
+                    self.seq_requests.append((cycle + 2, STOP_SRC_SEQ, "stop", None))
+                if out.actions & seq.ACTION_HALT:
+                    self.seq_halts.append(cycle + 2)
+                if out.actions & seq.ACTION_IRQ:
+                    set_bits |= 1
+                if out.actions & seq.ACTION_TRACE:
+                    trace_set = True
+                    self.seq_trace = True
+                if out.done:
+                    set_bits |= 4
+            elif out.restarted:
+                self.events.append((cycle, "stage %d restarted" % sequencer.stage))
+            elif out.timed_out:
+                self.events.append((cycle, "timeout, back to stage 0"))
+            action = inputs.trigger_actions.get(cycle, 0)
+            if (action >> m.ACT_IRQ) & 1:
+                set_bits |= 1
+            if (action >> m.ACT_TRACE) & 1:
+                trace_set = True
+
+            # merge of this cycle
+            kinds = merges.get(cycle, ())
+            if quiet or not net_en:
+                stopped = False
+                set_bits = 0
+                trace_set = False
+            elif "stop" in kinds or seq_stop:
+                if not stopped:
+                    set_bits |= 2
+                    self.transitions.add(cycle)
+                stopped = True
+            elif "continue" in kinds:
+                stopped = False
+            before = (status, trace, stopped)
+            status = (status & ~inputs.irq_clears.get(cycle, 0)) | set_bits
+            trace = (trace and cycle not in inputs.trace_clears) or trace_set
+
+            self.dynamic.set(cycle + 1, tuple(sequencer.read(offset) for offset in SEQ_DYNAMIC))
+            self.irq_status.set(cycle + 1, status)
+            self.rc_status.set(cycle + 1, int(stopped) | (int(trace) << 4))
+            self.irq.set(cycle + 1, int(irq_next))
+
+            # irq follows the status one cycle later, so a change is followed for a cycle
+            changed = before != (status, trace, stopped) or self.irq.at(cycle) != int(irq_next)
+            if changed or sequencer.arming or (sequencer.en and not sequencer.done):
+                cycle += 1
+            else:
+                index = bisect.bisect_right(points, cycle)
+                cycle = points[index] if index < len(points) else inputs.last + 1
+        return self
+
+    # comparisons
+
+    def seq_values(self, addr, first, last):
+        offset = addr & 0xFC
+        if offset in SEQ_DYNAMIC:
+            position = SEQ_DYNAMIC.index(offset)
+            return {v[position] for v in self.dynamic.within(first, last)}
+        if seq.STAGE_BASE <= offset < seq.STAGE_END:
+            position = (offset - seq.STAGE_BASE) // 4
+            return {v[position] for v in self.config.within(first, last)}
+        return {0}
+
+    def expected(self, addr, first, last):
+        if REG_SEQ <= addr < REG_SEQ_END:
+            return self.seq_values(addr - REG_SEQ, first, last), m.MASK32
+        if addr == REG_RC_IRQ_STATUS:
+            return set(self.irq_status.within(first, last)), m.MASK32
+        if addr == REG_RC_IRQ_EN:
+            enables = self.inputs.irq_enables
+            return {value_at(enables, c) for c in range(first, last + 1)}, m.MASK32
+        if addr == REG_RC_STATUS:
+            values = set()
+            for c in range(first, last + 1):
+                values.add(self.rc_status.at(c) | (self.irq.at(c) << 3))
+            return values, 0x19
+        return None, 0
+
+    def compare(self):
+        """Failures and counts of every check that depends on this replay."""
+        chk = self.chk
+        failures = []
+        counts = {}
+
+        def count(what, n=1):
+            counts[what] = counts.get(what, 0) + n
+
+        # writes to the sequencer: accepted or refused as predicted
+        for index, (cycle, op, addr, data, strobe, err) in enumerate(chk.seq_writes):
+            refused = self.refused.get(index)
+            if refused is None:
+                continue
+            count("sequencer writes")
+            if op == "TAPW" and err & TAP_BUSY:
+                failures.append((cycle, "TAPW %04x not busy" % addr, "status %d" % err))
+                continue
+            seen = bool(err & TAP_ERROR) if op == "TAPW" else bool(err)
+            if seen != refused:
+                failures.append((cycle, "%s %04x %08x %s" % (op, addr, data, "refused" if refused else "accepted"),
+                                 "%s %d" % ("status" if op == "TAPW" else "pslverr", err)))
+
+        marks = [(int(f[0]), f[2]) for f in chk.cmd_lines
+                 if f[1] == "MARK" and len(f) > 2 and f[2] in ("seq_expect_done", "seq_expect_not_done")]
+        for index, (cycle, op, addr, data, err) in enumerate(chk.reads):
+            if op == "APBR":
+                first, last = cycle - SEQ_READ_WINDOW[0], cycle - SEQ_READ_WINDOW[1]
+            else:
+                first, last = cycle - TAP_WINDOW[0], cycle
+            values, mask = self.expected(addr, first, last)
+            if values is None:
+                continue
+            if err:
+                failures.append((cycle, "%s %04x without error" % (op, addr), "error %d" % err))
+                continue
+            count("sequencer reads" if REG_SEQ <= addr < REG_SEQ_END else "run-control status reads")
+            if addr == REG_SEQ + seq.SEQ_STATUS:
+                count("sequencer status reads")
+                due = [x for x in marks if x[0] <= cycle]
+                if due:
+                    marks = [x for x in marks if x[0] > cycle]
+                    want = due[-1][1] == "seq_expect_done"
+                    done = {bool(v & seq.STATUS_DONE) for v in values}
+                    if done != {want}:
+                        failures.append((cycle, "stimulus: sequence %s at this read (%s)" % (
+                            "done" if want else "not done", due[-1][1]), "model predicts %s" % (
+                            "done" if True in done else "not done")))
+            if data & mask not in {v & mask for v in values}:
+                want = ",".join("%x" % v for v in sorted({v & mask for v in values}))
+                failures.append((cycle, "%s %04x = %s%s" % (op, addr, "" if len(values) == 1 else "one of ", want)
+                                 + (" (mask %x)" % mask if mask != m.MASK32 else ""), "%08x" % data))
+
+        self.compare_irq(failures, count)
+        return failures, counts
+
+    def compare_irq(self, failures, count):
+        chk = self.chk
+        if not any(f[1] == "top" for f in chk.port_lines):
+            return
+        seen = [(int(f[0]), parse_int(f[3])) for f in chk.port_lines if f[1] == "top" and f[2] == "IRQ"]
+        seen = [x for x in seen if x[0] > 1 or x[1]]
+        want = self.irq.changes()
+
+        # pulses from before a debug reset may still set the interrupt in cycles 0 and 1
+        windows = [(fall + 1, chk.reset_hold(fall) + 1) for fall, _, _ in chk.dbg_windows]
+        for low, high in windows:
+            if value_at(seen, high) != 0:
+                failures.append((high, "irq 0 from cycle 2 of the debug reset", "%x" % value_at(seen, high)))
+                return
+        want = [x for x in want if not any(low <= x[0] <= high for low, high in windows)]
+        seen = [x for x in seen if not any(low <= x[0] <= high for low, high in windows)]
+        count("irq changes", len(want))
+        for index in range(max(len(want), len(seen))):
+            expected = want[index] if index < len(want) else None
+            got = seen[index] if index < len(seen) else None
+            if expected is None or got is None or expected != got:
+                where = (expected or got)[0]
+                want = "%d at %d" % (expected[1], expected[0]) if expected else "no change"
+                failures.append((where, "irq %s" % want, "%d at %d" % (got[1], got[0]) if got else "no change"))
+                return
+
+    def stop_latencies(self):
+        """Cycles from the event that completed a sequenced stop to the first BLOCK line after it."""
+        blocks = sorted(int(f[0]) for f in self.chk.port_lines if f[1] not in ("snk", "top") and f[2] == "BLOCK")
+        out = []
+        for cycle, outcome, hit in self.completions:
+            if not outcome.actions & seq.ACTION_STOP or cycle not in self.transitions:
+                continue
+            source = cycle - MERGE_AFTER if hit & ((1 << seq.LINE_HALT) - 1) else cycle - self.pin_delay
+
+            # a BLOCK line in the merge cycle belongs to a stop that a continue is still ending
+            index = bisect.bisect_left(blocks, cycle + 1)
+            if index < len(blocks) and blocks[index] <= cycle + LATENCY_WINDOW:
+                out.append(blocks[index] - source)
+        return out
+
+
+def check_sequencer(chk, failures, verbose=False):
+    """Replay the network with the sequencer and add its stops and halts to the model's own."""
+    inputs = NetworkInputs(chk)
+    delays = PIN_MERGE if inputs.edges else PIN_MERGE[:1]
+    placements = (False, True) if inputs.tap_writes else (False,)
+    tried = []
+    for delay in delays:
+        replays = [NetworkReplay(inputs, delay, early).run() for early in placements]
+        found = []
+        for replay in replays:
+            found.extend(replay.compare()[0])
+        tried.append((replays[0], found))
+        if not found:
+            break
+    chosen, found = next((x for x in tried if not x[1]), tried[0])
+    failures.extend(found)
+    for what, n in chosen.compare()[1].items():
+        chk.count(what, n)
+    if len(delays) > 1:
+        chk.notes.append("sequencer halt/pin lines at c+%d%s" % (
+            chosen.pin_delay, "" if not found else ", no timing explains the run"))
+
+    chk.stop_requests.extend(chosen.seq_requests)
+    chk.halt_triggers.extend(chosen.seq_halts)
+    chk.seq_trace_fired = chosen.seq_trace
+    latencies = chosen.stop_latencies()
+    stops = sum(1 for c, o, _ in chosen.completions if o.actions & seq.ACTION_STOP and c in chosen.transitions)
+    if stops:
+        chk.count("sequenced stops", stops)
+    if latencies:
+        # printed on every run, because the worst latency over seeds is collected from model.log
+        print("sequenced stop latency %d..%d cycles over %d stops with a BLOCK line" % (
+            min(latencies), max(latencies), len(latencies)))
+    if chk.name.startswith("seq_") and not chk.checked.get("sequencer status reads"):
+        failures.append((0, "a compared SEQ_STATUS read", "none"))
+    if verbose:
+        for cycle, text in chosen.events:
+            print("sequencer %d: %s" % (cycle, text))
+
+
+def check_stopped_reads(chk, failures):
+    """RC_STOPPED against the ports' stop intervals, when no shell.log replays the shells."""
+    for cycle, op, addr, data, err in chk.reads:
+        if op != "APBR" or addr != REG_RC_STOPPED or err:
+            continue
+        values = set()
+        for when in range(cycle - SEQ_READ_WINDOW[0], cycle - SEQ_READ_WINDOW[1] + 1):
+            values.add(sum(1 << port for port in range(NUM_PORTS)
+                           if any(start <= when < end for start, end in chk.port_stop_intervals[port])))
+        chk.count("stopped-bit reads")
+        if data not in values:
+            failures.append((cycle, "APBR %04x = %s" % (addr, ",".join("%04x" % v for v in sorted(values))),
+                             "%08x" % data))
 
 
 def main():
@@ -1420,6 +1899,8 @@ def main():
         if errors:
             failures.append((errors[0][0], "AXI4 legal traffic at the monitor", errors[0][1]))
             chk.notes.append("%d protocol errors in ports.log" % len(errors))
+        check_sequencer(chk, failures, args.verbose)
+        chk.resolve_stop_reads()
         compare_reads(chk, failures)
         if args.test == "dbg_reset_open_stats":
             check_snapshots_compared(chk, failures)
@@ -1429,6 +1910,8 @@ def main():
         if os.path.exists(os.path.join(args.logdir, "shell.log")):
             import nd_shell_status
             nd_shell_status.check(chk, failures)
+        else:
+            check_stopped_reads(chk, failures)
         if chk.trace_present:
             trace = TraceChecker(chk)
             trace.run()

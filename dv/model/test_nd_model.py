@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import nd_check as c  # noqa: E402
 import nd_model as m  # noqa: E402
 import nd_records as r  # noqa: E402
+import nd_sequencer as seq  # noqa: E402
 import nd_share  # noqa: E402
 
 
@@ -1308,6 +1309,514 @@ class SinkRingDebugReset(unittest.TestCase):
             status, out = run_logs(cmds, ports)
             self.assertNotEqual(status, 0, "%s accepted: %s" % (name, out))
             self.assertIn(text, out, name)
+
+
+# Trigger sequencer
+
+DMA = seq.port_line(4, 0)
+CLUSTER = seq.port_line(0, 0)
+HALT0 = seq.LINE_HALT
+PIN = seq.LINE_PIN
+
+
+def program(sequencer, stage, lines=(), count=0, timeout=0, action=0, restart=False):
+    base = seq.STAGE_BASE + stage * seq.STAGE_STRIDE
+    mask = seq.line_bits(lines)
+    values = ((seq.MASK_LO, mask & 0xFFFFFFFF), (seq.MASK_HI, (mask >> 32) & 0xFFFFFFFF),
+              (seq.MASK_EXT, mask >> seq.LINE_HALT), (seq.COUNT, count), (seq.TIMEOUT, timeout),
+              (seq.ACTION, action | (seq.RESTART if restart else 0)))
+    for offset, value in values:
+        assert sequencer.write(base + offset, value)
+
+
+def armed(stages, last=None):
+    """A sequencer with the given stages, enabled, past its arming cycle: stage 0 counts in the next step."""
+    sequencer = seq.Sequencer()
+    for index, stage in enumerate(stages):
+        program(sequencer, index, **stage)
+    last = len(stages) - 1 if last is None else last
+    assert sequencer.write(seq.SEQ_CTRL, seq.CTRL_EN | last << seq.LAST_LSB)
+    arming = sequencer.step()
+    assert not arming.counted
+    return sequencer
+
+
+def run(sequencer, events, cycles, stopped=(), dbg_en=True):
+    """Steps cycles 0 to cycles-1 with events {cycle: lines}; returns the outcomes by cycle."""
+    return [sequencer.step(events.get(t, ()), t in stopped, dbg_en, time=t) for t in range(cycles)]
+
+
+def status(sequencer):
+    value = sequencer.read(seq.SEQ_STATUS)
+    return value & 3, bool(value & seq.STATUS_DONE), value >> seq.STATUS_COUNT_LSB
+
+
+class SequencerCounts(unittest.TestCase):
+    def test_count_zero_acts_as_one(self):
+        sequencer = armed([dict(lines=[DMA], count=0, action=seq.ACTION_STOP)])
+        out = run(sequencer, {3: [DMA]}, 5)
+        self.assertEqual([t for t, o in enumerate(out) if o.completed is not None], [3])
+        self.assertEqual(out[3].actions, seq.ACTION_STOP)
+        self.assertTrue(out[3].done)
+        self.assertEqual(status(sequencer), (0, True, 0))
+
+    def test_count_one_and_two(self):
+        sequencer = armed([dict(lines=[DMA], count=1), dict(lines=[CLUSTER], count=2, action=seq.ACTION_IRQ)])
+        out = run(sequencer, {0: [DMA], 1: [CLUSTER], 4: [CLUSTER]}, 3)
+        self.assertEqual(out[0].completed, 0)
+        self.assertEqual(status(sequencer), (1, False, 1))
+        out = run(sequencer, {1: [CLUSTER]}, 2)
+        self.assertEqual(out[1].completed, 1)
+        self.assertEqual(out[1].actions, seq.ACTION_IRQ)
+
+    def test_several_lines_make_one_event(self):
+        sequencer = armed([dict(lines=[DMA, CLUSTER, HALT0], count=3)])
+        run(sequencer, {0: [DMA, CLUSTER, HALT0], 1: [DMA]}, 2)
+        self.assertEqual(status(sequencer), (0, False, 2))
+
+    def test_count_65535(self):
+        sequencer = armed([dict(lines=[DMA], count=0xFFFF, action=seq.ACTION_STOP)])
+        for _ in range(0xFFFE):
+            self.assertIsNone(sequencer.step([DMA]).completed)
+        self.assertEqual(status(sequencer), (0, False, 0xFFFE))
+        self.assertEqual(sequencer.step([CLUSTER]).completed, None)
+        out = sequencer.step([DMA])
+        self.assertEqual((out.completed, out.done), (0, True))
+        self.assertEqual(status(sequencer), (0, True, 0))
+
+    def test_last_zero(self):
+        sequencer = armed([dict(lines=[DMA], action=seq.ACTION_TRACE), dict(lines=[CLUSTER])], last=0)
+        out = run(sequencer, {2: [DMA], 3: [CLUSTER]}, 5)
+        self.assertTrue(out[2].done)
+        self.assertIsNone(out[3].completed)
+        self.assertEqual(sequencer.read(seq.SEQ_STATUS), seq.STATUS_DONE)
+        self.assertEqual(sequencer.read(seq.SEQ_DONE_TIME_LO), 4)
+
+    def test_absent_ports_never_present(self):
+        sequencer = seq.Sequencer(num_ports=2)
+        program(sequencer, 0, lines=[seq.port_line(1, 3), seq.port_line(2, 0), HALT0 + 3, PIN])
+        self.assertEqual(sequencer.read(seq.STAGE_BASE + seq.MASK_LO), 1 << 7)
+        self.assertEqual(sequencer.read(seq.STAGE_BASE + seq.MASK_EXT), 0x18)
+
+
+class SequencerTimeout(unittest.TestCase):
+    STAGES = [dict(lines=[DMA]), dict(lines=[CLUSTER], timeout=5, action=seq.ACTION_STOP)]
+
+    def test_timeout_returns_to_stage_zero(self):
+        sequencer = armed(self.STAGES)
+        out = run(sequencer, {0: [DMA]}, 6)
+        self.assertEqual([t for t, o in enumerate(out) if o.timed_out], [5])
+        self.assertEqual(status(sequencer), (0, False, 0))
+
+    def test_event_on_the_last_counted_cycle_completes(self):
+        sequencer = armed(self.STAGES)
+        out = run(sequencer, {0: [DMA], 5: [CLUSTER]}, 6)
+        self.assertEqual((out[5].completed, out[5].timed_out), (1, False))
+
+    def test_stage_zero_event_in_the_return_cycle_is_lost(self):
+        sequencer = armed(self.STAGES)
+        out = run(sequencer, {0: [DMA], 5: [DMA]}, 6)
+        self.assertTrue(out[5].timed_out)
+        self.assertEqual(status(sequencer), (0, False, 0))
+        out = sequencer.step([DMA])
+        self.assertEqual(out.completed, 0)
+        self.assertEqual(status(sequencer), (1, False, 0))
+
+    def test_timeout_ignored_on_stage_zero(self):
+        sequencer = armed([dict(lines=[DMA], count=2, timeout=3), dict(lines=[CLUSTER])])
+        run(sequencer, {0: [DMA]}, 20)
+        self.assertEqual(status(sequencer), (0, False, 1))
+
+    def test_zero_means_no_timeout(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER])])
+        out = run(sequencer, {0: [DMA], 5000: [CLUSTER]}, 5001)
+        self.assertFalse(any(o.timed_out for o in out))
+        self.assertTrue(out[5000].done)
+
+    def test_timer_stands_while_stopped(self):
+        sequencer = armed(self.STAGES)
+        stopped = set(range(2, 12))
+        out = run(sequencer, {0: [DMA]}, 14, stopped)
+        # counted cycles 1, 12, 13 so far
+        self.assertFalse(any(o.timed_out for o in out))
+        out = run(sequencer, {}, 3)
+        self.assertEqual([t for t, o in enumerate(out) if o.timed_out], [1])
+
+    def test_events_count_and_complete_while_stopped(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], count=2, timeout=3, action=seq.ACTION_HALT)])
+        stopped = set(range(1, 30))
+        out = run(sequencer, {0: [DMA], 10: [CLUSTER], 20: [CLUSTER]}, 30, stopped)
+        self.assertEqual(out[20].completed, 1)
+        self.assertEqual(out[20].actions, seq.ACTION_HALT)
+
+    def test_restart_enters_the_stage_again(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], count=2, timeout=5, restart=True)])
+        out = run(sequencer, {0: [DMA], 2: [CLUSTER], 4: [DMA]}, 10)
+        self.assertTrue(out[4].restarted)
+        self.assertEqual(out[4].actions, 0)
+        # count and timer start again: timeout five counted cycles after the restart
+        self.assertEqual([t for t, o in enumerate(out) if o.timed_out], [9])
+
+    def test_restart_ignored_on_stage_zero(self):
+        sequencer = armed([dict(lines=[DMA], count=2, restart=True), dict(lines=[CLUSTER])])
+        sequencer.stages[0].mask |= 1 << CLUSTER
+        run(sequencer, {0: [DMA]}, 1)
+        self.assertEqual(status(sequencer), (0, False, 1))
+
+
+class SequencerPriorities(unittest.TestCase):
+    def test_completion_before_restart(self):
+        shared = seq.port_line(7, 2)
+        sequencer = armed([dict(lines=[DMA, shared]), dict(lines=[CLUSTER, shared], restart=True,
+                                                           action=seq.ACTION_STOP)])
+        out = run(sequencer, {0: [DMA], 3: [shared]}, 4)
+        self.assertEqual((out[3].completed, out[3].restarted), (1, False))
+
+    def test_restart_before_count(self):
+        shared = seq.port_line(7, 2)
+        sequencer = armed([dict(lines=[DMA, shared]), dict(lines=[CLUSTER, shared], count=2, restart=True)])
+        out = run(sequencer, {0: [DMA], 2: [shared], 3: [shared], 4: [CLUSTER]}, 5)
+        self.assertTrue(out[2].restarted and out[3].restarted)
+        self.assertEqual(status(sequencer), (1, False, 1))
+        self.assertEqual(sequencer.step([CLUSTER]).completed, 1)
+
+    def test_restart_before_timeout(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], timeout=5, restart=True)])
+        out = run(sequencer, {0: [DMA], 5: [DMA]}, 11)
+        self.assertTrue(out[5].restarted)
+        self.assertEqual([t for t, o in enumerate(out) if o.timed_out], [10])
+
+    def test_timeout_before_count(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], count=3, timeout=5)])
+        out = run(sequencer, {0: [DMA], 2: [CLUSTER], 5: [CLUSTER]}, 6)
+        self.assertTrue(out[5].timed_out)
+        self.assertEqual(status(sequencer), (0, False, 0))
+
+    def test_two_stages_in_one_cycle(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], action=seq.ACTION_STOP)])
+        out = run(sequencer, {1: [DMA, CLUSTER]}, 2)
+        self.assertEqual(out[1].completed, 0)
+        self.assertEqual(status(sequencer), (1, False, 0))
+        self.assertEqual(sequencer.step([CLUSTER]).completed, 1)
+
+    def test_one_change_per_cycle_with_restart_lines(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], restart=True), dict(lines=[PIN])])
+        out = run(sequencer, {0: [DMA], 1: [DMA, PIN]}, 2)
+        self.assertTrue(out[1].restarted)
+        self.assertEqual(status(sequencer), (1, False, 0))
+
+
+class SequencerControl(unittest.TestCase):
+    def test_arming_cycle_counts_nothing(self):
+        sequencer = seq.Sequencer()
+        program(sequencer, 0, lines=[DMA], count=2)
+        # EN is still clear in the write's own bus cycle, and the next cycle arms
+        out = sequencer.step([DMA], writes=[(seq.SEQ_CTRL, seq.CTRL_EN, 0xF)])
+        self.assertFalse(out.counted)
+        self.assertFalse(sequencer.step([DMA]).counted)
+        self.assertEqual(status(sequencer), (0, False, 0))
+        self.assertTrue(sequencer.step([DMA]).counted)
+        self.assertEqual(status(sequencer), (0, False, 1))
+
+    def test_arm_restarts_a_running_sequence(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], count=4)])
+        run(sequencer, {0: [DMA], 1: [CLUSTER]}, 2)
+        self.assertEqual(status(sequencer), (1, False, 1))
+        sequencer.step(writes=[(seq.SEQ_CTRL, seq.CTRL_EN | seq.CTRL_ARM | 1 << seq.LAST_LSB, 0xF)])
+        self.assertFalse(sequencer.step([CLUSTER]).counted)
+        self.assertEqual(status(sequencer), (0, False, 0))
+
+    def test_arm_with_en_clear_does_nothing(self):
+        sequencer = armed([dict(lines=[DMA], count=4)])
+        run(sequencer, {0: [DMA]}, 1)
+        sequencer.step(writes=[(seq.SEQ_CTRL, seq.CTRL_ARM, 0xF)])
+        self.assertEqual(status(sequencer), (0, False, 1))
+        self.assertFalse(sequencer.step([DMA]).counted)
+        self.assertEqual(status(sequencer), (0, False, 1))
+        self.assertFalse(sequencer.arming)
+
+    def test_disable_keeps_the_state(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], count=3, action=seq.ACTION_STOP)])
+        run(sequencer, {0: [DMA], 1: [CLUSTER]}, 2)
+        out = sequencer.step([CLUSTER], writes=[(seq.SEQ_CTRL, 1 << seq.LAST_LSB, 0xF)])
+        self.assertTrue(out.counted)
+        self.assertEqual(status(sequencer), (1, False, 2))
+        out = run(sequencer, {0: [CLUSTER], 1: [CLUSTER]}, 2)
+        self.assertFalse(any(o.counted or o.actions for o in out))
+        self.assertEqual(status(sequencer), (1, False, 2))
+        # enabling again arms
+        sequencer.step(writes=[(seq.SEQ_CTRL, seq.CTRL_EN | 1 << seq.LAST_LSB, 0xF)])
+        sequencer.step()
+        self.assertEqual(status(sequencer), (0, False, 0))
+
+    def test_dbg_en_low_returns_to_stage_zero(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], count=3, action=seq.ACTION_STOP)])
+        run(sequencer, {0: [DMA], 1: [CLUSTER]}, 2)
+        out = sequencer.step([CLUSTER], dbg_en=False)
+        self.assertFalse(out.counted)
+        self.assertEqual(status(sequencer), (0, False, 0))
+        out = sequencer.step([DMA])
+        self.assertEqual(out.completed, 0)
+
+    def test_dbg_en_low_keeps_a_disabled_sequencer(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER], count=3)])
+        run(sequencer, {0: [DMA], 1: [CLUSTER]}, 2)
+        sequencer.step(writes=[(seq.SEQ_CTRL, 1 << seq.LAST_LSB, 0xF)])
+        run(sequencer, {}, 3, dbg_en=False)
+        self.assertEqual(status(sequencer), (1, False, 1))
+
+    def test_arming_while_dbg_en_is_low(self):
+        sequencer = armed([dict(lines=[DMA], action=seq.ACTION_STOP)])
+        sequencer.step([DMA])
+        sequencer.step(dbg_en=False, writes=[(seq.SEQ_CTRL, seq.CTRL_EN | seq.CTRL_ARM, 0xF)])
+        sequencer.step(dbg_en=False)
+        self.assertEqual(status(sequencer), (0, False, 0))
+
+    def test_done_stays_done(self):
+        sequencer = armed([dict(lines=[DMA], action=seq.ACTION_STOP), dict(lines=[CLUSTER], action=seq.ACTION_IRQ)])
+        out = run(sequencer, {0: [DMA], 5: [CLUSTER], 6: [DMA], 7: [CLUSTER]}, 9)
+        self.assertTrue(out[5].done)
+        self.assertFalse(any(o.counted for o in out[6:]))
+        self.assertEqual(sequencer.read(seq.SEQ_DONE_TIME_LO), 7)
+        sequencer.step(dbg_en=False)
+        sequencer.step()
+        self.assertEqual(status(sequencer), (1, True, 0))
+        # arming starts a new sequence and keeps the done time until the next completion
+        sequencer.step(writes=[(seq.SEQ_CTRL, seq.CTRL_EN | seq.CTRL_ARM | 1 << seq.LAST_LSB, 0xF)])
+        sequencer.step()
+        self.assertEqual(status(sequencer), (0, False, 0))
+        self.assertEqual(sequencer.read(seq.SEQ_DONE_TIME_LO), 7)
+        sequencer.step([DMA], time=100)
+        sequencer.step([CLUSTER], time=0xFFFFFFFF)
+        self.assertEqual(sequencer.read(seq.SEQ_DONE_TIME_LO), 1)
+        self.assertEqual(sequencer.read(seq.SEQ_DONE_TIME_HI), 1)
+
+    def test_done_reads_the_current_last(self):
+        sequencer = armed([dict(lines=[DMA]), dict(lines=[CLUSTER])])
+        run(sequencer, {0: [DMA], 1: [CLUSTER]}, 2)
+        self.assertFalse(sequencer.write(seq.SEQ_CTRL, 3 << seq.LAST_LSB))
+        self.assertTrue(sequencer.write(seq.SEQ_CTRL, 1 << seq.LAST_LSB))
+        self.assertTrue(sequencer.write(seq.SEQ_CTRL, 3 << seq.LAST_LSB))
+        self.assertEqual(status(sequencer), (3, True, 0))
+
+    def test_refused_writes(self):
+        sequencer = armed([dict(lines=[DMA], count=5), dict(lines=[CLUSTER])])
+        before = [sequencer.read(offset) for offset in range(0, 0x100, 4)]
+        for offset in range(seq.STAGE_BASE, seq.STAGE_END, 4):
+            out = sequencer.step(writes=[(offset, 0xFFFFFFFF, 0xF)])
+            self.assertEqual(out.refused, [True], "%x" % offset)
+        out = sequencer.step(writes=[(seq.SEQ_CTRL, 2 << seq.LAST_LSB, 0xF)])
+        self.assertEqual(out.refused, [True])
+        out = sequencer.step(writes=[(seq.SEQ_CTRL, 2 << seq.LAST_LSB, 0x2)])
+        self.assertEqual(out.refused, [True])
+        self.assertEqual([sequencer.read(offset) for offset in range(0, 0x100, 4)], before)
+        self.assertTrue(sequencer.en)
+
+        # LAST outside the strobes, the same LAST, and offsets outside the stages are taken
+        out = sequencer.step(writes=[(seq.SEQ_CTRL, seq.CTRL_EN | 2 << seq.LAST_LSB, 0x1)])
+        self.assertEqual(out.refused, [False])
+        self.assertEqual(sequencer.last, 1)
+        for offset in (seq.SEQ_STATUS, seq.SEQ_DONE_TIME_LO, 0x10, seq.STAGE_END, 0xFC):
+            self.assertEqual(sequencer.step(writes=[(offset, 0xFFFFFFFF, 0xF)]).refused, [False])
+        self.assertEqual(sequencer.read(0x10), 0)
+        self.assertEqual(sequencer.step(writes=[(seq.SEQ_CTRL, 1 << seq.LAST_LSB, 0xF)]).refused, [False])
+        self.assertFalse(sequencer.en)
+        self.assertEqual(sequencer.step(writes=[(seq.STAGE_BASE + seq.COUNT, 7, 0xF)]).refused, [False])
+        self.assertEqual(sequencer.read(seq.STAGE_BASE + seq.COUNT), 7)
+
+    def test_refusal_follows_en_in_the_bus_cycle(self):
+        sequencer = armed([dict(lines=[DMA], action=seq.ACTION_STOP)])
+        out = sequencer.step([DMA], writes=[(seq.STAGE_BASE + seq.COUNT, 3, 0xF)])
+        self.assertTrue(out.done)
+        self.assertEqual(out.refused, [True])
+        sequencer.write(seq.SEQ_CTRL, 0)
+        out = sequencer.step(writes=[(seq.SEQ_CTRL, seq.CTRL_EN | 3 << seq.LAST_LSB, 0xF)])
+        self.assertEqual(out.refused, [False])
+        self.assertEqual(sequencer.last, 3)
+
+    def test_field_widths_and_strobes(self):
+        sequencer = seq.Sequencer()
+        base = seq.STAGE_BASE + 2 * seq.STAGE_STRIDE
+        sequencer.write(base + seq.COUNT, 0x12345678)
+        sequencer.write(base + seq.ACTION, 0xFFFFFFFF)
+        sequencer.write(base + seq.MASK_EXT, 0xFFFFFFFF)
+        sequencer.write(base + seq.TIMEOUT, 0xAABBCCDD)
+        sequencer.write(base + seq.TIMEOUT, 0x00001100, strobe=0x2)
+        self.assertEqual(sequencer.read(base + seq.COUNT), 0x5678)
+        self.assertEqual(sequencer.read(base + seq.ACTION), 0x10F)
+        self.assertEqual(sequencer.read(base + seq.MASK_EXT), 0x1F)
+        self.assertEqual(sequencer.read(base + seq.TIMEOUT), 0xAABB11DD)
+        self.assertEqual(sequencer.read(base + 0x18), 0)
+
+    def test_reset_clears_everything(self):
+        sequencer = armed([dict(lines=[DMA], action=seq.ACTION_STOP)])
+        sequencer.step([DMA], time=40)
+        sequencer.reset()
+        self.assertEqual([sequencer.read(offset) for offset in range(0, 0x100, 4)], [0] * 64)
+
+
+class SequencerExample(unittest.TestCase):
+    """A DMA write into a region, then a cluster read of it within 1,000 cycles."""
+
+    def sequence(self, restart):
+        stages = [dict(lines=[DMA], count=1), dict(lines=[CLUSTER], count=1, timeout=1000, restart=restart,
+                                                  action=seq.ACTION_STOP)]
+        sequencer = armed(stages)
+        events = {t: [DMA] for t in (0, 200, 400, 600, 800)}
+        events[1100] = [CLUSTER]
+        return sequencer, run(sequencer, events, 1200)
+
+    def test_with_restart_the_read_stops(self):
+        sequencer, out = self.sequence(True)
+        self.assertEqual([t for t, o in enumerate(out) if o.restarted], [200, 400, 600, 800])
+        self.assertEqual([t for t, o in enumerate(out) if o.actions], [1100])
+        self.assertTrue(out[1100].done)
+
+    def test_without_restart_nothing_fires(self):
+        sequencer, out = self.sequence(False)
+        self.assertEqual([t for t, o in enumerate(out) if o.timed_out], [1000])
+        self.assertFalse(any(o.actions for o in out))
+        self.assertEqual(status(sequencer), (0, False, 0))
+
+
+class SequencerChecker(unittest.TestCase):
+    """The sequencer in the log replay: a one-stage sequence on filter 0 of port 0 stops the fabric.
+
+    The AR of cycle 30 puts line 0 in merge cycle 34, the stop blocks from 36 (time 30) and
+    RC_IRQ_STATUS reads 6 from cycle 35, so irq rises in 36.
+    """
+
+    SETUP = Checker.CMDS[:8] + [
+        "18 APBW 0540 00000001 f 2 0",
+        "19 APBW 0554 00000001 f 2 0",
+        "20 APBW 0134 00000004 f 2 0",
+        "22 APBW 0500 00000001 f 2 0",
+    ]
+    READS = [
+        "60 APBR 0504 00000010 2 0",
+        "64 APBR 0508 0000001e 2 0",
+        "68 APBR 0118 00400000 2 0",
+        "72 APBR 0130 00000006 2 0",
+        "76 APBR 0114 00000009 2 0",
+        "80 APBW 0540 00000002 f 2 1",
+        "84 APBR 0540 00000001 2 0",
+        "88 APBW 0500 00000000 f 2 0",
+        "92 APBR 0500 00000000 2 0",
+        "96 APBW 0130 00000004 f 2 0",
+        "102 APBR 0130 00000002 2 0",
+        "200 END",
+    ]
+    PORTS = ["1 top HALTREQ 0", "1 top IRQ 0"] + Checker.PORTS + ["36 3 BLOCK AR", "36 top IRQ 1", "95 top IRQ 0"]
+
+    def run_logs(self, cmds, ports, trace=None):
+        cmds = sorted(cmds, key=lambda line: int(line.split()[0]))
+        ports = sorted(ports, key=lambda line: int(line.split()[0]))
+        return Checker.run_checker(self, cmds, ports, Checker.TRACE if trace is None else trace, verbose=True)
+
+    def replace(self, lines, old, new):
+        self.assertEqual(sum(1 for line in lines if line == old), 1, old)
+        return [new if line == old else line for line in lines]
+
+    def test_pass(self):
+        status, out = self.run_logs(self.SETUP + self.READS, self.PORTS)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked sequenced stops: 1", out)
+        self.assertIn("checked sequencer reads: 4", out)
+        self.assertIn("checked sequencer writes: 5", out)
+        self.assertIn("checked irq changes: 2", out)
+        self.assertIn("sequenced stop latency 6..6 cycles over 1 stops", out)
+
+    def test_faults(self):
+        for old, new in (("60 APBR 0504 00000010 2 0", "60 APBR 0504 00000000 2 0"),
+                         ("64 APBR 0508 0000001e 2 0", "64 APBR 0508 0000001f 2 0"),
+                         ("68 APBR 0118 00400000 2 0", "68 APBR 0118 00000001 2 0"),
+                         ("72 APBR 0130 00000006 2 0", "72 APBR 0130 00000002 2 0"),
+                         ("76 APBR 0114 00000009 2 0", "76 APBR 0114 00000008 2 0"),
+                         ("80 APBW 0540 00000002 f 2 1", "80 APBW 0540 00000002 f 2 0"),
+                         ("84 APBR 0540 00000001 2 0", "84 APBR 0540 00000002 2 0"),
+                         ("88 APBW 0500 00000000 f 2 0", "88 APBW 0500 00000000 f 2 1"),
+                         ("102 APBR 0130 00000002 2 0", "102 APBR 0130 00000006 2 0")):
+            cmds = self.replace(self.SETUP + self.READS, old, new)
+            status, out = self.run_logs(cmds, self.PORTS)
+            self.assertNotEqual(status, 0, "%s accepted: %s" % (new, out))
+        for old, new in (("36 3 BLOCK AR", "35 3 BLOCK AR"), ("36 top IRQ 1", "37 top IRQ 1"),
+                         ("95 top IRQ 0", "94 top IRQ 0")):
+            status, out = self.run_logs(self.SETUP + self.READS, self.replace(self.PORTS, old, new))
+            self.assertNotEqual(status, 0, "%s accepted: %s" % (new, out))
+
+    def test_disabled_sequencer_does_nothing(self):
+        cmds = [line for line in self.SETUP if " 0500 " not in line] + ["60 APBR 0504 00000000 2 0",
+                                                                      "68 APBR 0118 00000000 2 0", "200 END"]
+        ports = ["1 top HALTREQ 0", "1 top IRQ 0"] + Checker.PORTS
+        status, out = self.run_logs(cmds, ports)
+        self.assertEqual(status, 0, out)
+        status, out = self.run_logs(cmds, ports + ["36 3 BLOCK AR"])
+        self.assertNotEqual(status, 0, out)
+
+    def test_stimulus_marks(self):
+        cmds = self.SETUP + self.READS + ["50 MARK seq_expect_done"]
+        status, out = self.run_logs(cmds, self.PORTS)
+        self.assertEqual(status, 0, out)
+        cmds = self.SETUP + self.READS + ["50 MARK seq_expect_not_done"]
+        status, out = self.run_logs(cmds, self.PORTS)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("stimulus", out)
+
+    def test_seq_test_needs_a_status_read(self):
+        cmds = [line for line in self.SETUP + self.READS if " 0504 " not in line]
+        cmds = [line.replace("TEST hand", "TEST seq_hand") for line in cmds]
+        with tempfile.TemporaryDirectory() as logdir:
+            for name, lines in (("cmds.log", cmds), ("ports.log", self.PORTS)):
+                with open(os.path.join(logdir, name), "w") as handle:
+                    handle.write("\n".join(sorted(lines, key=lambda x: int(x.split()[0]))) + "\n")
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "seq_hand"]
+            with redirect_stdout(io.StringIO()) as out:
+                status = c.main()
+        self.assertNotEqual(status, 0, out.getvalue())
+        self.assertIn("a compared SEQ_STATUS read", out.getvalue())
+
+    def test_halt_action_and_continue_while_running(self):
+        cmds = [line.replace("0554 00000001", "0554 00000002") for line in self.SETUP]
+        cmds += ["17 APBW 0110 00000500 f 2 0", "90 APBW 0100 00000002 f 2 0", "60 APBR 0504 00000010 2 0",
+                 "200 END"]
+        ports = ["1 top HALTREQ 0", "1 top IRQ 0", "36 top IRQ 1"] + Checker.PORTS
+        status, out = self.run_logs(cmds, ports + ["36 top HALTREQ 5", "90 top HALTREQ 0"])
+        self.assertEqual(status, 0, out)
+        for wrong in (["36 top HALTREQ f", "90 top HALTREQ 0"], ["36 top HALTREQ 5"]):
+            status, out = self.run_logs(cmds, ports + wrong)
+            self.assertNotEqual(status, 0, "%s accepted: %s" % (wrong, out))
+            self.assertIn("halt_req", out)
+
+    def pin_logs(self, done_time):
+        cmds = Checker.CMDS[:4] + ["1 PIN 0", "16 APBW 0008 00000001 f 2 0", "18 APBW 0548 00000010 f 2 0",
+                                   "19 APBW 0554 00000001 f 2 0", "22 APBW 0500 00000001 f 2 0", "30 PIN 1",
+                                   "40 PIN 0", "60 APBR 0508 %08x 2 0" % done_time, "64 APBR 0118 00500000 2 0",
+                                   "200 END"]
+        return self.run_logs(cmds, ["1 top HALTREQ 0", "1 top IRQ 0"], [])
+
+    def test_pin_line_two_or_three_cycles_after_the_change(self):
+        status, out = self.pin_logs(28)
+        self.assertEqual(status, 0, out)
+        self.assertIn("halt/pin lines at c+2", out)
+        status, out = self.pin_logs(29)
+        self.assertEqual(status, 0, out)
+        self.assertIn("halt/pin lines at c+3", out)
+        status, out = self.pin_logs(27)
+        self.assertNotEqual(status, 0, out)
+
+    def tap_logs(self, tap_cycle):
+        cmds = Checker.CMDS[:8] + ["18 APBW 0540 00000001 f 2 0", "19 APBW 0554 00000001 f 2 0",
+                                   "%d TAPW 0500 00000001 0" % tap_cycle, "1000 APBR 0504 00000010 2 0",
+                                   "1010 APBR 0508 000002bc 2 0", "1100 END"]
+        ports = ["700 0 AR 05 00001000 00 3 1 2", "705 0 R 05 0000000000000001 0 1"]
+        return self.run_logs(cmds, ports, [])
+
+    def test_tap_write_placed_in_its_window(self):
+        status, out = self.tap_logs(600)
+        self.assertEqual(status, 0, out)
+        # the event falls inside the window, so the arming cycle decides the outcome
+        status, out = self.tap_logs(900)
+        self.assertNotEqual(status, 0, out)
 
 
 class ShareWindows(unittest.TestCase):
