@@ -163,7 +163,7 @@ Unit testbenches
        with a CLEAR decided at edges -1 to 3 of the reset (idle, bursts
        open, error with bursts open). It checks SNK_WORDS, SNK_WRPTR,
        SNK_ERR_ADDR and STATUS.ERROR against the response handshakes on the
-       port, a quiet port from cycle 2 to cycle L+2, a register read raised
+       port, a quiet port from cycle 1 to cycle L+2, a register read raised
        in cycle L+3, the AW for the oldest burst without a response in cycle
        L+3 and its handshake at edge L+4, and the ring contents after the
        bursts are written again. A response that the memory side takes at
@@ -173,10 +173,15 @@ Unit testbenches
        middle of a burst or a B response is taken four edges ahead, and let
        the reset fall so that this edge becomes edge -3 to 2 of the reset,
        which gives 18 resets per run. AWREADY and WREADY stay low from that
-       edge to cycle L+2. In ``port_fn_reset`` the memory side enters its
-       reset just after edge 1, as with ``snk_rst_n``, or just after edge 0,
-       which meets the integration rule as well. The port must be quiet
-       from cycle 2 to cycle L+2, the first AW after the reset must go to
+       edge to cycle L+2. In ``port_fn_reset`` the memory side takes the
+       clocked functional reset, as ``snk_rst_n``, on its reset pins or
+       sampled at clock edges (then it still drives its outputs of edge 1
+       in cycle 1), with L of 1, 3 or 4 to 11 and a late fall in about half
+       of the resets. AWVALID, WVALID and BREADY must be low from cycle 1
+       (cycle 2 with a late fall) to cycle L+2, the waiting AW, W beat or B
+       must be taken if its edge is edge 1 or earlier (edge 2 with a late
+       fall) and not otherwise, no handshake may show on the wires from the
+       next edge to edge L+3, the first AW after the reset must go to
        the oldest burst without a response, and a read of SNK_WRPTR,
        SNK_WORDS or STATUS raised in cycle L+1 or L+3 (the other two follow)
        must agree with the response handshakes on the port. In
@@ -431,7 +436,18 @@ Unit testbenches
        burst written again and an error response, and a debug reset with
        its time base, a stop held through cycle 1, ``halt_req`` cleared at
        edge 2, ``RC_CMD`` writes caught by the fall and a read open across
-       it that must not count.
+       it that must not count. The trigger sequencer model is checked rule
+       by rule: COUNT 0, 1, 2 and 65,535, timeouts with and without
+       RESTART, completion before restart before timeout before count, the
+       events of two stages in one cycle, a stage-0 event in the cycle of a
+       return, stopped cycles, the arming cycle, disable, ``dbg_en`` low,
+       a done sequence, refused writes, LAST 0 and the DMA-then-read
+       example of the specification with RESTART on and off. Hand-written
+       logs then check a sequenced stop with its ``RC_STOP_SRC``, done
+       time, interrupt status, irq output and a refused write, with a
+       planted fault in each, a sequenced halt cleared by a continue while
+       the network runs, a pin edge two or three cycles before the merge,
+       and a TAP write whose window holds an event.
 
 Top-level targets over seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -581,8 +597,10 @@ out of reset it checks that AWVALID and WVALID stay with their payload until
 their handshake, that every burst has 16 beats with WLAST on the last, that
 no WVALID comes before the AW of its burst is raised, that AWVALID is low in
 the cycle after an AW handshake, and that every B response follows the last
-beat of a burst without a response. At all times it checks that no output
-of the port changes except at a rising clock edge.
+beat of a burst without a response. At every edge at which the memory
+side's reset is low, a concurrent assertion checks that AWVALID and WVALID
+are low, as AXI4 asks of a master during reset. At all times it checks that
+no output of the port changes except at a rising clock edge.
 
 The few environment rules in the checkers hold at the top level as well.
 The shell checker's ``assume`` properties (a neighbour keeps a raised VALID
@@ -629,6 +647,67 @@ and ``SNK_ERR_ADDR`` are compared when the predicted value held for the
 eight cycles before PREADY. The specification does not say whether
 ``SNK_WORDS`` counts bursts acknowledged after an error response, so the
 model accepts either count there.
+
+Stop network and trigger sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once the logs are replayed, the model runs the stop network again cycle by
+cycle with the trigger sequencer (``dv/model/nd_sequencer.py``) inside it.
+The sequencer is a small class that is stepped once per cycle with the
+event lines present, the network's stopped flag, ``dbg_en`` and the
+register writes of that cycle, and it returns the actions that join the
+merge of that cycle. The replay keeps the stopped flag (``RC_STATUS`` bit
+0), ``RC_IRQ_STATUS``, ``RC_STATUS`` bit 4 and the irq output. Sequenced
+stops and halts join the stop requests of the filters, pins and commands,
+so the checks of BLOCK lines, ``halt_req`` and ``RC_STOP_SRC`` cover them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Sequencer input
+     - Cycle in the replay
+   * - line 4p+f
+     - four cycles after the handshake of a match of filter f on port p
+       (the merge cycle), when ``dbg_en`` is high in the cycle before
+   * - halt and pin lines
+     - two cycles after a logged rising edge, or three in a second replay
+   * - APB write, PREADY in k
+     - bus cycle k-3, so the arming cycle is k-2
+   * - TAP write
+     - 100 cycles before its log line, and in a second replay 500 cycles
+       before it or just after the bench's previous access if that is later
+
+The specification lets a halt or pin edge reach the merge two or three
+cycles after the change. When the log has such edges, the run is replayed
+with all of them at two cycles and then at three, and it passes if one of
+the two replays explains every check. Their timing relative to each other
+therefore stays exact. The bus cycle of a TAP access is not known, so a
+TAP write to the sequencer is placed at both ends of its window and both
+replays must pass. A test may use it only where no sequencer event falls
+in that window.
+
+Reads of 0x0500 to 0x05FF, ``RC_IRQ_STATUS``, ``RC_IRQ_EN`` and bits 0, 3
+and 4 of ``RC_STATUS`` are compared with the values the register held in
+cycles k-3 to k-1 of a read whose PREADY is in k. The read is exact when
+they agree and must equal one of them otherwise. Without ``shell.log``,
+``RC_STOPPED`` is compared in the same way with the ports' stop intervals.
+A write to the sequencer must end with PSLVERR (or the TAP error bit)
+exactly when the model refuses it, and the model applies the writes it
+accepts whatever the log says. Every change of the irq output must come
+in the cycle predicted, two cycles after the merge or one after the W1C
+write takes effect, except in cycles 0 to 2 of a debug reset, where it must
+be low at the end.
+
+A test whose name starts with ``seq_`` fails without a compared
+``SEQ_STATUS`` read. A mistake in the stimulus could leave the model and
+the design agreeing that nothing happened, so ``MARK seq_expect_done`` and
+``MARK seq_expect_not_done`` make the next compared ``SEQ_STATUS`` read fail
+when the model's own prediction is not done, or done. For every sequenced
+stop that found the network running, the run prints the cycles from the
+completing event to the first BLOCK line of any port after the merge
+cycle. That is 6 from the handshake for a port line and 4 from the logged
+change for a halt or pin line that reaches the merge two cycles later.
 
 Conventions
 ~~~~~~~~~~~
@@ -723,6 +802,8 @@ cmds.log
   would have come. An ``RC_CMD`` caught this way can still deliver its pulse in cycles 0 and 1 of
   the reset. The transfer completes after the release and is logged again then as APBW.
 - MARK names a test phase (for example ``MARK weights_1_to_4``), so the model can check per phase.
+  ``MARK seq_expect_done`` and ``MARK seq_expect_not_done`` ask the model to check its own prediction
+  at the next compared SEQ_STATUS read (see "Stop network and trigger sequencer").
 - END is the last line: the last cycle the bench ran.
 
 shell.log
@@ -1274,8 +1355,9 @@ The table
 The table was committed before the first run. A row leaves the count only if
 its mutant does not build or its line is gone (build-error, line-gone), and
 it then stays in the file as a record. Replacements come from a later draw.
-A survivor needs a new test, a proof of equivalence with eqy, or one of at
-most two waivers, each with its reason below.
+A survivor needs a new test, a proof of equivalence (eqy, or a SymbiYosys
+miter where eqy's partitions cannot carry the argument), or one of at most
+two waivers, each with its reason below.
 
 Running
 ~~~~~~~
@@ -1321,9 +1403,10 @@ units whose own tests pass, so CI runs only their rows. ``--record`` writes
 the outcomes into the status column. ``--sweep`` runs every test of the unit
 on a mutant and only prints the outcomes, which we use to see whether another
 test already catches a survivor. ``--prove`` runs the eqy file
-``dv/mutants/<id>.eqy`` of every selected equivalent row, with ``gold/``
-linked to the repository and ``gate/`` to the mutated copy, and passes a row
-only on an eqy PASS. A row without its file fails.
+``dv/mutants/<id>.eqy`` of every selected equivalent row, or its sby file
+``dv/mutants/<id>.sby`` where it has no eqy file, with ``gold/`` linked to
+the repository and ``gate/`` to the mutated copy, and passes a row only on a
+PASS. A row without either file fails.
 ``make mutants`` builds and runs ``JOBS``/2 mutants at a time (at least
 one), each build on two cores. The mutants start in the order of the second
 column of ``ci_units.txt``, the seconds one mutant of the unit takes to build
@@ -1367,6 +1450,15 @@ them and are caught by another test of the suite, which the table now names
 (M12, M13, M14), or by a test added for them (M09 by
 ``sink/enable_no_clear``, M25 by ``stop_network/time_hi_first``, M26 by
 ``monitor/fnrst_untraced``).
+
+The sixth draw (``draw.py --add 9 9 --since b6dc8d8 --round 6``) takes its
+lines only from those of ``rtl/*.v`` that changed since revision b6dc8d8. It
+added M41 to M58, which fell on the trigger sequencer, the stop network and
+the AXI writer of the trace sink. M38's line is gone, because the memory
+port's WVALID now comes from a port flop (``ax_port_wvalid_q``). Four of
+the new rows survived the test first named for them. M52 is killed by a
+bench at two ports, and M43, M50 and M55 are proven equivalent with
+SymbiYosys (see the table below).
 
 A row counts as line-gone only when its old text is nowhere in its file.
 M08 and M31 had been marked line-gone while their text was still a few lines
@@ -1460,6 +1552,45 @@ the funnel (M34).
        a traced filter. The test ``fnrst_untraced``, with open reads that
        match no traced filter at the functional reset, was added and kills
        it.
+   * - M52 (stop_network)
+     - default of the stage mask's read view ``seq_reg_view`` in
+       ``nd_trigger_sequencer`` set to ones
+     - Killed at two ports. At 16 ports and four clusters every bit of the
+       69-bit view is assigned after the default, so the mutant survived
+       ``stop_network/seq_regs``. With fewer ports or clusters the mask bits
+       of absent lines would read as ones, while the specification has them
+       read 0. The bench ``tb_stop_network_small`` runs two stop networks at
+       two ports, one with four clusters and one with two, on one register
+       bus, with the expected register values written from the
+       specification. ``stop_network_small/regs`` fails at its first read of
+       SEQ_MASK_LO (0xFFFFFF00 instead of 0). In the mutant run the
+       sequencer checker's read-back assertion fires first, and the bench
+       fails on its own when it is built without the checkers.
+   * - M43, M50, M55 (stop_network)
+     - reset values of the merge flops ``seq_stage_last_q``,
+       ``seq_cur_action_q`` and ``seq_cur_mask_q`` in
+       ``nd_trigger_sequencer`` set to ones
+     - Equivalent. After a debug reset the sequencer is inactive
+       (``seq_active_q`` low), so nothing counts and no action fires. Only
+       arming makes it active, and the arming cycle reloads the three flops
+       from the stage registers before the first counting cycle. None of
+       them can be read. eqy's partitions cannot carry the invariant that
+       the flops differ only while the sequencer is inactive, so these rows
+       have SymbiYosys files (``dv/mutants/M43.sby`` and so on), and
+       ``run.py --prove`` runs sby where a row has no eqy file. The shared
+       script ``dv/mutants/nd_trigger_sequencer_miter.ys`` reads the
+       sequencer and its mutated copy at the default size (``NUM_PORTS`` =
+       16, ``NUM_CLUSTERS`` = 4), starts both from the state after a debug
+       reset, with the reset free afterwards, and builds a miter over every
+       output and every flop except these three. ``abc pdr`` proves each row
+       in 75 to 82 s with four proofs running at once on two cores. Over the
+       outputs alone it took about six minutes at two ports, because it then
+       had to find every flop equality itself. A copy without the reload of
+       ``seq_stage_last_q`` at arming fails at step 3, after a mask write, an
+       enable and an event, so the script finds differences that need an
+       armed sequencer. The sequencer is proven alone with every input free,
+       which covers every use in the stop network. The state before the
+       first debug reset is not covered.
 
 Coverage
 --------
@@ -1643,14 +1774,33 @@ base). These are the open points, each with its reason.
        session's statistics and signature, with a correct latency from the
        old time base. Found by the design reviews; not simulated, because
        the benches do not apply L = 1 with a late fall.
+   * - A sequenced stop is scoped by RC_PORT_EN (minor)
+     - Like every stop, a stop fired by the trigger sequencer reaches only
+       the ports that RC_PORT_EN enables. While software has stopped one port
+       alone to force a commit, a sequence that completes stops that port
+       alone, and because the network already counts as stopped, RC_STOP_SRC,
+       RC_STOP_TIME and RC_IRQ_STATUS[1] do not change. DONE, SEQ_DONE_TIME
+       and RC_IRQ_STATUS[2] still record the completion (``top/seq_port_alone``).
+   * - The sequencer's timer stands still in every network stop (minor)
+     - The timeout counts only cycles in which the network is not stopped,
+       whatever ports the stop reached, so a stop scoped by RC_PORT_EN and
+       the steps taken while stopped freeze it while other ports run on. A
+       read 4,000 fabric cycles after a write can then still complete a
+       stage with TIMEOUT 1,000 (design review R48). The specification states
+       it and asks software not to scope RC_PORT_EN while such a stage is
+       current.
+   * - Only the sequencer's last stage leaves a record, and a dropped command
+       leaves none (minor)
+     - An earlier stage that fires its interrupt and then times out leaves
+       nothing in SEQ_STATUS (R49). A STEP or CONTINUE that loses to a stop in
+       the same merge cycle, now also to a sequenced stop while the network is
+       stopped, is dropped with no status bit (R51). Both are stated in the
+       specification and not changed.
    * - The memory side of the sink's port must follow the integration rule
      - The block cannot see the memory side's reset. A memory side that is
        reset alone, or that does not take ``snk_rst_n`` (or a reset with its
        timing), can pair the beats of an abandoned burst with a later AW and
-       leave the ring invalid until a CLEAR (see the sink's "Resets"). The
-       port also keeps AWVALID and WVALID high in cycle 1 of a functional
-       reset, where the memory side is already in reset and ignores them,
-       while AXI4 asks a master to drive VALID low during reset.
+       leave the ring invalid until a CLEAR (see the sink's "Resets").
    * - The trace RAM can take an unknown access after power-up
      - The RAM now closes on ``dbg_rst_n_clk``, so in the first two cycles
        after power-up, before the clocked resets act, its enables and
@@ -1711,9 +1861,11 @@ base). These are the open points, each with its reason.
        were added with the memory-port and debug-reset changes (all
        killed); M39 needs the sink bench's model of a fall that the
        synchronizer misses, because with a normal fall the beat it spoils
-       is sent with WSTRB zero anyway. The eqy
-       proof of M27 runs with ``dv/mutants/run.py --ids M27 --prove``, not
-       in ``make mutants``.
+       is sent with WSTRB zero anyway. M38 lost its line when the memory
+       port's WVALID moved to a port flop. The proofs of M27 (eqy) and of
+       M43, M50 and M55 (sby) run with
+       ``dv/mutants/run.py --ids M27 M43 M50 M55 --prove``, not in
+       ``make mutants``.
    * - Buffer-mode fairness windows rest on a probe inside the block
      - The buffer holds half a window, so ``fairness_equal`` and
        ``fairness_weights`` place each record by the cycle the sink took its

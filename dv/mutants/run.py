@@ -162,13 +162,21 @@ def run_row(row, build_root, build_timeout, run_timeout, keep, build_jobs, sweep
 
 
 def prove_row(row, work, copy_root, log, timeout, jobs):
-    """Runs the row's eqy file with gold/ as the repository and gate/ as the mutated copy."""
+    """Runs the row's eqy or sby file with gold/ as the repository and gate/ as the mutated copy."""
     config = os.path.join(HERE, row["id"] + ".eqy")
+    tool = "eqy"
     if not os.path.isfile(config):
-        return "not-proven", "no %s" % os.path.relpath(config, ROOT)
+        config = os.path.join(HERE, row["id"] + ".sby")
+        tool = "sby"
+    if not os.path.isfile(config):
+        return "not-proven", "no %s.eqy or %s.sby in %s" % (row["id"], row["id"], os.path.relpath(HERE, ROOT))
     os.symlink(ROOT, os.path.join(work, "gold"))
     os.symlink(copy_root, os.path.join(work, "gate"))
-    cmd = ["eqy", "-f", "-j", str(jobs), "-d", "proof", config]
+    # sby reads its [files] relative to the folder it runs in, and that is the row's folder
+    if tool == "eqy":
+        cmd = ["eqy", "-f", "-j", str(jobs), "-d", "proof", config]
+    else:
+        cmd = ["sby", "-f", "-d", "proof", config]
     log.write(" ".join(cmd) + "\n")
     log.flush()
     proc = subprocess.Popen(cmd, cwd=work, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
@@ -177,14 +185,14 @@ def prove_row(row, work, copy_root, log, timeout, jobs):
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
         proc.wait()
-        return "not-proven", "eqy wall-clock time-out after %d s" % timeout
-    # eqy leaves a file named after its verdict in its folder
+        return "not-proven", "%s wall-clock time-out after %d s" % (tool, timeout)
+    # eqy and sby leave a file named after their verdict in their folder
     verdict = [v for v in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
                if os.path.isfile(os.path.join(work, "proof", v))]
     if rc == 0 and verdict == ["PASS"]:
-        return "equivalent", "eqy PASS"
-    return "not-proven", "eqy exit %d, verdict %s, see %s" % (rc, " ".join(verdict) or "missing",
-                                                            os.path.relpath(log.name, ROOT))
+        return "equivalent", "%s PASS" % tool
+    return "not-proven", "%s exit %d, verdict %s, see %s" % (tool, rc, " ".join(verdict) or "missing",
+                                                           os.path.relpath(log.name, ROOT))
 
 
 def run_test(binary, unit, name, seed, work, run_timeout):
@@ -234,7 +242,7 @@ def main():
     parser.add_argument("--sweep", action="store_true",
                         help="run every test of the unit on each selected mutant and only print the results")
     parser.add_argument("--prove", action="store_true",
-                        help="prove each selected equivalent row with its eqy file dv/mutants/<id>.eqy")
+                        help="prove each selected equivalent row with dv/mutants/<id>.eqy or <id>.sby")
     args = parser.parse_args()
 
     rows = draw.read_table(args.table)

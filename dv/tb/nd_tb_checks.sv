@@ -312,11 +312,12 @@
       if (driven != '0)
         fail($sformatf("ports %04h drive VALID or READY in the middle of a functional reset cycle", driven));
     end
-    if (checks_on && snk_quiet_cycle) snk_quiet_check();
+    if (checks_on && (snk_quiet_cycle || !snk_rst_n)) snk_quiet_check();
   end
 
   // The sink's writer is cleared at edges 2 to L+2, where the clocked net is low, so its port is
-  // quiet in cycles 2 to L+2. Before that it still drives the port and takes handshakes.
+  // quiet in cycles 2 to L+2. The port flops fall with snk_rst_n already in cycle 1, so the port
+  // is also quiet in every cycle in which snk_rst_n is low.
   logic snk_clk_meta = 1'b0;
   logic snk_clk_net = 1'b0;
   logic snk_quiet_cycle = 1'b1;

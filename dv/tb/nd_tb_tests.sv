@@ -1313,6 +1313,18 @@
           "port_en_change": test_port_en_change();
           "sink_port_fn_reset": test_sink_port_fn_reset();
           "sink_port_dbg_reset": test_sink_port_dbg_reset();
+          // trigger sequencer
+          "seq_random": test_seq_random();
+          "seq_counts": test_seq_counts();
+          "seq_restart": test_seq_restart();
+          "seq_armed_writes": test_seq_armed_writes();
+          "seq_port_alone": test_seq_port_alone();
+          "seq_stop_long": test_seq_stop_long();
+          "seq_counter_state": test_seq_counter_state();
+          "seq_same_cycle": test_seq_same_cycle();
+          "seq_halt_pin": test_seq_halt_pin();
+          "seq_resets": test_seq_resets();
+          "seq_tap": test_seq_tap();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -1345,3 +1357,5 @@
       $finish;
     end
   endtask
+
+`include "nd_tb_tests_seq.sv"
