@@ -241,7 +241,7 @@ expect_true "FN_RECORDS0 grows after continue ($records to $records_after)" {$re
 expect_eq "RC_STATUS still running" [expr {[rd $REG_RC_STATUS] & 0x3}] 0
 
 # unmapped addresses report an error, and the error does not stick
-foreach addr {0x0800 0x0500 0x1400 0xFFFC} {
+foreach addr {0x0800 0x0600 0x1400 0xFFFC} {
   lassign [access 0 $addr 0] error rdata
   expect_eq "error status of a read of unmapped [hex $addr]" $error 1
 }
