@@ -460,7 +460,10 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - minor
      - The event is the monitor's nonzero match count with ``dbg_en`` high
        and the filter enabled, independent of the counter.
-     - ``top/seq_counter_state``, ``event_unit/seq_event``
+     - ``event_unit/seq_event`` (a saturated counter, a clear in the same
+       cycle, THRESH 0, no ACTION), ``top/seq_counter_state`` (a counter past
+       its threshold, THRESH 0 and counters cleared while counting; a 32-bit
+       counter cannot be saturated at the top level in simulation)
    * - R46
      - The specification gave SEQ_DONE_TIME once as the time of the
        completion and once as two cycles later, equal to RC_STOP_TIME, so a
