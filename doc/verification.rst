@@ -1431,15 +1431,20 @@ and none had a build error or a time-out.
    * - Status
      - Rows
    * - killed
-     - 29
-   * - equivalent (eqy)
-     - 1 (M27)
+     - 48
+   * - equivalent
+     - 4 (M27 by eqy, M43, M50 and M55 by sby)
    * - waived
      - 2 (M24, M34)
    * - survived
      - 0
    * - line-gone
-     - 3 (M16, M23, M29)
+     - 4 (M16, M23, M29, M38)
+
+This table is the ``make mutants`` run (eight jobs, 307 s) on the final
+table, after the CI run had reported M22 and M25 as line-gone because the
+sequencer had moved their stop network lines more than 40 lines from their
+recorded place. Their rows now point at those lines, and both are killed.
 
 All 30 rows of the first draw were run, and every unit passed its own tests
 before its rows were run. Later draws added rows for those whose lines were
@@ -1835,16 +1840,18 @@ base). These are the open points, each with its reason.
        target-side port is tested on the netlist. The reference model keeps
        its 256-beat early-write buffer, and the four runs never filled the
        16-beat one (at most 6 beats ahead of their AW).
-   * - ``.ci/run`` on two cores leaves 18 minutes of its 100
-     - On a fresh clone with an empty HOME, pinned to two cores of the
-       eight-core machine (``nproc`` gives 2) while layouts and the
-       whole-block synthesis ran on other cores, ``.ci/run`` took 4,946 s:
-       ``make test`` 3,800 s (373 passed, 0 failed, no known failure),
-       ``make coverage`` 3 s, ``make mutants`` 1,133 s, lint 183 s, elab
-       362 s and formal 558 s, with 463 passed and 0 failed in all. The
-       tests added for the memory port and the debug-reset flag cost about
-       six minutes; more top-level tests would need seeds moved out of the
-       run.
+   * - ``.ci/run`` on two cores was not measured for this release
+     - The last two-core run (an earlier design) took 4,946 s, 18 minutes
+       inside the 100 that CI aims at on two cores. This release's run was
+       on eight cores, 1,754 s from a fresh clone with an empty HOME
+       (``make test`` 1,432 s, ``make mutants`` 315 s, formal 376 s). It adds
+       23 top-level runs (about 1,500 s of single-core simulation), 18
+       mutant rows of 25 to 50 s each, the sequencer's proofs (about 5
+       minutes, alongside the others) and a longer stop network bench
+       build. Adding these to the earlier run gives about 110 minutes on two
+       cores, past the 100 that CI aims at and inside the hard limit of
+       120. This is an estimate, not a measurement. More top-level tests
+       would need seeds moved out of the run.
    * - Some checker cover points are reached only in the unit testbenches
      - Every checker also runs in ``tb_top`` (see "Bound checkers"), and all
        42 top-level runs pass with them. Those runs alone hit 23 of the 38

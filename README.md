@@ -33,6 +33,12 @@ Software reaches it through APB4 or a JTAG TAP.
   coupling for slaves that wait for both, never drops a raised VALID.
 - Six-cycle stop from a filter match to the withheld handshake, the same
   cycle on every port.
+- Trigger sequencer in the stop network: up to four stages over 69 event
+  lines (every filter of every port, the halt inputs and the debug request
+  pin), each with an occurrence count, a timeout that stands still while the
+  fabric is stopped, a restart on the previous stage's events and its own
+  stop, halt, interrupt and trace actions. A sequenced stop reaches the
+  shells at the same six cycles as a filter stop.
 - Monitor per port: 38-entry outstanding table (32 plus spares), beat
   addresses for INCR, WRAP and FIXED, 256-beat early write buffer, four
   filters on address, data under mask, ID, direction and AxPROT, untracked
@@ -49,8 +55,9 @@ Software reaches it through APB4 or a JTAG TAP.
 - Trace sink: circular buffer in two 2048 x 64 SRAM macros, or an AXI4
   write master to a ring in memory with a bandwidth regulator. Every output
   of the memory port comes straight from a flop, and the memory side takes
-  the functional reset through the `snk_rst_n` output, so the port keeps to
-  AXI4 across both resets.
+  the functional reset through the `snk_rst_n` output. AWVALID, WVALID and
+  BREADY are low in every cycle in which `snk_rst_n` is low, so the port
+  keeps to AXI4 across both resets.
 - APB4 registers with shadowed per-port configuration and commit at a
   quiescent boundary, secure and non-secure debug enables, and an IEEE 1149.1
   TAP with a register window.
@@ -70,7 +77,7 @@ issues in `doc/verification.rst`. Software sees the register map through
 | `make test` | every unit and top-level test listed in `dv/tests/cases`, with assertions and coverage counters on |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the bound checkers, from the data of the last `make test` |
 | `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy of `rtl/` built without coverage counters, against the test named for it, longest first |
-| `make formal` | the SymbiYosys proofs of the shell and the funnel |
+| `make formal` | the SymbiYosys proofs of the shell, the funnel and the trigger sequencer |
 | `make model` | the Murphi model of the shell's stop and step protocol (rumur), outside CI |
 | `make synth` | full-size synthesis and timing before placement with the stock OpenROAD flow, or one unit with `UNIT=`, outside CI |
 | `make pnr` | layout of the units one by one at reduced size, outside CI |
@@ -98,6 +105,7 @@ once on the same bench.
 | Figure | Target | Measured, worst over all seeds | Make target (test) |
 |---|---|---|---|
 | Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (12 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled (2 seeds) | `make test` (`top/stop_latency`, `top/stop_funnel_full`) |
+| Sequenced stop, from the match that completes the last stage | as a filter stop: 6 cycles, same cycle on all 16 ports | 6 cycles on every enabled port for every stop whose last stage a port's match completed, and 4 cycles from the logged change for those a halt input or the pin completed, the same as those inputs' own stops (12 seeds, 114 sequenced stops, each checked by the model on every port; seeds 4 to 12 were run once on the same bench) | `make test` (`top/seq_random`) |
 | Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,098 cycles and at least 1,915,335 handshakes each) | `make test` (`top/passthrough`) |
 | Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records over 12 seeds: 2.12 % with equal weights, 3.50 % with weights 1 to 4 and 4.55 % in memory mode at equal weights (at least 53 records per source and window); counting every delivered record, as the target is stated, no seed is worse than 1.77 % | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
 | Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 499 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default`, `top/sink_share_other`) |
@@ -116,11 +124,12 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (1,965 of 1,968), 98.5 % of branches (897 of 911), 44 of 44 cover points, over 372 passing runs of the unit testbenches, the OpenOCD bench and the system bench (the two-core CI run's data) | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,110 of 2,113), 98.5 % of branches (944 of 958), 54 of 54 cover points, over 420 passing runs of the unit testbenches, the OpenOCD bench and the system bench (the CI run's data) | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
-| Mutants | every mutant killed, at most two waived | 34 killed, 1 proven equivalent (eqy, M27, proof from an earlier run on unchanged RTL), 2 waived, 0 survived, of 37 run in the two-core CI run (three more rows are kept as line-gone); M36 to M40 are new deliberate test bugs in the memory port and the monitor's flag, and every moved row was applied where its text now sits | `make mutants`, and `python3 dv/mutants/run.py --ids M27 --prove` for the proof |
-| CI time | within 120 minutes, and 100 minutes on two cores | 4,946 s (82 minutes) on two cores, from a fresh clone with an empty HOME, while layouts and synthesis ran on other cores: 463 passed, 0 failed; `make test` 3,800 s (373 passed, no known failure), `make coverage` 3 s, `make mutants` 1,133 s, lint 183 s, elab 362 s, formal 558 s (lint, elab and formal run alongside the others) | `.ci/run` |
+| Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
+| Mutants | every mutant killed, at most two waived | in the CI run 46 passed and 2 failed: 46 killed, 4 survivors excused as proven equivalent (M27 by eqy; M43, M50 and M55 by an sby miter with abc pdr at 16 ports, `run.py --prove`), 2 waived (M24, M34), and M22 and M25 reported as line-gone because the sequencer had moved their stop network lines more than 40 lines away; with the rows pointed at their lines, `make mutants` on the final table gives 48 passed, 0 failed (48 killed, 6 excused, 307 s on eight jobs). M41 to M58 are new deliberate test bugs drawn over the changed lines (`draw.py --add 9 9 --since b6dc8d8 --round 6`); M52 is killed by the two-port bench `stop_network_small`; four rows are kept as line-gone (M16, M23, M29, and M38, whose line went with the memory port change) | `make mutants`, and `python3 dv/mutants/run.py --ids M27 M43 M50 M55 --prove` for the proofs |
+| CI time | within 120 minutes, and 100 minutes on two cores | 1,754 s (29 minutes) on eight cores, from a fresh clone with an empty HOME, while another job built and ran the system bench on two of the cores: 543 passed, 2 failed (the two mutant rows above); `make test` 1,432 s (421 passed, no known failure), `make coverage` 4 s, `make mutants` 315 s, lint 38 s, elab 72 s, formal 376 s. Two cores were not measured this time; the earlier two-core run took 82 minutes, and this release adds about 23 top-level runs, 18 mutant rows and the sequencer proofs, so by our estimate it takes about 110 minutes there, inside the hard limit but past the 100-minute aim (see the known issues) | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
@@ -133,42 +142,44 @@ Slack is in ns.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Port slice size | at most 110,000 cells | 106,155 cells | `make cells` |
-| Whole block at full size | within three hours and 20 GB, no negative slack | 3,359,694 cells and 2 macros, 354,142 flops, 50.4 mm2; synthesis 23 minutes and 6.5 GB, timing step 43 minutes and 12.8 GB (run a second time on the same netlist, because the first timing run was killed when other jobs filled the machine's memory); setup +0.848 slow, +3.251 fast; hold -0.446 slow, -0.158 fast, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
-| Port slice, full size | no negative slack | 203,144 cells, 20,795 flops; setup +1.664 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
+| Port slice size | at most 110,000 cells | 106,173 cells | `make cells` |
+| Whole block at full size | within three hours and 20 GB, no negative slack | 3,298,150 cells and 2 macros, 354,948 flops, 50.2 mm2; synthesis 654 s and 6.4 GB, timing step 1,166 s and 12.6 GB; setup +0.848 slow, +3.251 fast; hold -0.446 slow, -0.158 fast, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
+| Port slice, full size | no negative slack | 195,995 cells, 20,799 flops; setup +1.737 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
-| Sink with both macros | no negative slack | 6,250 cells, 982 flops; setup +0.848 slow, +5.475 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
+| Sink with both macros | no negative slack | 6,241 cells, 984 flops; setup +0.848 slow, +5.344 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
 | Monitor, full size | no negative slack | 160,027 cells, 13,889 flops; setup +2.170 slow, +6.104 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=monitor` |
 | Register block with TAP, full size | no negative slack | 1,749 cells, 477 flops; setup +5.854 slow, +6.468 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
-| Stop network with timestamp, full size | no negative slack | 3,223 cells, 382 flops; setup +4.996 slow, +6.118 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
+| Stop network with timestamp and trigger sequencer, full size | no negative slack | 7,937 cells, 1,122 flops (the sequencer 4,731 cells and 737 flops); setup +4.648 slow, +5.954 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast | `make pnr UNIT=regs` |
-| Stop network with timestamp, two ports, routed | every net routed, no DRC, no negative slack | 1,491 cells, 1,529 nets all routed, 0 DRC; setup +4.186 slow, +5.854 fast; hold +0.171 slow, +0.187 fast | `make pnr UNIT=stop` |
+| Stop network with timestamp and trigger sequencer, two ports, routed | every net routed, no DRC, no negative slack | 4,671 cells, 4,720 nets all routed, 0 DRC; setup +3.067 slow, +5.420 fast; hold +0.130 slow, +0.192 fast | `make pnr UNIT=stop` |
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,962 cells, 14,412 nets all routed, 0 DRC; setup +1.173 slow, +4.687 fast; hold +0.472 slow, +0.194 fast | `make pnr UNIT=funnel` |
-| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,456 cells and 2 macros, 9,678 nets all routed, 0 DRC; setup +0.194 slow, +4.278 fast; hold +0.283 slow, +0.156 fast (laid out from the sink RTL of the memory-port change; its files have changed since in one comment line only) | `make pnr UNIT=sink` |
+| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,497 cells and 2 macros, 9,716 nets all routed, 0 DRC; setup +0.003 slow, +4.184 fast; hold +0.354 slow, +0.191 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,672 cells, 12,138 nets all routed, 0 DRC; setup +0.662 slow, +4.455 fast; hold +0.324 slow, +0.190 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,290 cells, 8,314 nets all routed, 0 DRC; setup +2.699 slow, +5.286 fast; hold +0.462 slow, +0.191 fast | `make pnr UNIT=port_regs` |
-| Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,429 cells (22,924 after synthesis), 25,902 nets all routed, 0 DRC; setup +0.262 slow, +2.381 fast; hold +0.341 slow, +0.190 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
-| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 59,197 cells, 60,052 nets all routed, 0 DRC; setup +0.637 slow, +5.015 fast; hold +0.320 slow, +0.136 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 216,952 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output, `snk_rst_n` among them, known 68 cycles after reset from X, and no unknown SRAM enable from the third clock edge (the trace RAM now closes on the clocked net, see the known issues); sink tests 43 of 43 pass on the SRAM macro model; synthesis 474 s, whole target 2,352 s on one core shared with other runs | `make gates` |
+| Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,574 cells, 26,050 nets all routed, 0 DRC; setup +0.193 slow, +4.121 fast; hold +0.460 slow, +0.193 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
+| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 59,204 cells, 60,049 nets all routed, 0 DRC; setup +0.551 slow, +5.086 fast; hold +0.333 slow, +0.141 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 221,622 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output, `snk_rst_n` among them, known 68 cycles after reset from X, and no unknown SRAM enable from the third clock edge (the trace RAM closes on the clocked net, see the known issues); sink tests 43 of 43 pass on the SRAM macro model; synthesis 166 s, tests on the netlist 511 s | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
 the clock is still ideal there. The layout's hold repair fixes it (see the
 sink layout).
 
-This is release 1.0. Every unit is laid out and passes on the final RTL
-(the sink and the monitor were laid out again after this release's
-changes; the other units' RTL is unchanged since their layouts), `make
-synth` of the whole block and `make gates` pass on the final RTL, and the
-only negative slack before placement is the hold at the trace buffer
-macros' data inputs, which the sink's layout repairs. The release fixes the
-two data faults that kept the block back: the sink's memory port is now
-driven from flops only, with the memory side on `snk_rst_n`, and a
-transaction open across a debug reset no longer enters a wrapped or
-shortened latency into the statistics.
+This is release 1.1. It adds the trigger sequencer and keeps the sink's
+memory port to AXI4 in every cycle of the memory side's reset. Every unit
+whose RTL changed (the stop network, the event unit, the sink and the
+monitor) was laid out again on the final RTL and passes; the other units'
+RTL is unchanged since their layouts. `make synth` of the whole block and
+`make gates` pass on the final RTL, and the only negative slack before
+placement is the hold at the trace buffer macros' data inputs, which the
+sink's layout repairs. The one `.ci/run` of the final design failed on two
+mutant rows (M22, M25) that the sequencer had moved more than 40 lines from
+their recorded place; the rows now point at their lines, and `make mutants`
+on the final table then passed (48 killed, 0 failed). The full `.ci/run`
+was not repeated after that table change.
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
-The main ones: the memory side of the sink's port must take `snk_rst_n` (the block cannot see another reset of it); APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; a debug reset with L = 1 and a late fall can send one extra sync record and let one completion of the old session into the new statistics; standalone loss records take turns from transaction records, which put one fairness seed of an earlier design over 5 %; and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
+The main ones: a sequenced stop, like every stop, reaches only the ports that RC_PORT_EN enables, and the sequencer's timeout stands still in every network stop, scoped or not; the memory side of the sink's port must take `snk_rst_n` (the block cannot see another reset of it); APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; a debug reset with L = 1 and a late fall can send one extra sync record and let one completion of the old session into the new statistics; standalone loss records take turns from transaction records, which put one fairness seed of an earlier design over 5 %; and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
