@@ -98,6 +98,15 @@ is the slice ``[p*W +: W]``.
        functional reset's clocked net (``fn_rst_n_clk``). ``snk_awvalid``,
        ``snk_wvalid`` and ``snk_bready`` are low in every cycle in which it
        is low. The memory side must take it (see the sink's "Resets").
+   * - ``trc_clk``
+     - in
+     - 1
+     - trace port clock, up to 96 MHz, asynchronous to ``clk`` and ``tck``
+   * - ``trc_clk_out``, ``trc_data``, ``trc_valid``, ``trc_start``
+     - out
+     - 1, 16, 1, 1
+     - trace port (see "Trace port"); every one but ``trc_clk_out`` comes
+       straight from a flop on ``trc_clk``
    * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``,
        ``pprot``
      - in
@@ -1858,9 +1867,10 @@ The sink answers at 0x0400 to 0x04FF.
      - SNK_CTRL
      - RW
      - 0
-     - Bit 0 ENABLE, bit 1 MODE (0 buffer, 1 memory), bit 2 STOP (0 wrap,
-       1 stop when full), bit 3 CLEAR (write 1, reads 0), bit 4 FLUSH
-       (write 1, reads 0).
+     - Bit 0 ENABLE, bits 5 and 1 MODE (MODE[1] in bit 5, MODE[0] in
+       bit 1: 0 buffer, 1 memory, 2 stream, 3 acts as 2), bit 2 STOP (0
+       wrap, 1 stop when full; no effect in stream mode), bit 3 CLEAR
+       (write 1, reads 0), bit 4 FLUSH (write 1, reads 0).
    * - 0x0404
      - SNK_STATUS
      - R
@@ -1927,6 +1937,24 @@ The sink answers at 0x0400 to 0x04FF.
      - 0
      - Words written since the clear (buffer mode) or acknowledged in memory
        (memory mode), pads included, saturating.
+   * - 0x0434
+     - SNK_PORT_WIDTH
+     - RW
+     - 4
+     - Bits 2:0, active data pins of the trace port: 0 one, 1 two, 2 four,
+       3 eight, 4 sixteen. Writes of 5 to 7 store 4. Taken into use at an
+       accepted CLEAR.
+   * - 0x0438
+     - SNK_PORT_HELD
+     - R
+     - 0
+     - Records the trace port replaced with pad words, saturating.
+   * - 0x043C
+     - SNK_PORT_LOST
+     - R
+     - 0
+     - Sum of the loss counts carried by full and loss records that the
+       trace port replaced, saturating.
 
 STATUS.FULL is sticky in buffer mode and shows a burst waiting for the read
 pointer in memory mode. STATUS.WRAPPED is set once the write pointer has gone
@@ -1942,9 +1970,11 @@ After a debug reset the sink behaves as if cleared with MODE 0 and STOP 0
 (buffer mode, wrap) until the first CLEAR.
 
 A CLEAR is accepted only if ENABLE was already low and the sink is idle,
-otherwise it is ignored. It resets the pointers, SNK_WORDS, SNK_ERR_ADDR, the
+otherwise it is ignored. In stream mode ENABLE low is enough (see "Trace
+port"). It resets the pointers, SNK_WORDS, SNK_ERR_ADDR, the
 trigger count and every status bit, and it takes MODE and STOP from the same
-write and SNK_RING_BASE and SNK_RING_SIZE from their registers into use. So
+write and SNK_RING_BASE, SNK_RING_SIZE and SNK_PORT_WIDTH from their
+registers into use. So
 the usual sequence is to program the ring, write CLEAR with the wanted MODE
 and STOP, and then write ENABLE with the same bits. A CLEAR changes neither
 SNK_BUF_ADDR nor the RAM contents.
@@ -1983,6 +2013,319 @@ Where two requests meet
      - Applies from the next grant.
    * - SNK_SHARE written while beats flow
      - Applies at once, with the bucket clipped to the new depth.
+   * - CLEAR in stream mode against a word in flight on the pins
+     - The word completes if its last transfer comes by the second
+       ``trc_clk`` edge after the port reset falls, and is cut otherwise.
+       Words still in the FIFO or the RAM are discarded, and the next word
+       on the pins is a block start.
+   * - ``sec_dbg_en`` falls as the reader fetches a header
+     - Decided in the cycle the header is pushed into the FIFO, with
+       ``sec_dbg_en`` of that cycle. A header pushed in the cycle the sink
+       first sees it low is replaced if SECURE is set.
+   * - Buffer read and reader fetch on the same RAM bank
+     - The read goes first, and the fetch follows one cycle later.
+   * - Trace trigger while the RAM is full in stream mode
+     - Taken as in the other modes. The post-trigger count advances only
+       with words taken from the funnel, so the sink freezes once that many
+       more words have entered after the RAM drains.
+   * - Buffer read of a word not written since the last CLEAR or debug
+       reset
+     - Returns zero in every mode, also when the word is written in the
+       same cycle.
+
+Trace port
+----------
+
+In stream mode the sink sends every word it stages out of the chip on a
+dedicated parallel port, so a capture device on the board can take trace for
+as long as a test runs. The port is part of the sink and runs on its own
+clock ``trc_clk``, which the integrator supplies at up to 96 MHz,
+asynchronous to ``clk`` and ``tck``.
+
+Pins
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Pin
+     - Dir
+     - Width
+     - Description
+   * - ``trc_clk``
+     - in
+     - 1
+     - port clock, up to 96 MHz, asynchronous to ``clk``; it may stop or
+       never start
+   * - ``trc_clk_out``
+     - out
+     - 1
+     - ``trc_clk`` through a clock buffer, for the capture device
+   * - ``trc_data``
+     - out
+     - 16
+     - data; the W active pins are ``trc_data[W-1:0]``, the others are low
+   * - ``trc_valid``
+     - out
+     - 1
+     - high on every transfer of a word
+   * - ``trc_start``
+     - out
+     - 1
+     - high on the first transfer of a word that begins a 64-word block
+
+``trc_data``, ``trc_valid`` and ``trc_start`` come straight from flops
+clocked by the rising edge of ``trc_clk``. A capture device samples them at
+the falling edge of ``trc_clk_out``, which gives half a period of setup and
+of hold less the clock buffer's delay.
+
+A 64-bit word leaves in 64/W consecutive transfers, least significant bits
+first: transfer k carries bits ``W*k + W-1`` down to ``W*k`` on
+``trc_data[W-1:0]``. ``trc_valid`` is high on all of them. Between words the
+port may idle, with ``trc_valid``, ``trc_start`` and every data pin low. It
+never idles inside a word, so only a stopped ``trc_clk`` or a reset of the
+port side (below) can stretch or cut one. The example shows W = 16, two
+words A and B back to back, with A the first word of a block, and then an
+idle transfer::
+
+   trc_clk      _/~~\__/~~\__/~~\__/~~\__/~~\__/~~\__/~~\__/~~\__/~~\__/~~\_
+   trc_valid    ___/~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~\______
+   trc_start    ___/~~~~~\___________________________________________________
+   trc_data     ___X A0  X A1  X A2  X A3  X B0  X B1  X B2  X B3  X______
+   capture         ^     ^     ^     ^     ^     ^     ^     ^
+                  (falling edges of trc_clk_out; A0 = A[15:0], A3 = A[63:48])
+
+Words go out in the order the sink writes them, pad words included, so the
+stream on the pins has the block framing of the buffer: no record crosses a
+64-word block, and ``trc_start`` marks the first word of every block. A
+capture device finds word boundaries from ``trc_valid`` and record
+boundaries from the first block start it sees. The first word after a CLEAR
+or a debug reset is the first word of a block.
+
+Width and throughput
+~~~~~~~~~~~~~~~~~~~~
+
+SNK_PORT_WIDTH selects W. It is taken into use at an accepted CLEAR, and the
+``trc_clk`` side loads it only while the port side is in reset, so a word in
+flight at the CLEAR finishes at the old width.
+
+While the RAM holds staged words, the port sends one word every 64/W
+``trc_clk`` cycles with no idle transfer between words, at every ratio of
+``trc_clk`` to ``clk`` up to equal frequency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNK_PORT_WIDTH
+     - W
+     - ``trc_clk`` cycles per word
+     - Words per 8,192 cycles at ``trc_clk`` = ``clk``
+   * - 0
+     - 1
+     - 64
+     - 128
+   * - 1
+     - 2
+     - 32
+     - 256
+   * - 2
+     - 4
+     - 16
+     - 512
+   * - 3
+     - 8
+     - 8
+     - 1,024
+   * - 4 (reset value; 5 to 7 store 4)
+     - 16
+     - 4
+     - 2,048
+
+Staging and the reader
+~~~~~~~~~~~~~~~~~~~~~~
+
+Stream mode stages words in the 4,096-word RAM as memory mode does. A reader
+on the ``clk`` side takes them out in order, each word as soon as it is
+written: a word written at edge c can be fetched in cycle c. The reader has
+its own fetch request, RAM bank select and read data register, all in the
+debug domain. It fetches at most one word every second cycle and pushes each
+word, after the secure check below, into a crossing FIFO of four words. The
+``trc_clk`` side loads the next word from the FIFO into a 64-bit shift
+register in the transfer after the last transfer of the previous one.
+
+The RAM slot of a word is free again once the reader has fetched it. When
+the RAM holds 4,096 staged words the sink takes no more from the funnel, the
+funnel backs up and the sources count their losses as in every mode. STOP
+has no effect in stream mode: the sink never overwrites staged words and
+never stops on full.
+
+RAM bank order in one cycle: a buffer read first, then a fetch of the AXI
+writer, then a fetch of the reader, then the write of the sink. A request
+that loses waits for the next cycle and loses nothing.
+
+Secure records
+~~~~~~~~~~~~~~
+
+Anything that leaves on the pins is outside the system's protection, so the
+reader decides per record, in the cycle it pushes the record's header word
+into the FIFO. A word at a record boundary that is zero is a pad word and
+passes unchanged. Any other such word is a header, and its NWORDS field
+gives the record's length. The reader replaces every word of a record with a
+pad word (zero) when either of these holds:
+
+* SECURE is set in the header and ``sec_dbg_en`` is low in that cycle;
+* the record is compact (TYPE 1) and an earlier record of the same port
+  (PORT) was replaced since the last full (TYPE 2) or loss (TYPE 3) record
+  of that port that went out whole.
+
+So once a record of port p has been replaced, every compact record of p is
+replaced until a full or loss record of p goes out, whatever ``sec_dbg_en``
+does meanwhile, and a decoder never applies a delta to a base it did not
+see. A full or loss record that is replaced keeps the rule in force for its
+port. The framing stays intact because a replaced record keeps its length.
+
+SNK_PORT_HELD counts the records replaced and SNK_PORT_LOST adds up the loss
+counts (TAIL) that replaced full and loss records carried, so records
+delivered on the pins plus the losses counted at the sources plus
+SNK_PORT_LOST plus SNK_PORT_HELD equal the records offered. Both saturate at
+2^32 - 1 and clear at a CLEAR and at a debug reset. The rule's per-port state
+clears at the same times.
+
+A record whose header was pushed before ``sec_dbg_en`` fell goes out whole.
+From the first cycle in which the sink sees ``sec_dbg_en`` low, at most
+eight words with secure content can still reach the pins: four in the FIFO,
+one in the shift register and the last three words of the record whose
+header was pushed last.
+
+Stream mode in the sink
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Framing (pad words up to a block end), the sync request every 1,024 words
+written, the trace trigger with the post-trigger count, FLUSH (no effect, as
+in buffer mode), ENABLE and CLEAR keep their meaning. Clearing ENABLE stops
+taking words after the record in progress, and the staged words drain.
+After the post-trigger count the sink freezes the same way, and the staged
+words drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register or bit
+     - In stream mode
+   * - SNK_WRPTR
+     - RAM index of the next word written, as in buffer mode
+   * - SNK_WORDS
+     - words the reader has taken from the RAM since the clear, pads and
+       replaced words included, saturating
+   * - STATUS.FULL
+     - high while the RAM holds 4,096 staged words (not sticky)
+   * - STATUS.WRAPPED
+     - set once the write index has passed the end of the RAM
+   * - STATUS.IDLE
+     - high when the sink holds no word still to be written, the RAM holds
+       no staged word, the reader holds none and the last word pushed into
+       the FIFO has left the pins (its last transfer was driven). It rises
+       two to four ``clk`` cycles after that transfer. With words in flight
+       and ``trc_clk`` stopped it stays low.
+
+A CLEAR written while ENABLE is low is always accepted in stream mode,
+whether the sink is idle or not, so software can leave stream mode with
+``trc_clk`` stopped. It discards the words in the sink's queue, in the RAM,
+in the reader and in the FIFO, and resets the port side. A record that the
+funnel is still delivering at the CLEAR is taken to its end and discarded.
+The discarded words are not counted anywhere. In the other modes a CLEAR
+still needs the sink idle, and it resets the port side as well.
+
+The port side
+~~~~~~~~~~~~~
+
+The ``trc_clk`` side has no reset input of its own. A flop on the ``clk``
+side, the port reset, is low while the debug reset's clocked net is low and
+for the one cycle after an accepted CLEAR. It clears the FIFO's write side
+and feeds a reset synchronizer in the ``trc_clk`` domain. The synchronizer's
+pin net clears the FIFO's read side at once, so the read side is in reset
+whenever the write side is, and stays in reset until the second ``trc_clk``
+edge after the port reset rises. Its clocked net clears the shift register,
+the width copy and the pin flops at a ``trc_clk`` edge, never in
+mid-period: counting ``trc_clk`` edges from the fall of the port reset, the
+word on the pins can go on at edges 1 and 2, and the pins are low from
+edge 3. A word in flight therefore either completes or is cut, and the next
+word the pins carry is a block start. The first transfer after the port
+reset rises comes no earlier than the fifth ``trc_clk`` edge after the rise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Event alone
+     - Pins
+     - Registers and staged words
+   * - Debug reset
+     - The port reset falls just after ``clk`` edge 1 and rises just after
+       edge L+3. The pins go idle as above, and the first word after the
+       release is a block start.
+     - Every sink register takes its reset value at edge 2, and the staged
+       words, the reader and the FIFO are discarded. After the reset the
+       sink is in buffer mode until a CLEAR selects stream mode again.
+   * - Functional reset
+     - No effect. Words go on leaving at the same rate, so the trace of the
+       reset and of the first transactions after it goes out.
+     - No effect on the sink's debug-domain state or on the reader, which
+       has no state in the functional domain.
+   * - CLEAR with words staged
+     - The port reset is low for one ``clk`` cycle. The pins go idle as
+       above, and the next word is a block start.
+     - The staged words are discarded, the pointers, counts and status bits
+       clear as for every CLEAR, and MODE and SNK_PORT_WIDTH are taken into
+       use.
+   * - ``trc_clk`` stopped
+     - The pins hold their last values, ``trc_valid`` possibly high in
+       mid-word. When the clock runs again the word goes on where it
+       stopped.
+     - The FIFO and then the RAM fill, STATUS.FULL rises and the funnel
+       backs up. STATUS.IDLE stays low while words are in flight.
+   * - CLEAR with ``trc_clk`` stopped
+     - The pins hold until ``trc_clk`` runs again. Then the word on the pins
+       goes on for at most two transfers, the pins are low from the third
+       edge and the next word is a block start.
+     - As for a CLEAR with words staged. Words staged after the CLEAR wait in
+       the FIFO and the RAM until the clock runs.
+   * - ``trc_clk`` never started
+     - The pins are unknown until ``trc_clk`` has run three edges during or
+       after a port reset.
+     - As with a stopped clock.
+
+The sink's registers answer an access in the first cycle after each of these
+ends, as in the other modes.
+
+Stale words
+~~~~~~~~~~~
+
+A CLEAR and a debug reset leave the RAM contents in place and clear
+STATUS.SECURE and LOCKED. In every mode, a read of SNK_BUF_DATA_LO of a RAM
+word that has not been written since the last CLEAR or debug reset returns
+zero and latches zero for SNK_BUF_DATA_HI. A word at index i has been written
+once the sink's write index has passed it, that is, when i is below the
+RAM index of the next write or the write index has passed the end of the RAM
+since the clear. Words that a CLEAR discarded or a reset left behind, secure
+ones among them, therefore never reach a register read once LOCKED is gone.
+
+Fairness in stream mode
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In stream mode the port is the bottleneck and the funnel backs up, so every
+source is busy and the funnel's arbitration sets the shares as in the other
+modes. At W = 16 with ``trc_clk`` equal to ``clk`` the pins carry 2,048
+words per 8,192-cycle window, about the record rate of memory mode at the
+default share. With 16 sources at equal weights and records of two to four
+words, each source then expects about 40 records per window. That is below
+the bound of 20 × (weight + 2) records given under "Fairness", so there the
+5 % target rests on the measured share, as in memory mode. At W = 4 each
+source expects about 10 records per window and at W = 1 or 2 fewer, which
+is the floor below which no arbiter can meet 5 %, and with weights from 1 to
+4 at W = 16 a weight-1 source expects about 17. Stream fairness is therefore
+stated for W = 16, ``trc_clk`` equal to ``clk`` and equal weights.
 
 Registers
 ---------

@@ -126,12 +126,23 @@
 #define ND_SNK_BUF_DATA_LO          0x0428u
 #define ND_SNK_BUF_DATA_HI          0x042Cu
 #define ND_SNK_WORDS                0x0430u
+#define ND_SNK_PORT_WIDTH           0x0434u
+#define ND_SNK_PORT_HELD            0x0438u
+#define ND_SNK_PORT_LOST            0x043Cu
 
 #define ND_SNK_CTRL_ENABLE          (1u << 0)
 #define ND_SNK_CTRL_MODE_MEMORY     (1u << 1)
 #define ND_SNK_CTRL_STOP            (1u << 2)
 #define ND_SNK_CTRL_CLEAR           (1u << 3)
 #define ND_SNK_CTRL_FLUSH           (1u << 4)
+#define ND_SNK_CTRL_MODE_STREAM     (1u << 5)
+
+/* SNK_PORT_WIDTH: active data pins 1 << value */
+#define ND_SNK_PORT_WIDTH_1         0u
+#define ND_SNK_PORT_WIDTH_2         1u
+#define ND_SNK_PORT_WIDTH_4         2u
+#define ND_SNK_PORT_WIDTH_8         3u
+#define ND_SNK_PORT_WIDTH_16        4u
 
 #define ND_SNK_STATUS_FULL          (1u << 0)
 #define ND_SNK_STATUS_TRIGGERED     (1u << 1)

@@ -145,6 +145,12 @@ localparam integer ND_SINK_WINDOW = 1024;
 localparam integer ND_SINK_SHARE_W = 11;
 localparam [10:0] ND_SINK_SHARE_DEFAULT = 11'd256;
 
+// Trace port
+localparam integer ND_TRC_PINS = 16;
+localparam integer ND_TRC_WIDTH_W = 3;
+localparam [2:0] ND_TRC_WIDTH_DEFAULT = 3'd4;
+localparam integer ND_TRC_FIFO_DEPTH_W = 2;
+
 // Register bus
 localparam integer ND_RB_ADDR_W = 16;
 localparam integer ND_RB_DATA_W = 32;
@@ -261,6 +267,9 @@ localparam [15:0] ND_REG_SNK_BUF_ADDR = 16'h0424;
 localparam [15:0] ND_REG_SNK_BUF_DATA_LO = 16'h0428;
 localparam [15:0] ND_REG_SNK_BUF_DATA_HI = 16'h042C;
 localparam [15:0] ND_REG_SNK_WORDS = 16'h0430;
+localparam [15:0] ND_REG_SNK_PORT_WIDTH = 16'h0434;
+localparam [15:0] ND_REG_SNK_PORT_HELD = 16'h0438;
+localparam [15:0] ND_REG_SNK_PORT_LOST = 16'h043C;
 
 // Port registers, offsets inside a port's block
 localparam [15:0] ND_REG_PORT_RC = 16'h0000;
