@@ -23,6 +23,11 @@ rtl/nd_timestamp.v
 rtl/nd_trace_funnel.v
 rtl/nd_trace_sink_regulator.v
 rtl/nd_trace_sink_axi.v
+rtl/nd_async_fifo.v
+rtl/nd_clk_buf.v
+rtl/nd_trace_port_out.v
+rtl/nd_trace_port.v
+rtl/nd_trace_sink_framer.v
 rtl/nd_trace_sink.v
 rtl/nd_config_regs.v
 rtl/nd_tap.v

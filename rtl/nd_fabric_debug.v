@@ -105,6 +105,11 @@ module nd_fabric_debug #(
     snk_bid,
     snk_bresp,
     snk_rst_n,
+    trc_clk,
+    trc_clk_out,
+    trc_data,
+    trc_valid,
+    trc_start,
     psel,
     penable,
     pwrite,
@@ -234,6 +239,13 @@ module nd_fabric_debug #(
   input [ND_ID_W-1:0] snk_bid;
   input [ND_RESP_W-1:0] snk_bresp;
   output snk_rst_n;
+
+  // Trace port
+  input trc_clk;
+  output trc_clk_out;
+  output [ND_TRC_PINS-1:0] trc_data;
+  output trc_valid;
+  output trc_start;
 
   // APB4
   input psel;
@@ -605,7 +617,12 @@ module nd_fabric_debug #(
       .rb_wstrb     (rb_wstrb),
       .rb_secure    (rb_secure),
       .rb_hit       (rb_hit_all[TARGET_SINK]),
-      .rb_rdata     (rb_rdata_all[TARGET_SINK*ND_RB_DATA_W+:ND_RB_DATA_W])
+      .rb_rdata     (rb_rdata_all[TARGET_SINK*ND_RB_DATA_W+:ND_RB_DATA_W]),
+      .trc_clk      (trc_clk),
+      .trc_clk_out  (trc_clk_out),
+      .trc_data     (trc_data),
+      .trc_valid    (trc_valid),
+      .trc_start    (trc_start)
   );
 
   // The memory side of the sink's port shares the writer's functional reset

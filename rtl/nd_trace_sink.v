@@ -1,8 +1,8 @@
-// Trace sink. The framer takes one word per cycle from the funnel, decides
-// the pad words that keep records inside 64-word blocks, and queues them for
-// the writer, which fills the 4,096-word buffer RAM. In buffer mode that RAM
-// is the trace buffer. In memory mode it stages the ring, and the AXI writer
-// sends 16-beat bursts out of it and frees words only on their B response.
+// Trace sink. The framer takes one word per cycle from the funnel and queues
+// words and pad runs for the writer, which fills the 4,096-word buffer RAM. In
+// buffer mode that RAM is the trace buffer. In memory mode it stages the ring
+// and the AXI writer frees words only on their B response, and in stream mode
+// it stages the words that the trace port reads out in order onto its pins.
 module nd_trace_sink (
     clk,
     dbg_rst_n,
@@ -42,7 +42,12 @@ module nd_trace_sink (
     rb_wstrb,
     rb_secure,
     rb_hit,
-    rb_rdata
+    rb_rdata,
+    trc_clk,
+    trc_clk_out,
+    trc_data,
+    trc_valid,
+    trc_start
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -92,6 +97,11 @@ module nd_trace_sink (
   input rb_secure;
   output rb_hit;
   output [ND_RB_DATA_W-1:0] rb_rdata;
+  input trc_clk;
+  output trc_clk_out;
+  output [ND_TRC_PINS-1:0] trc_data;
+  output trc_valid;
+  output trc_start;
 
   localparam integer IDX_W = 22;
   localparam integer OFF_W = 24;
@@ -100,7 +110,6 @@ module nd_trace_sink (
   localparam integer PAD_W = 4;
   localparam integer CNT_W = 32;
   localparam integer SIZE_W = 5;
-  localparam integer BLOCK_W = $clog2(ND_BLOCK_WORDS);
   localparam integer BEAT_W = $clog2(ND_SINK_BURST_BEATS);
   localparam integer BASE_LOW_W = 12;
   localparam [SIZE_W-1:0] RING_SIZE_MIN = 5'd12;
@@ -108,12 +117,11 @@ module nd_trace_sink (
   localparam [CNT_W-1:0] POST_TRIG_RESET = 32'd2048;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
   localparam integer BUF_WMASK_N = ND_BUF_WORDS - 1;
-  localparam integer BUF_LAST_FIT_N = ND_BUF_WORDS - ND_REC_MAX_WORDS;
   localparam [WMASK_W-1:0] BUF_WMASK = BUF_WMASK_N[WMASK_W-1:0];
+  localparam [ND_BUF_ADDR_W-1:0] BUF_LAST = BUF_WMASK_N[ND_BUF_ADDR_W-1:0];
   localparam [IDX_W-1:0] IDX_ONE = 1;
   localparam [IDX_W-1:0] BURST_WORDS = ND_SINK_BURST_BEATS[IDX_W-1:0];
-  localparam [IDX_W-1:0] BUF_LAST_FIT = BUF_LAST_FIT_N[IDX_W-1:0];
-  localparam [BLOCK_W:0] BLOCK_WORDS = ND_BLOCK_WORDS[BLOCK_W:0];
+  localparam [ND_TRC_WIDTH_W-1:0] PORT_WIDTH_MAX = 3'd4;
 
   // Control and status bits
   localparam integer CTRL_ENABLE = 0;
@@ -121,6 +129,7 @@ module nd_trace_sink (
   localparam integer CTRL_STOP = 2;
   localparam integer CTRL_CLEAR = 3;
   localparam integer CTRL_FLUSH = 4;
+  localparam integer CTRL_STREAM = 5;
   localparam integer ST_FULL = 0;
   localparam integer ST_TRIGGERED = 1;
   localparam integer ST_FROZEN = 2;
@@ -144,10 +153,13 @@ module nd_trace_sink (
   localparam [5:0] IDX_BUF_DATA_LO = ND_REG_SNK_BUF_DATA_LO[7:2];
   localparam [5:0] IDX_BUF_DATA_HI = ND_REG_SNK_BUF_DATA_HI[7:2];
   localparam [5:0] IDX_WORDS = ND_REG_SNK_WORDS[7:2];
+  localparam [5:0] IDX_PORT_WIDTH = ND_REG_SNK_PORT_WIDTH[7:2];
+  localparam [5:0] IDX_PORT_HELD = ND_REG_SNK_PORT_HELD[7:2];
+  localparam [5:0] IDX_PORT_LOST = ND_REG_SNK_PORT_LOST[7:2];
 
   // Programmed registers
   reg snk_enable_q;
-  reg snk_mode_q;
+  reg [1:0] snk_mode_q;
   reg snk_stop_q;
   reg [CNT_W-1:0] snk_post_trig_q;
   reg [ND_ADDR_W-1:BASE_LOW_W] snk_ring_base_q;
@@ -155,43 +167,29 @@ module nd_trace_sink (
   reg [OFF_W-1:0] snk_rdptr_q;
   reg [ND_SINK_SHARE_W-1:0] snk_share_q;
   reg [ND_BUF_ADDR_W-1:0] snk_buf_addr_q;
+  reg [ND_TRC_WIDTH_W-1:0] snk_port_width_q;
 
   // Copies in use
-  reg act_mode_q;
+  reg act_mem_q;
+  reg act_stream_q;
   reg act_stop_q;
   reg [ND_ADDR_W-1:0] act_base_q;
   reg [WMASK_W-1:0] act_wmask_q;
+  reg [ND_TRC_WIDTH_W-1:0] act_width_q;
 
   // Status
-  reg st_full_q;
-  reg st_trig_q;
-  reg st_frozen_q;
   reg st_error_q;
   reg st_wrapped_q;
   reg st_secure_q;
   reg st_locked_q;
   reg [ND_ADDR_W-1:0] snk_err_addr_q;
   reg [CNT_W-1:0] snk_words_q;
-  reg [CNT_W-1:0] post_count_q;
-  reg flush_req_q;
-
-  // Framer
-  reg [IDX_W-1:0] frm_idx_q;
-  reg frm_in_rec_q;
-
-  // Framer to writer queue, two entries
-  reg [ND_REC_WORD_W-1:0] que_data[0:1];
-  reg [PAD_W-1:0] que_pads[0:1];
-  reg [1:0] que_word;
-  reg [1:0] que_sec;
-  reg que_wptr_q;
-  reg que_rptr_q;
-  reg [1:0] que_count_q;
 
   // Writer
   reg [IDX_W-1:0] wr_idx_q;
   reg [IDX_W-1:0] ack_idx_q;
   reg [PAD_W-1:0] wr_pad_done_q;
+  reg ram_wrapped_q;
   reg sync_req_q;
 
   // Register bus
@@ -202,6 +200,7 @@ module nd_trace_sink (
   reg [ND_RB_DATA_W-1:0] rb_wdata_s1;
   reg [ND_RB_STRB_W-1:0] rb_wstrb_s1;
   reg rb_buf_lo_s1;
+  reg rb_buf_written_s1;
   reg rb_hit_s2;
   reg [ND_RB_DATA_W-1:0] rb_rdata_s2;
   reg [ND_RB_DATA_W-1:0] buf_hi_q;
@@ -214,6 +213,19 @@ module nd_trace_sink (
   wire [ND_BUF_ADDR_W-1:0] fetch_idx;
   wire fetch_gnt;
   wire [ND_DATA_W-1:0] fetch_rdata;
+  wire que_valid;
+  wire [ND_REC_WORD_W-1:0] que_data;
+  wire [PAD_W-1:0] que_pads;
+  wire que_word;
+  wire que_sec;
+  wire flush_req;
+  wire st_trig;
+  wire st_frozen;
+  wire st_full;
+  wire prt_fetch_req;
+  wire prt_idle;
+  wire [CNT_W-1:0] prt_held;
+  wire [CNT_W-1:0] prt_lost;
 
   // Register decode
   wire rb_region = rb_addr[ND_RB_ADDR_W-1:8] == ND_REGION_SINK[ND_RB_ADDR_W-1:8];
@@ -224,6 +236,9 @@ module nd_trace_sink (
   wire rb_buf_lo = rb_valid & rb_region & ~rb_write & (rb_addr[7:2] == IDX_BUF_DATA_LO) & buf_open;
   wire rb_buf_hi_s1 = rb_rd_s1 & (rb_index_s1 == IDX_BUF_DATA_HI) & buf_open_s1;
   wire ctrl_write = rb_wr_s1 & (rb_index_s1 == IDX_CTRL) & rb_wstrb_s1[0];
+  wire ctrl_stream = rb_wdata_s1[CTRL_STREAM];
+  wire ctrl_mem = rb_wdata_s1[CTRL_MODE] & ~ctrl_stream;
+  wire act_buffer = ~act_mem_q & ~act_stream_q;
 
   // Ring geometry
   wire [ND_BUF_ADDR_W-1:0] ack_ram_idx = ack_idx_q[ND_BUF_ADDR_W-1:0];
@@ -233,51 +248,33 @@ module nd_trace_sink (
   wire [IDX_W-1:0] staged = wr_idx_q - ack_idx_q;
   wire [BURSTS_W-1:0] stg_bursts = staged[BEAT_W+:BURSTS_W];
   wire stage_room = staged < ND_BUF_WORDS[IDX_W-1:0];
-
-  // Framer decisions
-  wire frm_edge = ~frm_in_rec_q;
-  wire post_done = st_trig_q & (post_count_q >= snk_post_trig_q);
-  wire buf_no_fit = ~act_mode_q & act_stop_q & (frm_idx_q > BUF_LAST_FIT);
-  wire que_room = que_count_q != 2'd2;
-  wire burst_open = frm_idx_q[BEAT_W-1:0] != {BEAT_W{1'b0}};
-  wire pad_want = act_mode_q & burst_open & (flush_req_q | ~snk_enable_q | post_done);
-  wire frm_run = snk_enable_q & ~st_frozen_q & ~st_full_q & ~post_done & ~buf_no_fit & ~flush_req_q;
-  wire frm_accept = que_room & ~st_error_q & (frm_in_rec_q | frm_run);
-  wire frm_take = fn_valid & frm_accept;
-  wire frm_pad = que_room & ~st_error_q & frm_edge & pad_want;
-  wire [PAD_W-1:0] pad_burst = ND_SINK_BURST_BEATS[PAD_W-1:0] - frm_idx_q[PAD_W-1:0];
-
-  // Pad to the block end when the record would cross it
-  wire [BLOCK_W-1:0] blk_pos = frm_idx_q[BLOCK_W-1:0];
-  wire [BLOCK_W:0] rec_words = {{(BLOCK_W - 1) {1'b0}}, fn_data[ND_REC_NWORDS_LSB+:2]} + 1'b1;
-  wire rec_cross = ({1'b0, blk_pos} + rec_words) > BLOCK_WORDS;
-  wire [PAD_W-1:0] blk_rest = {PAD_W{1'b0}} - blk_pos[PAD_W-1:0];
-  wire [PAD_W-1:0] pad_block = (fn_sop & rec_cross) ? blk_rest : {PAD_W{1'b0}};
-
-  wire que_push = frm_take | frm_pad;
-  wire [PAD_W-1:0] push_pads = frm_take ? pad_block : pad_burst;
-  wire [IDX_W-1:0] frm_step = {{(IDX_W - PAD_W) {1'b0}}, push_pads} +
-       {{(IDX_W - 1) {1'b0}}, frm_take};
+  wire stg_empty = staged == {IDX_W{1'b0}};
+  wire stg_avail = act_stream_q & ~stg_empty;
 
   // Writer
-  wire que_valid = que_count_q != 2'd0;
-  wire [PAD_W-1:0] head_pads = que_pads[que_rptr_q];
-  wire head_word = que_word[que_rptr_q];
-  wire head_is_pad = wr_pad_done_q != head_pads;
-  wire wr_req = que_valid & (~act_mode_q | stage_room);
+  wire head_is_pad = wr_pad_done_q != que_pads;
+  wire wr_req = que_valid & (act_buffer | stage_room);
   wire wr_bank = wr_idx_q[0];
-  wire [ND_REC_WORD_W-1:0] wr_data = head_is_pad ? {ND_REC_WORD_W{1'b0}} : que_data[que_rptr_q];
+  wire [ND_REC_WORD_W-1:0] wr_data = head_is_pad ? {ND_REC_WORD_W{1'b0}} : que_data;
 
-  // RAM ports, register reads first, then beat fetches, then writes
+  // RAM ports: register reads, beat fetches, port fetches, then writes
   wire buf_bank = snk_buf_addr_q[0];
   wire fetch_bank = fetch_idx[0];
+  wire prt_bank = ack_ram_idx[0];
   wire [1:0] bank_rb = {rb_buf_lo & buf_bank, rb_buf_lo & ~buf_bank};
   wire [1:0] bank_fetch = {fetch_req & fetch_bank, fetch_req & ~fetch_bank} & ~bank_rb;
-  wire [1:0] bank_wr = {wr_req & wr_bank, wr_req & ~wr_bank} & ~bank_rb & ~bank_fetch;
+  wire [1:0] bank_prt = {prt_fetch_req & prt_bank, prt_fetch_req & ~prt_bank} & ~bank_rb &
+       ~bank_fetch;
+  wire [1:0] bank_wr = {wr_req & wr_bank, wr_req & ~wr_bank} & ~bank_rb & ~bank_fetch & ~bank_prt;
   wire wr_go = |bank_wr;
-  wire wr_pop = wr_go & (head_is_pad ? (~head_word & (wr_pad_done_q + 1'b1 == head_pads)) : 1'b1);
-  wire wr_sec = wr_go & ~head_is_pad & que_sec[que_rptr_q];
+  wire wr_pop = wr_go & (head_is_pad ? (~que_word & (wr_pad_done_q + 1'b1 == que_pads)) : 1'b1);
+  wire wr_sec = wr_go & ~head_is_pad & que_sec;
+  wire prt_fetch_gnt = |bank_prt;
   assign fetch_gnt = |bank_fetch;
+
+  // A word counts as written once the write index has passed its RAM slot
+  // since the clear. The decision is taken in the cycle the read has the RAM.
+  wire buf_written = ram_wrapped_q | (snk_buf_addr_q < wr_idx_q[ND_BUF_ADDR_W-1:0]);
 
   wire [ND_DATA_W-1:0] ram_rdata[0:1];
   reg bank_rb_hi_q;
@@ -303,13 +300,15 @@ module nd_trace_sink (
 
   wire [1:0] ram_rb = bank_rb & {2{ram_open_q}};
   wire [1:0] ram_fetch = bank_fetch & {2{ram_open_q}};
+  wire [1:0] ram_prt = bank_prt & {2{ram_open_q}};
   wire [1:0] ram_wr = bank_wr & {2{ram_open_q}};
 
   genvar gb;
   generate
     for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
       wire [ND_RAM_ADDR_W-1:0] bank_addr = bank_rb[gb] ? snk_buf_addr_q[ND_BUF_ADDR_W-1:1] :
-           (bank_fetch[gb] ? fetch_idx[ND_BUF_ADDR_W-1:1] : wr_idx_q[ND_BUF_ADDR_W-1:1]);
+           bank_fetch[gb] ? fetch_idx[ND_BUF_ADDR_W-1:1] :
+           bank_prt[gb] ? ack_ram_idx[ND_BUF_ADDR_W-1:1] : wr_idx_q[ND_BUF_ADDR_W-1:1];
 
       nd_ram_sp #(
           .WORDS (ND_RAM_WORDS),
@@ -317,7 +316,7 @@ module nd_trace_sink (
           .ADDR_W(ND_RAM_ADDR_W)
       ) u_ram (
           .clk  (clk),
-          .en   (ram_rb[gb] | ram_fetch[gb] | ram_wr[gb]),
+          .en   (ram_rb[gb] | ram_fetch[gb] | ram_prt[gb] | ram_wr[gb]),
           .we   (ram_wr[gb]),
           .addr (bank_addr),
           .wdata(wr_data),
@@ -338,96 +337,56 @@ module nd_trace_sink (
   end
 
   assign fetch_rdata = ram_rdata[fetch_bank_q];
-  wire [ND_DATA_W-1:0] buf_rdata = bank_rb_hi_q ? ram_rdata[1] : ram_rdata[0];
+  wire [ND_DATA_W-1:0] buf_rdata = (bank_rb_hi_q ? ram_rdata[1] : ram_rdata[0]) &
+       {ND_DATA_W{rb_buf_written_s1}};
 
-  // Idle and clear
-  wire que_idle = ~que_valid;
-  wire snk_idle = que_idle & ~flush_req_q & ax_idle &
-       (~act_mode_q | st_error_q | (staged == {IDX_W{1'b0}}));
-  wire snk_clear = ctrl_write & rb_wdata_s1[CTRL_CLEAR] & ~snk_enable_q & snk_idle;
-  wire trig_now = trace_trigger & snk_enable_q & ~st_trig_q;
+  // Idle and clear. In stream mode a CLEAR needs only ENABLE low, so software
+  // can leave the mode while trc_clk is stopped.
+  wire snk_idle = ~que_valid & ~flush_req & ax_idle &
+       (act_stream_q ? (stg_empty & prt_idle) : (~act_mem_q | st_error_q | stg_empty));
+  wire snk_clear = ctrl_write & rb_wdata_s1[CTRL_CLEAR] & ~snk_enable_q & (snk_idle | act_stream_q);
+
+  nd_trace_sink_framer u_framer (
+      .clk          (clk),
+      .dbg_rst_n_clk(dbg_rst_n_clk),
+      .fn_valid     (fn_valid),
+      .fn_data      (fn_data),
+      .fn_sop       (fn_sop),
+      .fn_eop       (fn_eop),
+      .fn_secure    (fn_secure),
+      .snk_ready    (snk_ready),
+      .trace_trigger(trace_trigger),
+      .cfg_enable   (snk_enable_q),
+      .cfg_mem_mode (act_mem_q),
+      .cfg_stream   (act_stream_q),
+      .cfg_buf_stop (act_buffer & act_stop_q),
+      .cfg_post_trig(snk_post_trig_q),
+      .stg_error    (st_error_q),
+      .snk_clear    (snk_clear),
+      .flush_write  (ctrl_write & rb_wdata_s1[CTRL_FLUSH]),
+      .que_pop      (wr_pop),
+      .que_valid    (que_valid),
+      .que_data     (que_data),
+      .que_pads     (que_pads),
+      .que_word     (que_word),
+      .que_sec      (que_sec),
+      .frm_flush_req(flush_req),
+      .frm_trig     (st_trig),
+      .frm_frozen   (st_frozen),
+      .frm_full     (st_full)
+  );
 
   // The AXI writer runs on through a debug reset and samples most of the
   // state below, so that state takes the reset at a clock edge through
   // dbg_rst_n_clk. Cleared asynchronously, the ring, the staging counts or
   // the bank select could change just before an edge the writer samples.
 
-  // Framer
-  always @(posedge clk) begin
-    if (!dbg_rst_n_clk) begin
-      frm_idx_q <= {IDX_W{1'b0}};
-      frm_in_rec_q <= 1'b0;
-      st_trig_q <= 1'b0;
-      post_count_q <= {CNT_W{1'b0}};
-      st_frozen_q <= 1'b0;
-      st_full_q <= 1'b0;
-      flush_req_q <= 1'b0;
-    end else if (snk_clear) begin
-      frm_idx_q <= {IDX_W{1'b0}};
-      frm_in_rec_q <= 1'b0;
-      st_trig_q <= 1'b0;
-      post_count_q <= {CNT_W{1'b0}};
-      st_frozen_q <= 1'b0;
-      st_full_q <= 1'b0;
-      flush_req_q <= 1'b0;
-    end else begin
-      if (que_push) begin
-        frm_idx_q <= frm_idx_q + frm_step;
-      end
-      if (frm_take) begin
-        frm_in_rec_q <= ~fn_eop;
-      end
-      if (trig_now) begin
-        st_trig_q <= 1'b1;
-        post_count_q <= {CNT_W{1'b0}};
-      end else if (frm_take && st_trig_q && (post_count_q != CNT_MAX)) begin
-        post_count_q <= post_count_q + 1'b1;
-      end
-      if (frm_edge && post_done && !st_error_q && (!act_mode_q || !burst_open)) begin
-        st_frozen_q <= 1'b1;
-      end
-      if (frm_edge && buf_no_fit && snk_enable_q) begin
-        st_full_q <= 1'b1;
-      end
-      if (ctrl_write && rb_wdata_s1[CTRL_FLUSH]) begin
-        flush_req_q <= 1'b1;
-      end else if (frm_edge && (!act_mode_q || !burst_open || frm_pad || st_error_q)) begin
-        flush_req_q <= 1'b0;
-      end
-    end
-  end
-
-  // Queue
-  always @(posedge clk) begin
-    if (que_push) begin
-      que_data[que_wptr_q] <= fn_data;
-      que_pads[que_wptr_q] <= push_pads;
-      que_word[que_wptr_q] <= frm_take;
-      que_sec[que_wptr_q]  <= fn_secure;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!dbg_rst_n_clk) begin
-      que_wptr_q  <= 1'b0;
-      que_rptr_q  <= 1'b0;
-      que_count_q <= 2'd0;
-    end else begin
-      if (que_push) begin
-        que_wptr_q <= ~que_wptr_q;
-      end
-      if (wr_pop) begin
-        que_rptr_q <= ~que_rptr_q;
-      end
-      que_count_q <= que_count_q + {1'b0, que_push} - {1'b0, wr_pop};
-    end
-  end
-
   // Writer and acknowledged data
   wire wr_wrap = wr_go & ((wr_idx_q[WMASK_W-1:0] & act_wmask_q) == act_wmask_q);
   wire wr_quarter = wr_go & ((wr_idx_q[WMASK_W-1:0] & quarter_mask) == {WMASK_W{1'b0}});
-  wire [CNT_W-1:0] words_inc = act_mode_q ? (ax_b_ok ? {{(CNT_W - IDX_W) {1'b0}}, BURST_WORDS} :
-       {CNT_W{1'b0}}) : {{(CNT_W - 1) {1'b0}}, wr_go};
+  wire ram_wrap = wr_go & (wr_idx_q[ND_BUF_ADDR_W-1:0] == BUF_LAST);
+  wire [CNT_W-1:0] words_inc = act_mem_q ? (ax_b_ok ? {{(CNT_W - IDX_W) {1'b0}}, BURST_WORDS} :
+       {CNT_W{1'b0}}) : {{(CNT_W - 1) {1'b0}}, act_stream_q ? prt_fetch_gnt : wr_go};
   wire [CNT_W:0] words_sum = {1'b0, snk_words_q} + {1'b0, words_inc};
   wire sec_held_nxt = st_secure_q | wr_sec;
 
@@ -436,6 +395,7 @@ module nd_trace_sink (
       wr_idx_q <= {IDX_W{1'b0}};
       ack_idx_q <= {IDX_W{1'b0}};
       wr_pad_done_q <= {PAD_W{1'b0}};
+      ram_wrapped_q <= 1'b0;
       sync_req_q <= 1'b0;
       st_wrapped_q <= 1'b0;
       st_secure_q <= 1'b0;
@@ -447,6 +407,7 @@ module nd_trace_sink (
       wr_idx_q <= {IDX_W{1'b0}};
       ack_idx_q <= {IDX_W{1'b0}};
       wr_pad_done_q <= {PAD_W{1'b0}};
+      ram_wrapped_q <= 1'b0;
       sync_req_q <= 1'b0;
       st_wrapped_q <= 1'b0;
       st_secure_q <= 1'b0;
@@ -463,6 +424,9 @@ module nd_trace_sink (
       end else if (wr_go) begin
         wr_pad_done_q <= wr_pad_done_q + 1'b1;
       end
+      if (ram_wrap) begin
+        ram_wrapped_q <= 1'b1;
+      end
       sync_req_q <= wr_quarter;
       if (wr_wrap) begin
         st_wrapped_q <= 1'b1;
@@ -474,8 +438,12 @@ module nd_trace_sink (
       snk_words_q <= words_sum[CNT_W] ? CNT_MAX : words_sum[CNT_W-1:0];
 
       // Buffer mode keeps nothing staged
-      if (!act_mode_q) begin
+      if (act_buffer) begin
         ack_idx_q <= wr_go ? wr_idx_q + IDX_ONE : wr_idx_q;
+      end else if (act_stream_q) begin
+        if (prt_fetch_gnt) begin
+          ack_idx_q <= ack_idx_q + IDX_ONE;
+        end
       end else if (ax_b_ok && !st_error_q) begin
         ack_idx_q <= ack_idx_q + BURST_WORDS;
       end
@@ -486,7 +454,6 @@ module nd_trace_sink (
     end
   end
 
-  assign snk_ready = frm_accept;
   assign snk_sync_req = sync_req_q;
 
   // Programmed registers and copies in use
@@ -502,12 +469,14 @@ module nd_trace_sink (
   wire [ND_RB_DATA_W-1:0] buf_addr_merged = merge(
       {20'd0, snk_buf_addr_q}, rb_wdata_s1, rb_wstrb_s1
   );
+  wire [ND_TRC_WIDTH_W-1:0] width_write = (rb_wdata_s1[ND_TRC_WIDTH_W-1:0] > PORT_WIDTH_MAX) ?
+       PORT_WIDTH_MAX : rb_wdata_s1[ND_TRC_WIDTH_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!dbg_rst_n_clk) begin
       snk_enable_q <= 1'b0;
-      snk_mode_q <= 1'b0;
+      snk_mode_q <= 2'd0;
       snk_stop_q <= 1'b0;
       snk_post_trig_q <= POST_TRIG_RESET;
       snk_ring_base_q <= {(ND_ADDR_W - BASE_LOW_W) {1'b0}};
@@ -515,14 +484,17 @@ module nd_trace_sink (
       snk_rdptr_q <= {OFF_W{1'b0}};
       snk_share_q <= ND_SINK_SHARE_DEFAULT;
       snk_buf_addr_q <= {ND_BUF_ADDR_W{1'b0}};
-      act_mode_q <= 1'b0;
+      snk_port_width_q <= ND_TRC_WIDTH_DEFAULT;
+      act_mem_q <= 1'b0;
+      act_stream_q <= 1'b0;
       act_stop_q <= 1'b0;
       act_base_q <= {ND_ADDR_W{1'b0}};
       act_wmask_q <= BUF_WMASK;
+      act_width_q <= ND_TRC_WIDTH_DEFAULT;
     end else begin
       if (ctrl_write) begin
         snk_enable_q <= rb_wdata_s1[CTRL_ENABLE];
-        snk_mode_q   <= rb_wdata_s1[CTRL_MODE];
+        snk_mode_q   <= {ctrl_stream, rb_wdata_s1[CTRL_MODE]};
         snk_stop_q   <= rb_wdata_s1[CTRL_STOP];
       end
       if (rb_wr_s1) begin
@@ -537,6 +509,11 @@ module nd_trace_sink (
           IDX_RING_RDPTR: snk_rdptr_q <= rdptr_merged[OFF_W-1:0];
           IDX_SHARE: snk_share_q <= share_merged[ND_SINK_SHARE_W-1:0];
           IDX_BUF_ADDR: snk_buf_addr_q <= buf_addr_merged[ND_BUF_ADDR_W-1:0];
+          IDX_PORT_WIDTH: begin
+            if (rb_wstrb_s1[0]) begin
+              snk_port_width_q <= width_write;
+            end
+          end
           default: ;
         endcase
       end else if (rb_buf_hi_s1) begin
@@ -544,10 +521,12 @@ module nd_trace_sink (
       end
       // Geometry and mode are taken into use by a clear
       if (snk_clear) begin
-        act_mode_q  <= rb_wdata_s1[CTRL_MODE];
-        act_stop_q  <= rb_wdata_s1[CTRL_STOP];
-        act_base_q  <= ring_base_full & ~{{(ND_ADDR_W - OFF_W) {1'b0}}, ring_wmask, 3'b111};
-        act_wmask_q <= rb_wdata_s1[CTRL_MODE] ? ring_wmask : BUF_WMASK;
+        act_mem_q <= ctrl_mem;
+        act_stream_q <= ctrl_stream;
+        act_stop_q <= rb_wdata_s1[CTRL_STOP];
+        act_base_q <= ring_base_full & ~{{(ND_ADDR_W - OFF_W) {1'b0}}, ring_wmask, 3'b111};
+        act_wmask_q <= ctrl_mem ? ring_wmask : BUF_WMASK;
+        act_width_q <= snk_port_width_q;
       end
     end
   end
@@ -567,9 +546,9 @@ module nd_trace_sink (
 
   // Register read
   wire [7:0] status_bits;
-  assign status_bits[ST_FULL] = st_full_q | ax_ring_wait;
-  assign status_bits[ST_TRIGGERED] = st_trig_q;
-  assign status_bits[ST_FROZEN] = st_frozen_q;
+  assign status_bits[ST_FULL] = st_full | ax_ring_wait | (act_stream_q & ~stage_room);
+  assign status_bits[ST_TRIGGERED] = st_trig;
+  assign status_bits[ST_FROZEN] = st_frozen;
   assign status_bits[ST_ERROR] = st_error_q;
   assign status_bits[ST_WRAPPED] = st_wrapped_q;
   assign status_bits[ST_SECURE] = st_secure_q;
@@ -579,11 +558,13 @@ module nd_trace_sink (
   reg [ND_RB_DATA_W-1:0] rb_read_data;
   always @(*) begin
     case (rb_index_s1)
-      IDX_CTRL: rb_read_data = {29'd0, snk_stop_q, snk_mode_q, snk_enable_q};
+      IDX_CTRL: begin
+        rb_read_data = {26'd0, snk_mode_q[1], 2'd0, snk_stop_q, snk_mode_q[0], snk_enable_q};
+      end
       IDX_STATUS: rb_read_data = {24'd0, status_bits};
       IDX_POST_TRIG: rb_read_data = snk_post_trig_q;
       IDX_WRPTR: begin
-        rb_read_data = act_mode_q ? {8'd0, ack_off} : {20'd0, wr_idx_q[ND_BUF_ADDR_W-1:0]};
+        rb_read_data = act_mem_q ? {8'd0, ack_off} : {20'd0, wr_idx_q[ND_BUF_ADDR_W-1:0]};
       end
       IDX_RING_BASE: rb_read_data = ring_base_full;
       IDX_RING_SIZE: rb_read_data = {27'd0, snk_ring_size_q};
@@ -593,6 +574,9 @@ module nd_trace_sink (
       IDX_BUF_ADDR: rb_read_data = {20'd0, snk_buf_addr_q};
       IDX_BUF_DATA_HI: rb_read_data = buf_open_s1 ? buf_hi_q : {ND_RB_DATA_W{1'b0}};
       IDX_WORDS: rb_read_data = snk_words_q;
+      IDX_PORT_WIDTH: rb_read_data = {29'd0, snk_port_width_q};
+      IDX_PORT_HELD: rb_read_data = prt_held;
+      IDX_PORT_LOST: rb_read_data = prt_lost;
       default: rb_read_data = {ND_RB_DATA_W{1'b0}};
     endcase
   end
@@ -606,6 +590,7 @@ module nd_trace_sink (
       rb_wdata_s1 <= {ND_RB_DATA_W{1'b0}};
       rb_wstrb_s1 <= {ND_RB_STRB_W{1'b0}};
       rb_buf_lo_s1 <= 1'b0;
+      rb_buf_written_s1 <= 1'b0;
     end else begin
       rb_req_s1 <= rb_valid & rb_region;
       rb_write_s1 <= rb_write;
@@ -614,6 +599,7 @@ module nd_trace_sink (
       rb_wdata_s1 <= rb_wdata;
       rb_wstrb_s1 <= rb_wstrb;
       rb_buf_lo_s1 <= rb_buf_lo;
+      rb_buf_written_s1 <= buf_written;
     end
   end
 
@@ -633,6 +619,10 @@ module nd_trace_sink (
       end else begin
         rb_rdata_s2 <= rb_rd_s1 ? rb_read_data : {ND_RB_DATA_W{1'b0}};
       end
+      // A clear also drops the latched half, so no word from before it can be read after it
+      if (snk_clear) begin
+        buf_hi_q <= {ND_RB_DATA_W{1'b0}};
+      end
     end
   end
 
@@ -643,7 +633,7 @@ module nd_trace_sink (
       .clk          (clk),
       .fn_rst_n_clk (fn_rst_n_clk),
       .dbg_rst_n_clk(dbg_rst_n_clk),
-      .cfg_mem_mode (act_mode_q),
+      .cfg_mem_mode (act_mem_q),
       .cfg_stop     (act_stop_q),
       .cfg_ring_base(act_base_q),
       .cfg_ring_mask(ring_mask),
@@ -679,6 +669,29 @@ module nd_trace_sink (
       .snk_bready   (snk_bready),
       .snk_bid      (snk_bid),
       .snk_bresp    (snk_bresp)
+  );
+
+  nd_trace_port u_port (
+      .clk           (clk),
+      .dbg_rst_n_clk (dbg_rst_n_clk),
+      .prt_clear     (snk_clear),
+      .cfg_stream    (act_stream_q),
+      .cfg_width     (act_width_q),
+      .sec_dbg_en    (sec_dbg_en),
+      .stg_avail     (stg_avail),
+      .stg_idx       (ack_ram_idx),
+      .prt_fetch_req (prt_fetch_req),
+      .prt_fetch_gnt (prt_fetch_gnt),
+      .ram_rdata_even(ram_rdata[0]),
+      .ram_rdata_odd (ram_rdata[1]),
+      .prt_idle      (prt_idle),
+      .prt_held      (prt_held),
+      .prt_lost      (prt_lost),
+      .trc_clk       (trc_clk),
+      .trc_clk_out   (trc_clk_out),
+      .trc_data      (trc_data),
+      .trc_valid     (trc_valid),
+      .trc_start     (trc_start)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// AXI and regulator assertions of the trace sink, bound into every instance
+// Assertions and cover points of the trace sink, bound into every instance
 module nd_trace_sink_checker (
     input logic clk,
     input logic dbg_rst_n,
@@ -27,7 +27,15 @@ module nd_trace_sink_checker (
     input logic refill_tick,
     input logic b_ok,
     input logic b_err,
-    input logic clear
+    input logic clear,
+    input logic staging,
+    input logic stream,
+    input logic [21:0] staged,
+    input logic buf_read_s1,
+    input logic buf_stale_s1,
+    input logic [63:0] buf_raw_s1,
+    input logic [31:0] rb_rdata_s2,
+    input logic [31:0] buf_hi_q
 );
 
   // raised VALIDs are held with their payload
@@ -86,6 +94,15 @@ module nd_trace_sink_checker (
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
     snk_wvalid |-> (snk_wlast == (chk_beat == 4'd15)));
 
+  // memory and stream mode never stage more than the RAM holds
+  a_staged_bound :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n) staging |-> staged <= 22'd4096);
+
+  // a buffer read of a word not written since the clear answers zero in both halves
+  a_stale_zero :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+    buf_read_s1 && buf_stale_s1 |=> rb_rdata_s2 == 32'd0 && buf_hi_q == 32'd0);
+
   // cover points
   c_block_end_pad :
   cover property (@(posedge clk) disable iff (!dbg_rst_n) rec_pad);
@@ -129,6 +146,17 @@ module nd_trace_sink_checker (
   c_fn_reset_clear :
   cover property (@(posedge clk) !fn_rst_n_clk && $past(fn_rst_n_clk) && clear);
 
+  c_stream_full :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) stream && staged == 22'd4096);
+
+  c_stream_clear_staged :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) stream && clear && staged != 22'd0);
+
+  // the RAM still holds an older word there, and the read answers zero
+  c_stale_zero :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n)
+    buf_read_s1 && buf_stale_s1 && buf_raw_s1 != 64'd0);
+
 endmodule
 
 bind nd_trace_sink nd_trace_sink_checker u_checker (
@@ -153,11 +181,19 @@ bind nd_trace_sink nd_trace_sink_checker u_checker (
     .reg_tokens_q (u_axi.u_regulator.reg_tokens_q),
     .reg_depth    (u_axi.u_regulator.depth),
     .reg_unlimited(u_axi.u_regulator.reg_unlimited),
-    .rec_pad      (frm_take && fn_sop && rec_cross),
+    .rec_pad      (u_framer.frm_take && fn_sop && u_framer.rec_cross),
     .wrap         (wr_wrap),
     .beat_withheld(u_axi.queue_nonempty && (!u_axi.ax_wvalid_q || snk_wready) && !u_axi.reg_allow),
     .refill_tick  (u_axi.u_regulator.refill_tick),
     .b_ok         (ax_b_ok),
     .b_err        (ax_b_err),
-    .clear        (snk_clear)
+    .clear        (snk_clear),
+    .staging      (!act_buffer),
+    .stream       (act_stream_q),
+    .staged       (staged),
+    .buf_read_s1  (rb_buf_lo_s1),
+    .buf_stale_s1 (!rb_buf_written_s1),
+    .buf_raw_s1   (bank_rb_hi_q ? ram_rdata[1] : ram_rdata[0]),
+    .rb_rdata_s2  (rb_rdata_s2),
+    .buf_hi_q     (buf_hi_q)
 );

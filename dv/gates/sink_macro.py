@@ -12,13 +12,15 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 import run_tests  # noqa: E402
 
 MODEL = os.path.join("dv", "gates", "RM_IHPSG13_1P_2048x64_c2_bm_bist.v")
+CLK_BUF_MODEL = os.path.join("dv", "gates", "sg13g2_buf_16.v")
 
 
 def build(build_dir, jobs):
     obj = os.path.join(build_dir, "obj_tb_sink")
     cmd = (["verilator"] + run_tests.VERILATOR_FLAGS +
            ["-j", str(jobs), "-DND_SG13G2_MACRO", "--top-module", "tb_sink",
-            "-f", os.path.join("dv", "tb", "tb_sink.f"), MODEL, "-Mdir", obj, "-o", "Vtb_sink"])
+            "-f", os.path.join("dv", "tb", "tb_sink.f"), MODEL, CLK_BUF_MODEL,
+            "-Mdir", obj, "-o", "Vtb_sink"])
     log = os.path.join(build_dir, "build_sink.log")
     with open(log, "w") as out:
         rc = subprocess.call(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)

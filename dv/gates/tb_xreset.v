@@ -71,6 +71,10 @@ module tb_xreset #(
   wire snk_wlast;
   wire snk_bready;
   wire snk_rst_n;
+  wire trc_clk_out;
+  wire [15:0] trc_data;
+  wire trc_valid;
+  wire trc_start;
   wire [31:0] prdata;
   wire pready;
   wire pslverr;
@@ -177,6 +181,11 @@ module tb_xreset #(
       .snk_bid    (6'd0),
       .snk_bresp  (2'd0),
       .snk_rst_n  (snk_rst_n),
+      .trc_clk    (clk),
+      .trc_clk_out(trc_clk_out),
+      .trc_data   (trc_data),
+      .trc_valid  (trc_valid),
+      .trc_start  (trc_start),
       .psel       (1'b0),
       .penable    (1'b0),
       .pwrite     (1'b0),
@@ -235,10 +244,14 @@ module tb_xreset #(
     snk_awvalid, snk_wvalid, snk_bready, snk_rst_n, pready, halt_req, irq, fn_rst_req, tdo_en, pslverr
   };
 
+  // The trace pins may stay unknown until trc_clk has run three edges in the
+  // port reset, so they are checked from the release on.
+  wire [1:0] trace_controls = {trc_valid, trc_start};
+
   always @(posedge clk) begin
     if (checking) begin
       checked_cycles = checked_cycles + 1;
-      if (^{port_controls, top_controls} === 1'bx) begin
+      if (^{port_controls, top_controls, trace_controls & {2{dbg_rst_n}}} === 1'bx) begin
         if (unknown_cycles == 0) $display("XRESET first unknown control output at %0t", $time);
         unknown_cycles = unknown_cycles + 1;
       end
@@ -279,6 +292,8 @@ module tb_xreset #(
     show("irq", irq, 1);
     show("fn_rst_req", fn_rst_req, 1);
     show("tdo_en", tdo_en, 1);
+    show("trc_valid", trc_valid, 1);
+    show("trc_start", trc_start, 1);
 
     if (checked_cycles != CHECK_CYCLES + RESET_CYCLES / 2) begin
       $display("XRESET FAIL checked %0d cycles, expected %0d", checked_cycles,

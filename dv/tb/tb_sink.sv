@@ -36,6 +36,42 @@ module tb_sink;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Trace port clock, slower than clk and unrelated to it unless a stream test
+  // shapes it. One period in trc_stretch is a unit longer, so the phase against
+  // clk drifts, and trc_shift delays the next rising edge once. trc_hold stops
+  // the clock low, or high with trc_hold_high.
+  logic trc_clk = 1'b0;
+  int trc_high = 7;
+  int trc_low = 7;
+  int trc_stretch = 0;
+  int trc_shift = 0;
+  bit trc_hold = 1'b0;
+  bit trc_hold_high = 1'b0;
+  bit trc_held = 1'b0;
+
+  initial begin
+    int periods;
+    periods = 0;
+    forever begin
+      #(trc_low + trc_shift + ((trc_stretch != 0 && periods % trc_stretch == 0) ? 1 : 0));
+      trc_shift = 0;
+      if (trc_hold && !trc_hold_high) begin
+        trc_held = 1'b1;
+        wait (!trc_hold);
+        trc_held = 1'b0;
+      end
+      trc_clk = 1'b1;
+      #(trc_high);
+      if (trc_hold && trc_hold_high) begin
+        trc_held = 1'b1;
+        wait (!trc_hold);
+        trc_held = 1'b0;
+      end
+      trc_clk = 1'b0;
+      periods++;
+    end
+  end
+
   // reset inputs as the system drives them, and the nets the sink sees
   logic dbg_rst_n = 1'b0;
   logic fn_rst_n = 1'b0;
@@ -103,6 +139,10 @@ module tb_sink;
   logic rb_secure = 1'b0;
   wire rb_hit;
   wire [31:0] rb_rdata;
+  wire trc_clk_out;
+  wire [15:0] trc_data;
+  wire trc_valid;
+  wire trc_start;
 
   nd_trace_sink dut (
       .clk          (clk),
@@ -143,7 +183,12 @@ module tb_sink;
       .rb_wstrb     (rb_wstrb),
       .rb_secure    (rb_secure),
       .rb_hit       (rb_hit),
-      .rb_rdata     (rb_rdata)
+      .rb_rdata     (rb_rdata),
+      .trc_clk      (trc_clk),
+      .trc_clk_out  (trc_clk_out),
+      .trc_data     (trc_data),
+      .trc_valid    (trc_valid),
+      .trc_start    (trc_start)
   );
 
   string test_name;
@@ -1114,6 +1159,22 @@ module tb_sink;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Trace port capture and the stream-mode tests
+  // ---------------------------------------------------------------------------
+  bit capture_on = 1'b0;
+
+  nd_tb_capture u_capture (
+      .trc_clk_out(trc_clk_out),
+      .trc_data   (trc_data),
+      .trc_valid  (trc_valid),
+      .trc_start  (trc_start),
+      .active     (capture_on),
+      .cycle      (32'(cycle))
+  );
+
+`include "tb_sink_stream.svh"
+
+  // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
   initial begin
@@ -1233,6 +1294,12 @@ module tb_sink;
         wr(R_CTRL, C_CLEAR);
         rd(R_STATUS, data);
         if (data[S_LOCKED] || data[S_SECURE]) fail("clear kept the lock");
+        read_buf_word(1, 1'b0, word);
+        if (word !== 64'd0) fail("word from before the clear read back after it");
+        exp_stream.delete();
+        accepted = 0;
+        wr(R_CTRL, C_ENABLE);
+        run_words(20);
         read_buf_word(1, 1'b0, word);
         if (word !== exp_stream[1]) fail("non-secure read after clear");
       end
@@ -1993,6 +2060,10 @@ module tb_sink;
         wait_cycles(500);
         if (cycle - last_accept_cycle < 400) fail("sink still accepts after the error");
       end
+
+      "stream_widths", "stream_clocks", "stream_secure", "stream_clear", "stream_dbg_reset", "stream_full",
+          "stream_idle", "stale_read", "stream_registers":
+        run_stream_test();
 
       default: fail({"unknown test ", test_name});
     endcase

@@ -49,6 +49,10 @@ runner here fails a run that prints such a line. An unknown enable or address
 also makes A_DOUT unknown, and an unknown write address poisons the whole
 array, so that a later read shows it. BIST mode is not modelled.
 
+The trace port's clock buffer is the cell `sg13g2_buf_16` under the same
+define. For the sink tests on the RTL, `sg13g2_buf_16.v` here stands in for
+it as a plain buffer.
+
 ## Checks
 
 | Check | Tool | Passes when |
@@ -77,6 +81,9 @@ In the reset check the inputs are idle: no VALID, every READY high, APB idle,
 TMS high with TCK running, `dbgen` high and the other system inputs low. The
 checked outputs are every VALID and READY of both ports and of the sink's
 memory port, `pready`, `pslverr`, `halt_req`, `irq`, `fn_rst_req` and `tdo_en`.
+`trc_clk` is tied to `clk`, and `trc_valid` and `trc_start` are checked from
+the release on, because the trace pins may stay unknown until `trc_clk` has
+run three edges in the port reset.
 The bench's port count `P` is passed by `run.sh`.
 
 ## Results
