@@ -39,6 +39,7 @@ export ADDITIONAL_GDS = $(SRAM_DIR)/gds/$(SRAM).gds
 
 # floorplan and power grid
 export PDN_TCL = $(ND_ROOT)/syn/pdn.tcl
+export PRE_CTS_TCL = $(ND_ROOT)/syn/pre_cts.tcl
 export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.6
 export CORE_UTILIZATION = 40

@@ -13,6 +13,18 @@ if {[llength $tck_port] > 0} {
   set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
 }
 
+# The trace port clock runs at up to the clk frequency and is asynchronous to
+# clk and tck. It has no clock group with clk, because in OpenSTA a clock
+# group also drops the max delays of its crossings below, so the two clocks
+# are related by exceptions only.
+set trc_clk_port [get_ports -quiet trc_clk]
+if {[llength $trc_clk_port] > 0} {
+  create_clock -name trc_clk -period $clk_period $trc_clk_port
+  if {[llength $tck_port] > 0} {
+    set_clock_groups -asynchronous -group [get_clocks trc_clk] -group [get_clocks tck]
+  }
+}
+
 # port groups
 proc nd_ports_except {ports excluded} {
   set skip [dict create]
@@ -28,10 +40,12 @@ proc nd_ports_except {ports excluded} {
   return $kept
 }
 
-set clock_ports [get_ports -quiet {clk tck}]
+set clock_ports [get_ports -quiet {clk tck trc_clk}]
 set async_inputs [get_ports -quiet {dbg_rst_n fn_rst_n trst_n halt_in* dbg_req}]
 set jtag_inputs [get_ports -quiet {tms tdi}]
 set jtag_outputs [get_ports -quiet {tdo tdo_en}]
+set trc_outputs [get_ports -quiet {trc_data* trc_valid trc_start}]
+set trc_clk_out_port [get_ports -quiet trc_clk_out]
 
 # Inputs that the port slice drives straight from a flop of the port registers
 # or the monitor, with no gate between the flop and the port. Such a unit laid
@@ -57,7 +71,8 @@ if {[dict exists $slice_flop_names [current_design]]} {
 
 set clk_inputs [nd_ports_except [all_inputs] \
   [concat $clock_ports $async_inputs $jtag_inputs $slice_flop_inputs]]
-set clk_outputs [nd_ports_except [all_outputs] $jtag_outputs]
+set clk_outputs [nd_ports_except [all_outputs] \
+  [concat $jtag_outputs $trc_outputs $trc_clk_out_port]]
 
 # AXI, APB and system ports
 # Both sides of a shell see the other side's logic through VALID and READY,
@@ -79,6 +94,80 @@ if {[llength $jtag_inputs] > 0} {
   set_input_delay -clock tck -min 1.0 $jtag_inputs
   set_output_delay -clock tck -max 8.0 $jtag_outputs
   set_output_delay -clock tck -min 1.0 $jtag_outputs
+}
+
+# Trace port pins
+# The capture device samples them at the falling edge of trc_clk_out, half a
+# period after the rising edge of trc_clk that launches them. The device and
+# the board get 3.5 ns of that half period on each side of the edge, as on
+# the other ports, which leaves 1.7 ns plus the delay of the clock buffer
+# from trc_clk to the data pins.
+if {[llength $trc_clk_out_port] > 0} {
+  create_generated_clock -name trc_clk_out -source $trc_clk_port -divide_by 1 $trc_clk_out_port
+  set_output_delay -clock trc_clk_out -clock_fall -max 3.5 $trc_outputs
+  set_output_delay -clock trc_clk_out -clock_fall -min -3.5 $trc_outputs
+}
+
+# Cells of the trace port by the path of their names. The path is matched
+# with every hierarchy separator read as a dot, because synthesis keeps some
+# modules and flattens others. get_cells -hierarchical alone matches one
+# level only. A pattern that finds nothing stops the flow, so a renamed flop
+# cannot leave a crossing unconstrained.
+proc nd_trace_cells {leaf path} {
+  set found {}
+  foreach cell [get_cells -quiet -hierarchical $leaf] {
+    if {[string match $path [string map {/ .} [get_full_name $cell]]]} {
+      lappend found $cell
+    }
+  }
+  if {[llength $found] == 0} {
+    error "no cell matches $path"
+  }
+  return $found
+}
+
+# trc_clk crossings
+if {[llength $trc_clk_port] > 0} {
+  # Hold is never checked between clk and trc_clk, because their edges have
+  # no fixed relation.
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks trc_clk]
+  set_false_path -hold -from [get_clocks trc_clk] -to [get_clocks clk]
+
+  # The FIFO pointers and the words-out count cross in Gray code, so a
+  # synchronizer that samples during a change sees the old or the new value.
+  # That holds only while one bit changes per sampling period, so the skew
+  # between the bits, and the whole path, must stay under one clk period.
+  set_max_delay $clk_period -from [get_clocks clk] \
+    -to [nd_trace_cells *sync_chain_q* *u_port.u_fifo.u_wr_ptr_sync.sync_chain_q*]
+  set_max_delay $clk_period -from [get_clocks trc_clk] \
+    -to [nd_trace_cells *sync_chain_q* *u_port.u_fifo.u_rd_ptr_sync.sync_chain_q*]
+  set_max_delay $clk_period -from [get_clocks trc_clk] \
+    -to [nd_trace_cells *sync_chain_q* *u_port.u_words_sync.sync_chain_q*]
+
+  # The FIFO storage is written on clk and read on trc_clk only after the
+  # write pointer has passed the synchronizer, two trc_clk edges after the
+  # write at the earliest. One clk period keeps the word ahead of its
+  # pointer at every trc_clk up to the clk frequency.
+  set_max_delay $clk_period \
+    -from [nd_trace_cells *fifo_mem* *u_port.u_fifo.fifo_mem*] -to [get_clocks trc_clk]
+
+  # The width copy loads cfg_width only while the port side is held in
+  # reset. cfg_width changes only at a CLEAR or a debug reset, which also
+  # start that reset, and the reset reaches the copy through two flops on
+  # trc_clk, so the new value has settled two trc_clk periods before the
+  # first load. The port reset itself enters trc_clk through its own
+  # synchronizer, whose first stage takes it asynchronously.
+  set_false_path -from [get_clocks clk] \
+    -to [nd_trace_cells *out_width_q* *u_port.u_out.out_width_q*]
+  set_false_path -from [get_clocks clk] \
+    -to [nd_trace_cells *rst_* *u_port.u_out.u_rst_sync.rst_*]
+
+  # The clock buffer of trc_clk_out joins two ports, so the flow's buffer
+  # removal would take it out and drive the pin from the trc_clk net. Only
+  # OpenROAD knows set_dont_touch, and plain OpenSTA skips this.
+  if {[llength [info commands set_dont_touch]] > 0} {
+    set_dont_touch [nd_trace_cells *u_cell* *u_port.u_clk_buf.u_cell]
+  }
 }
 
 # Resets, halt inputs and the debug request pin are asynchronous and enter
