@@ -15,6 +15,7 @@ import nd_records as r  # noqa: E402
 import nd_ring  # noqa: E402
 import nd_sequencer as seq  # noqa: E402
 import nd_share  # noqa: E402
+import nd_stream  # noqa: E402
 
 NUM_PORTS = 16
 NUM_CLUSTERS = 4
@@ -319,6 +320,12 @@ class Checker:
         self.trace_kind = via
         # an empty trace.log means the bench did not read the trace back
         self.trace_present = bool(self.trace_words)
+        # words captured on the trace port stand for the trace whenever there are any
+        self.port_stream = nd_stream.load(self.logdir, self.cmd_lines, self.trace_via)
+        if self.port_stream is not None:
+            self.trace_kind = "PORT"
+            self.trace_words = self.port_stream.words
+            self.trace_present = True
 
     def _cmd_cycle(self, fields):
         """Replay cycle of a cmds.log line: the cycle its effect starts."""
@@ -888,12 +895,32 @@ class TraceChecker:
         self.traced = [(0, 0)] * NUM_PORTS
         self.delivered = [set() for _ in range(NUM_PORTS)]
         self.complete = True
+        self.held = 0           # records the trace port replaced
+        self.slack = 0          # records and losses missing from a port's stream without a count there
+        self.clears = 0
 
     def fail(self, cycle, expected, seen):
         self.failures.append((cycle, expected, seen))
 
+    def decode_port(self):
+        """Records on the trace port pins. Every CLEAR starts a block and may bring a sync request."""
+        stream = self.chk.port_stream
+        for cycle, expected, seen in stream.problems:
+            self.fail(cycle, expected, seen)
+        held, lost = nd_stream.port_counts(self.chk)
+        self.held = held or 0
+        self.slack = self.held + (lost or 0)
+        if self.sink_may_stop():
+            self.slack += nd_stream.FUNNEL_FIFO_RECORDS
+        self.clears = nd_stream.clears(self.chk.cmd_lines)
+        self.complete = stream.complete
+        self.total_words = stream.total_words
+        return r.Stream(records=stream.records)
+
     def decode(self):
         chk = self.chk
+        if chk.trace_kind == "PORT":
+            return self.decode_port()
         words = chk.trace_words
         size = BUFFER_WORDS
         if chk.trace_kind == "MEM":
@@ -949,7 +976,7 @@ class TraceChecker:
         quarter = BUFFER_WORDS // 4
         if self.chk.env.ring_size:
             quarter = max(1, (1 << self.chk.env.ring_size) // 8 // 4)
-        self.sync_budget = getattr(self, "total_words", 0) // quarter + 1
+        self.sync_budget = getattr(self, "total_words", 0) // quarter + 1 + self.clears
         for port in range(NUM_PORTS):
             self.check_port(port, by_port[port], self.expected_for(port))
 
@@ -1094,7 +1121,7 @@ class TraceChecker:
             if delivered + stream_losses > traced_hi:
                 self.fail(0, "port %d records %d + losses %d <= traced %d" % (
                     port, delivered, stream_losses, traced_hi), "more")
-            elif delivered + stream_losses < traced_lo and not self.sink_may_stop():
+            elif delivered + stream_losses < traced_lo - self.slack and not self.sink_may_stop():
                 self.fail(0, "port %d records %d + losses %d in stream = traced %d..%d" % (
                     port, delivered, stream_losses, traced_lo, traced_hi), "fewer")
 
@@ -1102,6 +1129,8 @@ class TraceChecker:
         """The stream may end early: a trace trigger fired or the buffer filled."""
         fired = any((t.action >> m.ACT_TRACE) & 1 for ev in self.chk.events for t in ev.triggers)
         fired = fired or self.chk.seq_trace_fired
+        if self.chk.trace_kind == "PORT":
+            return fired
         return fired or getattr(self, "total_words", 0) >= BUFFER_WORDS
 
     def _consume(self, events, consumed, amount):
@@ -1109,7 +1138,7 @@ class TraceChecker:
 
     def _settle_losses(self, port, record, cycle, total, lo, hi):
         self.chk.count("loss counts")
-        if not lo <= total <= hi:
+        if not lo - self.slack <= total <= hi:
             self.fail(cycle, "port %d cumulative losses in [%d, %d]" % (port, lo, hi),
                       "%d after %s" % (total, record.describe()))
 
@@ -1144,7 +1173,7 @@ def check_funnel_counts(chk, trace, failures):
         if REG_FN_RECORDS <= addr < REG_FN_RECORDS + 4 * NUM_PORTS:
             port = (addr - REG_FN_RECORDS) // 4
             chk.count("funnel counters")
-            if data != trace.all_records[port]:
+            if not trace.all_records[port] <= data <= trace.all_records[port] + trace.held:
                 failures.append((cycle, "FN_RECORDS[%d] = %x (records decoded)" % (port, trace.all_records[port]),
                                  "%x" % data))
         elif REG_FN_LOSS <= addr < REG_FN_LOSS + 4 * NUM_PORTS:
@@ -1152,7 +1181,7 @@ def check_funnel_counts(chk, trace, failures):
             lo, hi = trace.traced[port]
             chk.count("funnel counters")
             total = trace.records[port] + data
-            if not lo <= total <= hi or data < trace.loss_total[port]:
+            if not lo - trace.slack <= total <= hi or data < trace.loss_total[port]:
                 failures.append((cycle, "FN_LOSS[%d]: records %d + loss in [%d, %d] and loss >= %d in stream" % (
                     port, trace.records[port], lo, hi, trace.loss_total[port]), "%x" % data))
 
@@ -1249,6 +1278,12 @@ def check_record_accounting(chk, trace, failures):
             return
     if compared == 0:
         failures.append((0, "FN_LOSS read after the sink port was quiet", "none"))
+
+
+# Top-level tests of the trace port whose whole stream is captured on the pins and drained.
+STREAM_TESTS = ("stream_w1", "stream_w2", "stream_w4", "stream_w8", "stream_w16", "stream_clk_drift",
+                "stream_clk_quarter", "stream_clk_ratio", "stream_clk_stop", "stream_throughput", "stream_ram_full",
+                "fairness_stream", "stream_trigger", "stream_enable_drain", "stream_mode_change")
 
 
 def value_at(changes, cycle, default=0):
@@ -1885,6 +1920,635 @@ def check_stopped_reads(chk, failures):
                              "%08x" % data))
 
 
+# Trace port: review cases and resets
+
+PORT_REVIEW_TESTS = ("stream_secure", "stale_buffer", "stale_memory", "stale_stream", "stream_fn_reset",
+                     "stream_reset_phase", "stream_partial_block", "stream_dbg_reset", "stream_clear_staged",
+                     "stream_clear_stopped")
+REG_SNK_CTRL = 0x0400
+REG_SNK_STATUS = 0x0404
+REG_SNK_BUF_ADDR = 0x0424
+REG_SNK_BUF_DATA_LO = 0x0428
+REG_SNK_BUF_DATA_HI = 0x042C
+REG_SNK_PORT_HELD = 0x0438
+REG_SNK_PORT_LOST = 0x043C
+SNK_ENABLE = 0x01
+SNK_CLEAR = 0x08
+MODE_BUFFER = 0
+MODE_MEMORY = 1
+MODE_STREAM = 2
+STATUS_SECURE = 0x20
+STATUS_LOCKED = 0x40
+STATUS_IDLE = 0x80
+BURST_WORDS = 16
+PORT_FIFO_WORDS = 4
+PORT_SECURE_WORDS = 8      # secure words that may still leave once the sink sees sec_dbg_en low
+SEC_SLACK = 2              # cycles between the model's sec_dbg_en change and the reader's view of it
+RESET_EDGE = 2             # sink registers take a debug reset at edge 2 (log fall + 2)
+READ_SAMPLE = (5, 1)       # an APB read with PREADY in k samples the sink in k - 5 .. k - 1
+IDLE_RISE = 4              # STATUS.IDLE is high at most 4 cycles after the last transfer
+IDLE_SURE = 8              # a word that ends this far after a read was still in flight when read
+CANDIDATE_LIMIT = 256
+IN_FLIGHT_WORDS = 2        # old words that may end inside a window: one ending at the fall, one in flight
+
+
+def sink_mode(ctrl):
+    mode = ((ctrl >> 1) & 1) | (((ctrl >> 5) & 1) << 1)
+    return MODE_STREAM if mode == 3 else mode
+
+
+@dataclass
+class PortSession:
+    """Words the sink keeps from one CLEAR or debug reset to the next, in RAM order."""
+    start: int
+    mode: int
+    opened_by: str
+    window: tuple = (0, -1)
+    words: list = field(default_factory=list)
+    written: list = field(default_factory=list)   # cycle each word reached the RAM (pads: the cycle before)
+    headers: list = field(default_factory=list)
+    pins: list = field(default_factory=list)      # (cycle, start flag, word) in order
+    cut: bool = False
+    pad_points: list = field(default_factory=list)
+    end: int = 1 << 62
+
+    def add_record(self, record):
+        """Place one record (list of (cycle, word)) after block and burst pads."""
+        while self.pad_points and self.pad_points[0] < record[0][0]:
+            self.pad_to(BURST_WORDS, self.pad_points.pop(0))
+        header = record[0][1]
+        count = ((header >> 8) & 3) + 1
+        if len(self.words) % r.BLOCK_WORDS + count > r.BLOCK_WORDS:
+            self.pad_to(r.BLOCK_WORDS, record[0][0] - 1)
+        self.headers.append(len(self.words))
+        for cycle, word in record:
+            self.words.append(word)
+            self.written.append(cycle)
+
+    def pad_to(self, size, cycle):
+        while len(self.words) % size:
+            self.words.append(0)
+            self.written.append(cycle)
+
+
+class PortReview:
+    """Sink staging, buffer reads and the trace port pins against the bench logs.
+
+    The bench logs every word the sink takes from the funnel (stage.log) and the capture device
+    logs every word on the pins (trc_words.log). The sessions come from cmds.log: each accepted
+    CLEAR and each debug reset starts one, and the MARK trc_window lines give the cycles in which
+    the word in flight at that reset may still finish or be cut.
+    """
+
+    def __init__(self, chk):
+        self.chk = chk
+        self.failures = []
+        self.sessions = []
+        self.windows = []
+        self.cuts = []
+        self.pins = []
+        self.candidates = {}     # session index -> list of (words, replaced headers, low at each push)
+        self.read_positions = {}  # session index -> [RAM positions read, words written at the last read]
+
+    def fail(self, cycle, expected, seen):
+        self.failures.append((cycle, expected, seen))
+
+    # logs
+
+    def load(self):
+        chk = self.chk
+        stage = read_lines(os.path.join(chk.logdir, "stage.log"))
+        pins = read_lines(os.path.join(chk.logdir, "trc_words.log"))
+        if stage is None:
+            raise Mismatch(0, "stage.log", "missing in %s" % chk.logdir, "port")
+        self.pins = []
+        for fields in pins or []:
+            if fields[0] == "CUT":
+                self.cuts.append((int(fields[1]), int(fields[2])))
+            else:
+                self.pins.append((int(fields[0]), int(fields[1]), parse_int(fields[2])))
+        self.build_sessions(stage)
+
+    def build_sessions(self, stage):
+        chk = self.chk
+        sessions = [PortSession(start=0, mode=MODE_BUFFER, opened_by="start")]
+        enable = False
+        for fields in chk.cmd_lines:
+            cycle, op = int(fields[0]), fields[1]
+            if op == "MARK" and len(fields) == 5 and fields[2] == "trc_window":
+                self.windows.append((int(fields[3]), int(fields[4])))
+            elif op == "APBW" and parse_int(fields[2]) == REG_SNK_CTRL and not int(fields[6]):
+                data = parse_int(fields[3])
+                if data & SNK_CLEAR and not enable:
+                    sessions.append(PortSession(start=cycle + REG_DELAY, mode=sink_mode(data), opened_by="CLEAR"))
+                if enable and not data & SNK_ENABLE and sessions[-1].mode == MODE_MEMORY:
+                    sessions[-1].pad_points.append(cycle + REG_DELAY)
+                enable = bool(data & SNK_ENABLE)
+            elif op == "RST" and fields[2] == "DBG" and fields[3] == "0":
+                sessions.append(PortSession(start=cycle + RESET_EDGE, mode=MODE_BUFFER, opened_by="debug reset"))
+                enable = False
+        for previous, session in zip(sessions, sessions[1:]):
+            previous.end = session.start
+            inside = [w for w in self.windows if w[0] - 4 <= session.start <= w[1]]
+            if inside:
+                session.window = inside[0]
+
+        # records by the cycle of their first word
+        records = []
+        for fields in stage:
+            cycle, sop, word = int(fields[0]), int(fields[1]), parse_int(fields[2])
+            if sop or not records:
+                records.append([])
+            records[-1].append((cycle, word))
+        starts = [s.start for s in sessions]
+        for record in records:
+            index = bisect.bisect_right(starts, record[0][0]) - 1
+            sessions[index].add_record(record)
+        self.sessions = sessions
+
+    def snk_stream(self):
+        """Every word since the last debug reset, each session from a block boundary, for the TraceChecker."""
+        since = max([i for i, s in enumerate(self.sessions) if s.opened_by != "CLEAR"], default=0)
+        words = []
+        for session in self.sessions[since:]:
+            words.extend([0] * (-len(words) % r.BLOCK_WORDS))
+            words.extend(session.words)
+        return list(enumerate(words))
+
+    def feed_trace(self):
+        chk = self.chk
+        words = self.snk_stream()
+        chk.trace_via = {"SNK": words}
+        chk.trace_words = words
+        chk.trace_kind = "SNK"
+        chk.trace_present = bool(words)
+
+    # pins
+
+    def assign_pins(self):
+        """Hand every word on the pins to the session it belongs to.
+
+        Inside a reset's window the session before it may still finish the word that was on the
+        pins when the port reset fell, and the one before that if it ended just before the fall,
+        or have its word cut. After the window only the new session's words come, from its first.
+        """
+        current = 0
+        finished = 0
+        cut = False
+        events = sorted([(c, 0, s, w) for c, s, w in self.pins] + [(c, 1, n, None) for c, n in self.cuts])
+        for cycle, is_cut, flag, word in events:
+            while current + 1 < len(self.sessions) and cycle >= self.sessions[current + 1].start and \
+                    cycle > self.sessions[current + 1].window[1]:
+                current += 1
+                finished = 0
+                cut = False
+            following = self.sessions[current + 1] if current + 1 < len(self.sessions) else None
+            in_window = following is not None and following.window[0] <= cycle <= following.window[1]
+            session = self.sessions[current]
+            if is_cut:
+                if not in_window or cut:
+                    self.fail(cycle, "a cut word only inside a declared port reset window", "CUT after %d transfers" % flag)
+                    return False
+                cut = True
+                session.cut = True
+                continue
+            if in_window:
+                finished += 1
+                if cut or finished > IN_FLIGHT_WORDS:
+                    self.fail(cycle, "at most %d words of the old session ending after %s at %d, none after a cut" % (
+                        IN_FLIGHT_WORDS, following.opened_by, following.start), "%016x" % word)
+                    return False
+            if session.mode != MODE_STREAM:
+                self.fail(cycle, "no word on the pins outside stream mode (session from %d)" % session.start,
+                          "%016x" % word)
+                return False
+            position = len(session.pins)
+            if position >= len(session.words):
+                self.fail(cycle, "at most %d words of the session from %d" % (len(session.words), session.start),
+                          "word %d %016x" % (position, word))
+                return False
+            if flag != int(position % r.BLOCK_WORDS == 0):
+                self.fail(cycle, "trc_start %d on word %d of the session from %d" % (
+                    int(position % r.BLOCK_WORDS == 0), position, session.start), "%d" % flag)
+                return False
+            session.pins.append((cycle, flag, word))
+        return True
+
+    # secure records
+
+    def sec_changes(self):
+        return sorted(self.chk.sec_changes)
+
+    def sec_at(self, cycle):
+        state = False
+        for when, enabled in self.sec_changes():
+            if when > cycle:
+                break
+            state = enabled
+        return state
+
+    def push_window(self, session, index):
+        """Cycles in which the reader may have pushed word index into the FIFO.
+
+        The FIFO holds four words, so word i goes in only after word i - 4 has been loaded into the
+        shift register, which happens after the last transfer of word i - 5.
+        """
+        low = max(session.start, session.written[index])
+        if index > PORT_FIFO_WORDS and index - PORT_FIFO_WORDS - 1 < len(session.pins):
+            low = max(low, session.pins[index - PORT_FIFO_WORDS - 1][0] - 1)
+        high = session.pins[index][0] if index < len(session.pins) else session.end
+        return low, high
+
+    def replace(self, session, low_at):
+        """Pin words and replaced headers when header h was pushed with sec_dbg_en low exactly if low_at[h].
+
+        A CLEAR holds every port, and a port is released by a full record with an address or a
+        loss record that goes out whole.
+        """
+        out = list(session.words)
+        held = set(range(NUM_PORTS)) if session.opened_by == "CLEAR" else set()
+        replaced = []
+        for h in session.headers:
+            header = session.words[h]
+            kind, port = header & 0xF, (header >> 4) & 0xF
+            count = ((header >> 8) & 3) + 1
+            secure = bool((header >> 10) & 1)
+            if (secure and low_at[h]) or (kind == r.TYPE_COMPACT and port in held):
+                for k in range(h, min(h + count, len(out))):
+                    out[k] = 0
+                held.add(port)
+                replaced.append(h)
+            elif kind == r.TYPE_LOSS or (kind == r.TYPE_FULL and not (header >> 13) & 1):
+                held.discard(port)
+        return out, replaced
+
+    def push_choices(self, session):
+        """Every assignment of sec_dbg_en at the header pushes that keeps the pushes in order.
+
+        Each header gets the number of sec_dbg_en changes before its push (its epoch). A change
+        inside the push window of some headers splits them once: those in front were pushed
+        before it.
+        """
+        changes = self.sec_changes()
+        known = {}
+        loose = []
+        groups = {}
+        for h in session.headers:
+            low, high = self.push_window(session, h)
+            known[h] = sum(1 for when, _ in changes if when < low - SEC_SLACK)
+            inside = [k for k, (when, _) in enumerate(changes) if low - SEC_SLACK <= when <= high + SEC_SLACK]
+            if inside:
+                loose.append((h, inside))
+                for k in inside:
+                    groups.setdefault(k, []).append(h)
+        splits = [{}]
+        for k, group in sorted(groups.items()):
+            splits = [{**split, k: n} for split in splits for n in range(len(group) + 1)]
+            if len(splits) > CANDIDATE_LIMIT:
+                self.chk.notes.append("session from %d: too many push orders, %d tried" % (
+                    session.start, CANDIDATE_LIMIT))
+                splits = splits[:CANDIDATE_LIMIT]
+                break
+        choices = []
+        for split in splits:
+            epoch = dict(known)
+            ordered = True
+            for h, inside in loose:
+                after = [groups[k].index(h) >= split.get(k, 0) for k in inside]
+                ordered = ordered and after == sorted(after, reverse=True)
+                epoch[h] += sum(after)
+            epochs = [epoch[h] for h in session.headers]
+            if not ordered or any(a > b for a, b in zip(epochs, epochs[1:])):
+                continue
+            choice = {}
+            for h in session.headers:
+                choice[h] = not (changes[epoch[h] - 1][1] if epoch[h] else False)
+            choices.append(choice)
+        return choices
+
+    def match_session(self, index, session):
+        """Pin words against the staged words with the replacement rules; keeps the matching choices."""
+        seen = [word for _, _, word in session.pins]
+        best = None
+        matching = []
+        for choice in self.push_choices(session):
+            out, replaced = self.replace(session, choice)
+            if out[:len(seen)] == seen:
+                matching.append((out, replaced, choice))
+                continue
+            wrong = next(k for k, word in enumerate(seen) if word != out[k])
+            if best is None or wrong > best[0]:
+                best = (wrong, out)
+        self.candidates[index] = matching
+        if not matching and best is not None:
+            k, out = best
+            self.fail(session.pins[k][0], "pin word %d of the session from %d = %016x (staged %016x)" % (
+                k, session.start, out[k], session.words[k]), "%016x" % seen[k])
+        return bool(matching)
+
+    def secure_bound(self, index, session):
+        """Words with secure content that leave after the sink sees sec_dbg_en fall."""
+        worst = 0
+        for when, enabled in self.sec_changes():
+            if enabled or not session.pins or not session.start < when < session.pins[-1][0]:
+                continue
+            count = 0
+            for h in session.headers:
+                header = session.words[h]
+                if not (header >> 10) & 1 or self.push_window(session, h)[0] >= when + SEC_SLACK:
+                    continue
+                for k in range(h, min(h + ((header >> 8) & 3) + 1, len(session.pins))):
+                    cycle, _, word = session.pins[k]
+                    count += int(cycle > when + 1 and word != 0)
+            self.chk.count("port secure bounds")
+            worst = max(worst, count)
+            if count > PORT_SECURE_WORDS:
+                self.fail(when, "at most %d words with secure content after sec_dbg_en falls" % PORT_SECURE_WORDS,
+                          "%d" % count)
+        return worst
+
+    def held_only(self, index, candidate):
+        """Replaced records that the SECURE rule alone would have let through."""
+        session = self.sessions[index]
+        _, replaced, low_at = candidate
+        return sum(1 for h in replaced if not ((session.words[h] >> 10) & 1 and low_at[h]))
+
+    # registers
+
+    def session_at(self, cycle):
+        starts = [s.start for s in self.sessions]
+        return bisect.bisect_right(starts, cycle) - 1
+
+    def held_range(self, index, cycle, register):
+        """SNK_PORT_HELD or SNK_PORT_LOST values a read sampling at cycle may return."""
+        session = self.sessions[index]
+        values = set()
+        for _, replaced, _ in self.candidates.get(index, []) or [(None, [], None)]:
+            sure = maybe = 0
+            for h in replaced:
+                header = session.words[h]
+                amount = 1
+                if register == REG_SNK_PORT_LOST:
+                    amount = header >> 35 if header & 0xF == r.TYPE_FULL else 0
+                low, high = self.push_window(session, h)
+                if high < cycle - READ_SAMPLE[0]:
+                    sure += amount
+                if low <= cycle:
+                    maybe += amount
+            values.add((min(sure, m.MASK32), min(maybe, m.MASK32)))
+        return values
+
+    def check_held_reads(self):
+        for cycle, op, addr, data, err in self.chk.reads:
+            if err or op != "APBR" or addr not in (REG_SNK_PORT_HELD, REG_SNK_PORT_LOST):
+                continue
+            index = self.session_at(cycle - READ_SAMPLE[0])
+            if self.session_at(cycle - READ_SAMPLE[1]) != index:
+                continue
+            ranges = self.held_range(index, cycle, addr)
+            self.chk.count("port held and lost reads")
+            if not any(lo <= data <= hi for lo, hi in ranges):
+                self.fail(cycle, "APBR %04x in %s" % (addr, ", ".join("%d..%d" % x for x in sorted(ranges))),
+                          "%d" % data)
+
+    def check_idle(self, index, session):
+        """STATUS.IDLE low while a staged word waits to leave, high once every one has left."""
+        if not session.written:
+            return
+        for cycle, op, addr, data, err in self.chk.reads:
+            if err or op != "APBR" or addr != REG_SNK_STATUS:
+                continue
+            sample_lo, sample_hi = cycle - READ_SAMPLE[0], cycle - READ_SAMPLE[1]
+            if self.session_at(sample_lo) != index or self.session_at(sample_hi) != index:
+                continue
+            taken = bisect.bisect_right(session.written, sample_hi + 2)
+            if taken > bisect.bisect_right(session.written, sample_lo - 6) or taken == 0:
+                continue
+            if taken > len(session.pins):
+                if index != len(self.sessions) - 1:
+                    continue
+                want = 0
+            else:
+                out = max(c for c, _, _ in session.pins[:taken])
+                if out < sample_lo - IDLE_RISE - 1:
+                    want = STATUS_IDLE
+                elif out > sample_hi + IDLE_SURE:
+                    want = 0
+                else:
+                    continue
+            self.chk.count("port idle reads")
+            if data & STATUS_IDLE != want:
+                self.fail(cycle, "STATUS.IDLE %d (%d words staged, the last of them left the pins in cycle %s)" % (
+                    bool(want), taken, session.pins[taken - 1][0] if taken <= len(session.pins) else "none"),
+                    "%08x" % data)
+                return
+
+    def locked_at(self, index, cycle):
+        """STATUS.SECURE and LOCKED of a session in a cycle, None when one of them changes nearby."""
+        session = self.sessions[index]
+        first = next((session.written[h] for h in session.headers if (session.words[h] >> 10) & 1), None)
+        if first is None or first > cycle + 8:
+            return False, False
+        low_from = first if not self.sec_at(first) else next(
+            (when for when, enabled in self.sec_changes() if when > first and not enabled), None)
+        if first >= cycle - 8 or (low_from is not None and cycle - 8 <= low_from <= cycle + 8):
+            return None
+        return True, low_from is not None and low_from < cycle
+
+    def ram_word(self, index, cycle, position):
+        """RAM word at a position as the session has written it by a cycle, None while it is written."""
+        written = self.sessions[index].written
+        if bisect.bisect_right(written, cycle) > bisect.bisect_left(written, cycle - 12):
+            return None
+        count = bisect.bisect_right(written, cycle)
+        if count <= position:
+            return 0
+        return self.sessions[index].words[position + BUFFER_WORDS * ((count - 1 - position) // BUFFER_WORDS)]
+
+    def check_buffer_reads(self):
+        """SNK_BUF_DATA_LO/HI and SNK_BUF_ADDR against the RAM contents of each session."""
+        addr_reg = 0
+        latch = 0
+        known = True
+        for fields in self.chk.cmd_lines:
+            cycle, op = int(fields[0]), fields[1]
+            if op == "RST" and fields[2] == "DBG" and fields[3] == "0":
+                addr_reg, latch, known = 0, 0, True
+                continue
+            if op not in ("APBW", "TAPW", "APBR", "TAPR"):
+                continue
+            addr, data = parse_int(fields[2]), parse_int(fields[3])
+            err = int(fields[6]) if op == "APBW" else int(fields[5]) if op == "APBR" else parse_int(fields[4])
+            if err:
+                continue
+            if op in ("APBW", "TAPW"):
+                if addr == REG_SNK_BUF_ADDR:
+                    addr_reg, known = data & (BUFFER_WORDS - 1), True
+                elif addr == REG_SNK_CTRL and data & SNK_CLEAR:
+                    latch = 0
+                continue
+            if addr not in (REG_SNK_BUF_ADDR, REG_SNK_BUF_DATA_LO, REG_SNK_BUF_DATA_HI) or not known:
+                continue
+            secure = op == "APBR" and not (parse_int(fields[4]) >> 1) & 1
+            index = self.session_at(cycle - READ_SAMPLE[0])
+            state = self.locked_at(index, cycle - READ_SAMPLE[1])
+            if state is None or self.session_at(cycle - READ_SAMPLE[1]) != index:
+                self.chk.notes.append("cycle %d: %s %04x not compared, sink state changing" % (cycle, op, addr))
+                known = False
+                continue
+            blocked = state[1] and not secure
+            if addr == REG_SNK_BUF_ADDR:
+                want = addr_reg
+            elif blocked:
+                want = 0
+            elif addr == REG_SNK_BUF_DATA_LO:
+                word = self.ram_word(index, cycle - READ_SAMPLE[0], addr_reg)
+                if word is None:
+                    self.chk.notes.append("cycle %d: buffer word %x not compared, written meanwhile" % (cycle, addr_reg))
+                    known = False
+                    continue
+                want, latch = word & m.MASK32, word >> 32
+                written = bisect.bisect_right(self.sessions[index].written, cycle - READ_SAMPLE[0])
+                self.read_positions.setdefault(index, [set(), 0])[0].add(addr_reg)
+                self.read_positions[index][1] = min(written, BUFFER_WORDS)
+            else:
+                want = latch
+                addr_reg = (addr_reg + 1) % BUFFER_WORDS
+            if addr == REG_SNK_BUF_ADDR:
+                self.chk.count("buffer address reads")
+            else:
+                self.chk.count("buffer reads, %s" % ("locked" if blocked else "zero" if want == 0 else "nonzero"))
+            if data != want:
+                self.fail(cycle, "%s %04x = %08x (session from %d%s)" % (
+                    op, addr, want, self.sessions[index].start, ", locked" if blocked else ""), "%08x" % data)
+                return
+
+    def check_stale_coverage(self):
+        """Every RAM word not written since the CLEAR or debug reset is read after each of them."""
+        kinds = set()
+        for index, (read, written) in sorted(self.read_positions.items()):
+            if written >= BUFFER_WORDS:
+                continue
+            session = self.sessions[index]
+            kinds.add(session.opened_by)
+            missing = sorted(set(range(written, BUFFER_WORDS)) - read)
+            self.chk.count("stale words read", BUFFER_WORDS - written - len(missing))
+            if missing:
+                self.fail(session.start, "every stale word read after the %s at %d" % (session.opened_by, session.start),
+                          "%d not read, first %03x" % (len(missing), missing[0]))
+        if not {"CLEAR", "debug reset"} <= kinds:
+            self.fail(0, "stale words read after a CLEAR and after a debug reset", ", ".join(sorted(kinds)) or "none")
+
+    def check_status_bits(self):
+        for cycle, op, addr, data, err in self.chk.reads:
+            if err or addr != REG_SNK_STATUS:
+                continue
+            index = self.session_at(cycle - READ_SAMPLE[0])
+            state = self.locked_at(index, cycle - READ_SAMPLE[1])
+            if state is None or self.session_at(cycle - READ_SAMPLE[1]) != index:
+                continue
+            want = (STATUS_SECURE if state[0] else 0) | (STATUS_LOCKED if state[1] else 0)
+            self.chk.count("status secure and locked reads")
+            if data & (STATUS_SECURE | STATUS_LOCKED) != want:
+                self.fail(cycle, "STATUS.SECURE %d LOCKED %d" % state, "%08x" % data)
+                return
+
+    # accounting
+
+    def check_accounting(self, trace):
+        """Records on the pins + FN_LOSS + SNK_PORT_HELD = records offered, per port, and the loss
+        counts carried by records on the pins + SNK_PORT_LOST = FN_LOSS, over all ports."""
+        streams = [i for i, s in enumerate(self.sessions) if s.mode == MODE_STREAM]
+        if trace is None or not trace.complete or len(streams) != 1 or not self.candidates.get(streams[0]):
+            self.fail(0, "one complete stream session with matching pins for the accounting", "none")
+            return
+        session = self.sessions[streams[0]]
+        replaced = set(self.candidates[streams[0]][0][1])
+        delivered = [0] * NUM_PORTS
+        withheld = [0] * NUM_PORTS
+        carried = 0
+        for h in session.headers:
+            header = session.words[h]
+            kind, port = header & 0xF, (header >> 4) & 0xF
+            transaction = kind in (r.TYPE_COMPACT, r.TYPE_FULL)
+            if h in replaced:
+                withheld[port] += int(transaction)
+            else:
+                delivered[port] += int(transaction)
+                carried += header >> 35 if kind in (r.TYPE_FULL, r.TYPE_LOSS) else 0
+        quiet_from = max((int(f[0]) for f in self.chk.port_lines), default=0) + 64
+        loss = {}
+        registers = {}
+        for cycle, op, addr, data, err in self.chk.reads:
+            if err or cycle < quiet_from:
+                continue
+            if REG_FN_LOSS <= addr < REG_FN_LOSS + 4 * NUM_PORTS:
+                loss[(addr - REG_FN_LOSS) // 4] = data
+            elif addr in (REG_SNK_PORT_HELD, REG_SNK_PORT_LOST):
+                registers[addr] = data
+        if len(loss) != NUM_PORTS or len(registers) != 2:
+            self.fail(0, "FN_LOSS of every port, SNK_PORT_HELD and SNK_PORT_LOST read after the traffic",
+                      "%d ports, %d sink registers" % (len(loss), len(registers)))
+            return
+        for port in range(NUM_PORTS):
+            lo, hi = trace.traced[port]
+            total = delivered[port] + loss[port] + withheld[port]
+            self.chk.count("port record accounting")
+            if not lo <= total <= hi:
+                self.fail(0, "port %d records on the pins %d + FN_LOSS %d + replaced %d = offered %d..%d" % (
+                    port, delivered[port], loss[port], withheld[port], lo, hi), "%d" % total)
+                return
+        if sum(withheld) != registers[REG_SNK_PORT_HELD]:
+            self.fail(0, "SNK_PORT_HELD %d records replaced" % sum(withheld), "%d" % registers[REG_SNK_PORT_HELD])
+        if carried + registers[REG_SNK_PORT_LOST] != sum(loss.values()):
+            self.fail(0, "loss counts on the pins %d + SNK_PORT_LOST = FN_LOSS %d" % (carried, sum(loss.values())),
+                      "SNK_PORT_LOST %d" % registers[REG_SNK_PORT_LOST])
+        self.chk.count("port loss accounting")
+
+    def run(self, trace, test):
+        if not self.assign_pins():
+            return
+        last_stream = max([i for i, s in enumerate(self.sessions) if s.mode == MODE_STREAM], default=None)
+        worst = 0
+        for index, session in enumerate(self.sessions):
+            if session.mode != MODE_STREAM:
+                continue
+            self.chk.count("port words compared", len(session.pins))
+            self.match_session(index, session)
+            worst = max(worst, self.secure_bound(index, session))
+            self.check_idle(index, session)
+            if index == last_stream and not test.startswith("stale_"):
+                if len(session.pins) != len(session.words):
+                    self.fail(session.pins[-1][0] if session.pins else session.start,
+                              "every one of the %d staged words on the pins" % len(session.words),
+                              "%d" % len(session.pins))
+        if not self.chk.checked.get("port words compared") and not test.startswith("stale_"):
+            self.fail(0, "words on the trace port pins", "none")
+        self.check_held_reads()
+        self.check_buffer_reads()
+        self.check_status_bits()
+        if test == "stream_secure":
+            self.check_accounting(trace)
+            held = sum(len(c[0][1]) for c in self.candidates.values() if c)
+            by_port = sum(self.held_only(i, c[0]) for i, c in self.candidates.items() if c)
+            print("stream_secure: %d records replaced, %d of them by the port rule alone, at most %d secure words "
+                  "after a fall of sec_dbg_en" % (held, by_port, worst))
+            if not by_port:
+                self.fail(0, "records replaced by the port rule alone (compact, pushed with sec_dbg_en high or "
+                          "without SECURE)", "none of %d" % held)
+        if test == "stream_partial_block" and last_stream is not None:
+            if len(self.sessions[last_stream].words) % r.BLOCK_WORDS == 0:
+                self.fail(0, "a partial block staged when the traffic stopped", "whole blocks")
+        if test.startswith("stale_"):
+            self.check_stale_coverage()
+        dropped = sum(1 for s in self.sessions if s.cut)
+        self.chk.count("cut words", dropped)
+        for session in self.sessions[1:]:
+            if session.mode == MODE_STREAM and session.pins and session.opened_by != "start":
+                self.chk.count("port resets followed by a block start")
+
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--logdir", required=True)
@@ -1912,11 +2576,25 @@ def main():
             nd_shell_status.check(chk, failures)
         else:
             check_stopped_reads(chk, failures)
+        review = None
+        if args.test in PORT_REVIEW_TESTS:
+            review = PortReview(chk)
+            review.load()
+            review.feed_trace()
         if chk.trace_present:
             trace = TraceChecker(chk)
             trace.run()
             failures.extend(trace.failures)
             check_funnel_counts(chk, trace, failures)
+            if chk.trace_kind == "PORT":
+                nd_stream.check(chk, trace, failures, args.test in STREAM_TESTS)
+                if args.test in STREAM_TESTS and not trace.sink_may_stop() and not trace.held:
+                    check_record_accounting(chk, trace, failures)
+        if args.test in STREAM_TESTS and chk.trace_kind != "PORT":
+            failures.append((0, "words captured on the trace port", "none"))
+        if review is not None:
+            review.run(trace if chk.trace_present else None, args.test)
+            failures.extend(review.failures)
         if args.test.startswith("fn_reset_edge") or args.test == "sink_port_fn_reset":
             check_reset_quiet(chk, failures)
         if args.test.startswith("sink_port_"):

@@ -45,7 +45,9 @@ def sink_beats(chk):
 
 
 def delivery_cycles(chk):
-    """Word index to the cycle the word reached the sink (buffer mode) or memory (memory mode)."""
+    """Word index to the cycle the word reached the sink (buffer mode), memory (memory mode) or the pins."""
+    if chk.trace_kind == "PORT":
+        return chk.port_stream.cycles
     if chk.trace_kind == "MEM":
         return dict(enumerate(sink_beats(chk)))
     cycles = {}
@@ -58,11 +60,14 @@ def delivery_cycles(chk):
 
 
 def check_fairness(chk, failures):
-    if chk.trace_kind not in ("SNK", "MEM"):
+    if chk.trace_kind not in ("SNK", "MEM", "PORT"):
         failures.append((0, "the whole stream at the sink or in the ring", "trace read only through %s" % chk.trace_kind))
         return
     words = chk.trace_words
-    stream = r.decode_stream([w for _, w in words], start_index=words[0][0])
+    if chk.trace_kind == "PORT":
+        stream = r.Stream(records=chk.port_stream.records)
+    else:
+        stream = r.decode_stream([w for _, w in words], start_index=words[0][0])
     cycles = delivery_cycles(chk)
     starts = marks(chk, "fair_from")
     ends = marks(chk, "fair_to")
@@ -85,7 +90,8 @@ def check_fairness(chk, failures):
 
     # The target is stated for transaction records. The funnel shares all records, loss records
     # included, so we measure both and hold each to the tolerance.
-    by = "W handshake of the header in the ring" if chk.trace_kind == "MEM" else "cycle the sink took the header"
+    by = {"MEM": "W handshake of the header in the ring", "PORT": "last transfer of the header on the trace port"}.get(
+        chk.trace_kind, "cycle the sink took the header")
     print("fairness: weights %s, windows by %s" % (" ".join(str(w) for w in weight), by))
     for name, types in (("transaction records", (r.TYPE_COMPACT, r.TYPE_FULL)),
                         ("all records", (r.TYPE_COMPACT, r.TYPE_FULL, r.TYPE_LOSS))):
@@ -185,7 +191,7 @@ def check_accounting(trace, failures):
         total = trace.records[port] + trace.loss_total[port]
         records += trace.records[port]
         losses += trace.loss_total[port]
-        if not low <= total <= high:
+        if not low - trace.slack <= total <= high:
             failures.append((0, "port %d records %d + losses %d in the traced range %d..%d" % (
                 port, trace.records[port], trace.loss_total[port], low, high), "%d" % total))
     print("accounting: %d transaction records and %d losses in the stream, each port within its traced range"

@@ -15,6 +15,7 @@ import nd_model as m  # noqa: E402
 import nd_records as r  # noqa: E402
 import nd_sequencer as seq  # noqa: E402
 import nd_share  # noqa: E402
+import nd_stream  # noqa: E402
 
 
 class Env:
@@ -1854,6 +1855,162 @@ class ShareWindows(unittest.TestCase):
         writes = [["5", "APBW", "0204", "04030201", "f", "3", "0"], ["6", "APBW", "0208", "00000009", "1", "3", "0"]]
         log = self.Log([], writes)
         self.assertEqual(nd_share.weights(log), [1, 1, 1, 1, 1, 2, 3, 4, 9, 1, 1, 1, 1, 1, 1, 1])
+
+
+class TracePortStream(unittest.TestCase):
+    """Words taken from the trace port pins, decoded block by block."""
+
+    @staticmethod
+    def records(count, port=2, first=0):
+        out = []
+        for i in range(first, first + count):
+            kind = r.TYPE_FULL if i % 5 == 0 else r.TYPE_COMPACT
+            out.append(r.Record(kind=kind, port=port, write=bool(i & 1), has_data=bool(i % 3 == 0), length=i & 0xFF,
+                                size=3, burst=1, ident=i & 0x3F, tail=i, addr=0x100 * i, latency=i + 2, time=500 + i,
+                                data=0x5A00 + i))
+        return out
+
+    @staticmethod
+    def pins(words, first_cycle=100):
+        """Capture items as the bench logs them, a block start on every 64th word."""
+        return [(first_cycle + 4 * k, int(k % r.BLOCK_WORDS == 0), word) for k, word in enumerate(words)]
+
+    def test_blocks_decode_like_the_buffer(self):
+        records = self.records(60)
+        stream = nd_stream.decode(self.pins(r.pack_blocks(records)))
+        self.assertEqual(stream.problems, [])
+        self.assertTrue(stream.complete)
+        self.assertEqual([r.encode(x) for x in stream.records], [r.encode(x) for x in records])
+        self.assertGreater(stream.blocks, 2)
+        self.assertEqual(stream.cycles[stream.records[1].index], 100 + 4 * stream.records[1].index)
+
+    def test_words_before_the_first_block_start(self):
+        words = r.pack_blocks(self.records(60))
+        items = self.pins(words)[10:]
+        stream = nd_stream.decode(items)
+        self.assertFalse(stream.complete)
+        self.assertEqual(stream.skipped, 54)
+        self.assertEqual(stream.records[0].index, 0)
+        self.assertEqual(r.encode(stream.records[0]), words[64:64 + stream.records[0].nwords()])
+
+    def test_replaced_record_inside_a_block(self):
+        records = self.records(6)
+        words = r.pack_blocks(records)
+        start = len(r.encode(records[0]))
+        length = len(r.encode(records[1]))
+        words[start:start + length] = [0] * length
+        stream = nd_stream.decode(self.pins(words))
+        self.assertEqual(stream.problems, [])
+        self.assertEqual(stream.held_words, length)
+        self.assertEqual(len(stream.records), 5)
+        self.assertEqual(stream.records[1].index, start + length)
+
+        # zeros up to the block end may be pads, so they are not counted
+        stream = nd_stream.decode(self.pins(words[:start + length]))
+        self.assertEqual(stream.held_words, 0)
+
+    def test_record_across_a_block_boundary(self):
+        words = []
+        for _ in range(21):
+            words += r.encode(r.Record(kind=r.TYPE_FULL, tail=1, time=2))
+        words += r.encode(r.Record(kind=r.TYPE_FULL, tail=1, time=2))
+        stream = nd_stream.decode(self.pins(words))
+        self.assertTrue(any("block boundary" in p[1] for p in stream.problems), stream.problems)
+
+    def test_block_without_its_start(self):
+        words = r.pack_blocks(self.records(80))
+        items = [(c, 0 if k == 64 else s, w) for k, (c, s, w) in enumerate(self.pins(words))]
+        stream = nd_stream.decode(items)
+        self.assertTrue(any("block start every" in p[1] for p in stream.problems), stream.problems)
+
+    def test_cut_word_ends_its_block(self):
+        # The port reset cuts the third word of a 4-word record, and the words after the reset
+        # start a new block. Nothing before the cut is lost except that record.
+        first = self.records(3, first=3)
+        second = self.records(4, first=20)
+        before = r.pack_blocks(first)
+        items = self.pins(before[:-2]) + [(300, None, 2), (320, 0, 0x1234)] + self.pins(r.pack_blocks(second), 400)
+        stream = nd_stream.decode(items)
+        self.assertEqual(stream.problems, [])
+        self.assertEqual(stream.truncated, 1)
+        self.assertFalse(stream.complete)
+        self.assertEqual([x.tail for x in stream.records], [3, 4, 20, 21, 22, 23])
+        self.assertEqual(stream.records[2].index, 64)
+
+    def test_capture_ending_inside_a_record(self):
+        words = r.pack_blocks(self.records(4))
+        stream = nd_stream.decode(self.pins(words[:-1]))
+        self.assertTrue(any("record boundary" in p[1] for p in stream.problems), stream.problems)
+
+    def test_buffer_session_between_stream_sessions(self):
+        first, middle, last = self.records(3), self.records(5, port=4, first=10), self.records(2, first=30)
+        capture = nd_stream.Capture(items=self.pins(r.pack_blocks(first), 100) + self.pins(r.pack_blocks(last), 900))
+        segment = (500, list(enumerate(r.pack_blocks(middle))))
+        items, aligned = nd_stream.merge(capture, segment)
+        self.assertTrue(aligned)
+        stream = nd_stream.decode(items, aligned)
+        self.assertEqual(stream.problems, [])
+        self.assertEqual([x.tail for x in stream.records], [0, 1, 2, 10, 11, 12, 13, 14, 30, 31])
+        second = len(r.encode(first[0])) + len(r.encode(first[1]))
+        self.assertEqual([x.index for x in stream.records[2:4]], [second, 64])
+        cmds = [["500", "MARK", "buffer_session"]]
+        self.assertEqual(nd_stream.buffer_segment(cmds, {"APB": segment[1]}), segment)
+        self.assertIsNone(nd_stream.buffer_segment([], {"APB": segment[1]}))
+
+    def test_read_capture(self):
+        with tempfile.TemporaryDirectory() as logdir:
+            path = os.path.join(logdir, nd_stream.LOG_NAME)
+            with open(path, "w") as handle:
+                handle.write("120 1 00000000abcd0201\nCUT 130 3\n150 0 0000000000000000\n")
+            capture = nd_stream.read_capture(path)
+        self.assertEqual(capture.words(), [(120, 1, 0xABCD0201), (150, 0, 0)])
+        self.assertEqual(capture.cuts(), [(130, None, 3)])
+        self.assertIsNone(nd_stream.read_capture(path))
+
+
+class TracePortChecker(unittest.TestCase):
+    """The hand-worked run of Checker with its two records taken from the pins instead of the buffer."""
+
+    FINAL = ["120 APBR 0438 {held:08x} 2 0", "122 APBR 043c 00000000 2 0"] + [
+        "%d APBR %04x 00000000 2 0" % (124 + 2 * p, 0x240 + 4 * p) for p in range(16)]
+
+    def run_checker(self, words, held=0, final=True):
+        cmds = Checker.cmds(Checker()) + [line.format(held=held) for line in self.FINAL if final]
+        with tempfile.TemporaryDirectory() as logdir:
+            with open(os.path.join(logdir, "cmds.log"), "w") as handle:
+                handle.write("\n".join(cmds) + "\n")
+            with open(os.path.join(logdir, "ports.log"), "w") as handle:
+                handle.write("\n".join(Checker.PORTS) + "\n")
+            with open(os.path.join(logdir, nd_stream.LOG_NAME), "w") as handle:
+                handle.write("".join("%d %d %016x\n" % (60 + 4 * k, int(k == 0), w) for k, w in enumerate(words)))
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand"]
+            out = io.StringIO()
+            with redirect_stdout(out):
+                status = c.main()
+        return status, out.getvalue()
+
+    def test_pass(self):
+        status, out = self.run_checker(Checker.TRACE)
+        self.assertEqual(status, 0, out)
+        self.assertIn("port accounting: 2 records", out)
+
+    def test_word_changed_on_the_pins(self):
+        words = list(Checker.TRACE)
+        words[2] ^= 1 << 40
+        status, out = self.run_checker(words)
+        self.assertNotEqual(status, 0, out)
+
+    def test_replaced_record_needs_its_count(self):
+        words = Checker.TRACE[:3] + [0, 0]
+        status, out = self.run_checker(words, held=1)
+        self.assertEqual(status, 0, out)
+        status, out = self.run_checker(words, held=0)
+        self.assertNotEqual(status, 0, out)
+
+    def test_counts_must_be_read(self):
+        status, out = self.run_checker(Checker.TRACE, final=False)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("SNK_PORT_HELD", out)
 
 
 if __name__ == "__main__":

@@ -1325,6 +1325,33 @@
           "seq_halt_pin": test_seq_halt_pin();
           "seq_resets": test_seq_resets();
           "seq_tap": test_seq_tap();
+          // trace port
+          "stream_w1": test_stream_width(1);
+          "stream_w2": test_stream_width(2);
+          "stream_w4": test_stream_width(4);
+          "stream_w8": test_stream_width(8);
+          "stream_w16": test_stream_width(16);
+          "stream_clk_drift": test_stream_clk_drift();
+          "stream_clk_quarter": test_stream_clk_quarter();
+          "stream_clk_ratio": test_stream_clk_ratio();
+          "stream_clk_stop": test_stream_clk_stop();
+          "stream_throughput": test_stream_throughput();
+          "stream_ram_full": test_stream_ram_full();
+          "fairness_stream": test_fairness_stream();
+          "stream_trigger": test_stream_trigger();
+          "stream_enable_drain": test_stream_enable_drain();
+          "stream_mode_change": test_stream_mode_change();
+          // trace port: review cases and resets
+          "stream_secure": test_stream_secure();
+          "stale_buffer": test_stale_words(32'h0);
+          "stale_memory": test_stale_words(SNK_MEMORY);
+          "stale_stream": test_stale_words(SNK_STREAM);
+          "stream_fn_reset": test_stream_fn_reset();
+          "stream_reset_phase": test_stream_reset_phase();
+          "stream_partial_block": test_stream_partial_block();
+          "stream_dbg_reset": test_stream_dbg_reset();
+          "stream_clear_staged": test_stream_clear_staged();
+          "stream_clear_stopped": test_stream_clear_stopped();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end

@@ -10,6 +10,7 @@ dv/tb/nd_tb_system.sv
 dv/tb/nd_apb_master.sv
 dv/tb/nd_jtag_driver.sv
 dv/tb/nd_tb_share_probe.sv
+dv/tb/nd_tb_capture.sv
 dv/checkers/nd_snk_port_checker.sv
 -f dv/tb/nd_tb_checkers.f
 dv/tb/tb_top.sv

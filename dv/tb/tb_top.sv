@@ -24,6 +24,32 @@ module tb_top
   always #(CLK_HALF_PS) clk = ~clk;
   always @(posedge clk) cyc <= cyc + 1;
 
+  // Trace port clock. It runs at the clk period with a fixed phase until a test changes it, so the
+  // tests that never select stream mode see the same stimulus as before.
+  localparam int TRC_PHASE_PS = 3100;
+  logic trc_clk = 1'b0;
+  int unsigned trc_period_ps = 2 * CLK_HALF_PS;
+  int unsigned trc_step_every = 0;
+  int unsigned trc_step_ps = 0;
+  bit trc_run = 1'b1;
+  longint unsigned trc_cycles = 0;
+
+  // A stop takes effect after the low phase in progress, so the clock always stops low.
+  initial begin
+    #(TRC_PHASE_PS);
+    forever begin
+      int unsigned low;
+      wait (trc_run);
+      trc_clk = 1'b1;
+      #(trc_period_ps / 2);
+      trc_clk = 1'b0;
+      trc_cycles++;
+      low = trc_period_ps - trc_period_ps / 2;
+      if (trc_step_every != 0 && trc_cycles % trc_step_every == 0) low += trc_step_ps;
+      #(low);
+    end
+  end
+
   // pins
   logic dbg_rst_n;
   logic fn_rst_n;
@@ -532,6 +558,12 @@ module tb_top
     if (u_snk_port_checker.faults != 0) fail({"sink memory port: ", u_snk_port_checker.fault_text});
   end
 
+  // trace port
+  wire trc_clk_out;
+  wire [15:0] trc_data;
+  wire trc_valid;
+  wire trc_start;
+
   // APB and TAP
   wire psel;
   wire penable;
@@ -680,6 +712,11 @@ module tb_top
       .snk_bid(snk_bid),
       .snk_bresp(snk_bresp),
       .snk_rst_n(snk_rst_n),
+      .trc_clk(trc_clk),
+      .trc_clk_out(trc_clk_out),
+      .trc_data(trc_data),
+      .trc_valid(trc_valid),
+      .trc_start(trc_start),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -713,5 +750,59 @@ module tb_top
 `include "nd_tb_tests_cut.sv"
 `include "nd_tb_tests_sinkport.sv"
 `include "nd_tb_tests_dbgopen.sv"
+`include "nd_tb_tests_stream.sv"
+`include "nd_tb_tests_stream_reset.sv"
+
+  // capture device on the trace port, logging to trc_words.log beside the other logs
+  wire [31:0] capture_cycle = cyc + 1;
+
+  nd_tb_capture u_capture (
+      .trc_clk_out(trc_clk_out),
+      .trc_data(trc_data),
+      .trc_valid(trc_valid),
+      .trc_start(trc_start),
+      .active(checks_on),
+      .cycle(capture_cycle)
+  );
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("logdir=%s", dir)) dir = ".";
+    u_capture.log_to({dir, "/trc_words.log"});
+  end
+
+  always @(u_capture.faults) begin
+    if (u_capture.faults != 0) fail({"trace port: ", u_capture.fault_text});
+  end
+
+  // trace port clock from the tests
+
+  task automatic trc_clock(input int unsigned period_ps, input int unsigned step_every, input int unsigned step_ps);
+    trc_period_ps = period_ps;
+    trc_step_every = step_every;
+    trc_step_ps = step_ps;
+  endtask
+
+  task automatic trc_clock_stop();
+    trc_run = 1'b0;
+  endtask
+
+  task automatic trc_clock_start();
+    trc_run = 1'b1;
+  endtask
+
+  // Stops the clock with the given number of transfers of a word on the pins, within a number of
+  // edges. The capture samples at the same falling edge, so we look one step later.
+  task automatic trc_clock_stop_in_word(input int unsigned transfers, input int unsigned limit);
+    for (int unsigned k = 0; k < limit; k++) begin
+      @(negedge trc_clk);
+      #1;
+      if (u_capture.transfers == transfers) begin
+        trc_run = 1'b0;
+        return;
+      end
+    end
+    fail($sformatf("no word with %0d transfers on the pins within %0d trc_clk edges", transfers, limit));
+  endtask
 
 endmodule
