@@ -18,6 +18,9 @@ asynchronous.
                         |                                       | stop/step
                         v                                       v (all shells)
                     [encoder] -> [funnel: 16 FIFOs, DRR] -> [sink] -> SRAM or ring
+                                                                 |
+                                                      [trace port] -> trc_* pins
+                                                          (trc_clk)
    APB ----\
             >-- [config regs] -- register bus --> every unit's registers
    TAP ----/
@@ -253,6 +256,78 @@ of every sliding 1,024-cycle window. Its depth is S/16 and it is refilled by
 the rest of S every 1,024 cycles, so depth plus refill never exceed S. A beat that is raised but not yet accepted
 still holds its token, because otherwise a refill during a memory stall
 would let one beat too many into the window.
+
+Trace port
+~~~~~~~~~~
+
+Stream mode lets a capture device on the board take trace for as long as a
+test runs, so the sink is no longer limited to 32 KiB or a share of memory.
+The sink stages words in its RAM exactly as for memory mode, and instead of
+the AXI writer a small reader (``nd_trace_port``) takes each word out as
+soon as it is written and sends it off chip on up to 16 data pins clocked by
+``trc_clk``, a clock the board supplies. The reader has its own fetch
+request, bank select and read data register, all in the debug domain, so a
+functional reset cannot touch the stream and the trace of the reset itself
+gets out. A fetch takes the RAM bank after buffer reads and AXI fetches but
+before the sink's own write, and the reader needs a word only every fourth
+cycle at most, so the funnel hardly notices it.
+
+Words cross into ``trc_clk`` through ``nd_async_fifo``, four flop words with
+Gray pointers through ``nd_sync``. On the far side a 64-bit shift register
+sends W bits per ``trc_clk`` edge and loads the next word in the edge after
+the last transfer of the previous one. The crossing's round trip is about
+six cycles, and the reader can push a word every second cycle, so four
+entries keep the pins busy at W = 16 with equal clocks. With a slower port
+clock the FIFO and then the RAM fill, and the funnel backs up and the
+sources count their losses as in every other mode.
+
+An example at W = 4 with ``trc_clk`` at a quarter of ``clk``. The funnel
+writes a three-word record into RAM words 0 to 2 at edges 10 to 12. The
+reader fetches word 0 in cycle 10, holds it at edge 11 and pushes it at
+edge 12, and the ``trc_clk`` side sees it one or two port clocks later. The
+pins then carry word 0 in 16 transfers (64 ``clk`` cycles here) with
+``trc_start`` on the first, because word 0 begins a block, and words 1 and
+2 follow with no idle transfer in between. The block framing of the RAM
+passes straight through, so the capture device finds records from the
+first ``trc_start`` it sees.
+
+.. code-block:: text
+
+   trc_clk       _/~\_/~\_/~\_/~\_/~\_ ... _/~\_/~\_/~\_/~\_/~\_
+   trc_valid     _/~~~~~~~~~~~~~~~~~~~~ ... ~~~~~~~~~~~~~~~~~~~~~~
+   trc_start     _/~~~\______________ ... _____________________
+   trc_data[3:0] _X w0[3:0] X w0[7:4] X ... X w0[63:60] X w1[3:0] X
+   capture            ^ falling edge of trc_clk_out, in mid-transfer
+
+Anything that leaves on the pins is out of the system's memory protection,
+so the reader looks at every record header as it pushes it. A record with
+SECURE set while secure debug is off goes out as pad words of the same
+length, so the framing stays intact. That leaves the decoder without the
+port's time and address base, so after replacing a record of port p the
+reader also replaces every compact record of p until a full or loss record
+of p goes out, even if secure debug comes back in the meantime. Sixteen
+held bits and two counters (records replaced, and the loss counts those
+records carried) are all this costs, and with the counters the accounting
+still closes: delivered plus losses plus withheld equals offered.
+
+The ``trc_clk`` side has no reset pin of its own. A flop on the ``clk`` side
+falls with the debug reset's clocked net and for one cycle after a CLEAR,
+and a reset synchronizer on ``trc_clk`` turns it into two nets. The pin net
+clears the FIFO's read side at once, so it is never out of reset while the
+write side is cleared, even with ``trc_clk`` stopped. The clocked net clears
+the shift register and the pin flops only at a ``trc_clk`` edge, because a
+capture device that sampled a pin flop cleared in mid-period would log a
+whole word with part of it missing. A word in flight is therefore either
+finished or cut, and the next word after every port reset starts a block.
+The width is copied into the ``trc_clk`` domain only while the port side is
+in reset, so the SDC can treat it as static.
+
+A CLEAR and a debug reset leave the RAM contents in place. Before stream
+mode that let a non-secure debugger clear LOCKED and then read old secure
+words through SNK_BUF_DATA. Now a read of any word that has not been
+written since the last CLEAR or debug reset returns zero, in every mode. The
+sink only needs its write index and one flag that says the index has gone
+past the end of the RAM since the clear, so this costs almost nothing.
 
 Registers and TAP
 ~~~~~~~~~~~~~~~~~

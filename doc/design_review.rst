@@ -13,7 +13,9 @@ interface specification, added R38 to R40. The trigger sequencer's plan
 was read by one reviewer with the requirements and the existing design
 (R41 to R45), and its specification, with the event unit and run-control
 text, by another who saw no RTL (from R46 on), who also worked the memory
-port's new reset rule.
+port's new reset rule. The streaming trace port's plan was read by one
+reviewer with the requirements and the rest of the plan (R60 to R65), and
+its specification by another who saw no RTL (from R66 on).
 Every finding below held for the plan or the RTL, and the design carries the
 fix. The last column names the test or run that covers it, as ``unit/test``
 from ``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
@@ -579,6 +581,201 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - minor
      - The table allows two AWs (edges 0 and 2) with a late fall.
      - ``sink/dbg_reset_late_fall``
+   * - R60
+     - Stream mode, port 3 has two secure records staged, a full record A
+       and a compact record B with deltas against A. ``sec_dbg_en`` falls,
+       the reader pads A, secure debug returns before the reader reaches B,
+       and B goes out whole. The decoder applies B's deltas to the record
+       before A and gets a wrong address and time with nothing to show it.
+       A non-secure compact record after A fails the same way, and a loss
+       count carried in A's TAIL disappears.
+     - serious
+     - After padding a record of a port, the reader pads every later compact
+       record of that port until a full or loss record of it goes out,
+       whatever ``sec_dbg_en`` does meanwhile. Padded records and the loss
+       counts they carried are counted, so delivered records and losses
+       still add up to the records offered.
+     - ``top/stream_secure`` (secure and non-secure compact records after
+       the padded one, accounting checked)
+   * - R61
+     - Secure records are staged or stored, ``spiden`` falls and LOCKED is
+       set. A non-secure debugger clears ENABLE and writes CLEAR, which
+       clears LOCKED and leaves the RAM as it was, and then reads the old
+       secure words through SNK_BUF_DATA. A debug reset opens the same path.
+       The hole already exists in buffer and memory mode, and a stream-mode
+       CLEAR with words staged makes it certain.
+     - serious
+     - In every mode a read through SNK_BUF_DATA of a word not written since
+       the last CLEAR or debug reset returns zero.
+     - ``top/stale_words`` (buffer, memory and stream mode, a non-secure
+       CLEAR and separately a debug reset)
+   * - R62
+     - The port fetches through the AXI writer's fetch path, whose bank
+       select is in the functional domain and clears at edge 2 of a
+       functional reset. A word fetched from the odd bank in cycle 1 is
+       captured from the even bank, so the capture device gets one word
+       twice and misses the next, in the very trace of the reset that stream
+       mode is meant to deliver.
+     - serious
+     - The port has its own fetch request, bank select and read data
+       register in the debug domain, so nothing on the stream's path takes
+       the functional reset.
+     - ``top/stream_fn_reset`` (fetches in cycles 0, 1 and 2 on both banks,
+       no word lost or doubled)
+   * - R63
+     - Stream fairness was planned as a pass, but at W = 16 with ``trc_clk``
+       equal to ``clk`` a weight-1 source among weights 1 to 4 expects 13 to
+       17 records per 8,192-cycle window, and a window can hold 14 of 599
+       (6.5 % low). At W = 4 even equal weights give a source 9 of 159
+       against 9.94 expected (9.4 % low).
+     - serious
+     - The target stands. Stream fairness is measured at W = 16, ``trc_clk``
+       equal to ``clk`` and equal weights, close to the record rate of
+       memory mode at the default share, and the specification states the
+       floor for stream mode as it does for memory mode.
+     - ``top/fairness_stream`` (every window checked)
+   * - R64
+     - A CLEAR or a debug reset clears the pin flops asynchronously in
+       mid-period. If that lands at the falling edge of ``trc_clk_out`` in
+       the last transfer of a word, the capture device samples
+       ``trc_valid`` high with part of the data cleared and logs a whole,
+       wrong word.
+     - minor
+     - The pin flops clear at a ``trc_clk`` edge from the synchronizer's
+       clocked output.
+     - ``top/stream_reset_phase`` (debug reset and CLEAR at random phases
+       of ``trc_clk``)
+   * - R65
+     - The AXI writer fetches whole 16-word bursts. Taken as "exactly as in
+       memory mode", the port leaves up to 15 words on chip when traffic
+       stops, for example the records around a trigger during a global
+       stop, and IDLE never rises after ENABLE is cleared.
+     - minor
+     - The port fetches each word as soon as it is written.
+     - ``top/stream_partial_block`` (every word leaves and IDLE rises)
+   * - R66
+     - Port 3 sends a full record F1 at 0x8000_0000 whole. A secure full
+       record F2 at 0x1000_0000 is staged, ``sec_dbg_en`` falls before its
+       header is pushed and F2 is padded. The encoder's next record R3 is
+       full because of the fall and redacted, so it goes out whole and ends
+       the padding rule, but it leaves the encoder's address base at F2.
+       Secure debug returns, and the secure compact record C4 carries its
+       address delta against 0x1000_0000. C4 goes out whole, and the decoder
+       adds the delta to 0x8000_0000.
+     - serious
+     - A port stays held until a full record without REDACTED, or a loss
+       record, of that port goes out whole. A redacted full record does not
+       release it, so redacted compact records after it are replaced too
+       and counted. One held bit per port is enough that way.
+     - ``top/stream_secure`` with a redacted full record between the padded
+       record and a secure compact record sent after secure debug returns
+   * - R67
+     - Port 2 loses one completion at its encoder (FN_LOSS 2 reads 1), and
+       its next record is a secure full record carrying TAIL = 1.
+       ``sec_dbg_en`` falls before the header is pushed, so SNK_PORT_HELD
+       and SNK_PORT_LOST both read 1 and nothing reaches the pins. Two
+       records were offered, but the stated sum gives 0 + 1 + 1 + 1 = 3,
+       because the loss carried in TAIL is already in FN_LOSS. The sum also
+       mixes counters that clear at different commands (FN_CTRL.CLEAR and
+       the sink's CLEAR).
+     - serious
+     - Records delivered plus FN_LOSS plus SNK_PORT_HELD equal the records
+       offered, counted from a debug reset or from a CLEAR with nothing
+       staged together with an FN_CTRL clear. SNK_PORT_LOST closes the
+       second sum: losses carried on the pins plus SNK_PORT_LOST equal
+       FN_LOSS. Loss records are never replaced, and the text says so.
+     - ``top/stream_secure`` (accounting checked with a lost completion in
+       front of the padded full record)
+   * - R68
+     - Stream mode with ``trc_clk`` stopped just after the last word of a
+       block. Port 5's full record F is in the RAM, and a compact record C
+       with deltas against F waits in the funnel. ENABLE is cleared and a
+       CLEAR is accepted, which discards F and counts nothing. After
+       ENABLE, C is written at index 0 and goes out whole, because the
+       CLEAR also cleared the padding rule. The capture device sees a
+       complete block and then a block start, so nothing marks the gap, and
+       it decodes C against an older base. The accounting is short by every
+       discarded record as well.
+     - serious
+     - Every accepted CLEAR holds every port, so each port's compact
+       records are replaced and counted until its next full record without
+       REDACTED, or loss record, goes out whole. The specification states
+       that records a CLEAR discards are counted nowhere, so the sums of R67
+       hold only from a CLEAR that finds nothing staged.
+     - ``top/stream_clear_staged``: CLEAR with words in the RAM and compact
+       records waiting in the funnel, ``trc_clk`` stopped at a block end and
+       running, decoded by the model across the CLEAR
+   * - R69
+     - Buffer mode with LOCKED set, ENABLE low and the sink idle. A secure
+       APB read of SNK_BUF_DATA_LO fetches a secure word and latches its
+       upper half. Before the matching HI read, the TAP writes CLEAR, which
+       clears LOCKED but not the latch, and then reads SNK_BUF_DATA_HI,
+       which returns 32 bits of the secure word.
+     - serious
+     - A CLEAR zeroes the latched half as a debug reset does, so
+       SNK_BUF_DATA_HI returns zero until the next LO read.
+     - ``top/stale_words`` with a secure LO read, a non-secure CLEAR and a
+       non-secure HI read
+   * - R70
+     - The width copy is cleared by the clocked net and loads only while the
+       port side is in reset, so the only edges at which it can load are
+       edges 1 and 2 after the fall, where the old word still goes on. A
+       CLEAR changes W from 16 to 8 while word X has its last two transfers
+       at edges 1 and 2. With the new width they carry {8'h00, X[39:32]}
+       and {8'h00, X[47:40]} with ``trc_valid`` high, and the capture device
+       logs four transfers as a whole, wrong word.
+     - minor
+     - The width copy has no reset and loads the width in use at every
+       ``trc_clk`` edge at which the clocked net is low. It then changes
+       from edge 3, together with the pin clear, and before the first
+       transfer.
+     - ``top/stream_reset_phase`` with W changed at the CLEAR and words
+       ending at edges 1, 2 and 3
+   * - R71
+     - The port reset falls just after a ``clk`` edge, at any phase of
+       ``trc_clk``. When it falls within a setup time of ``trc_clk`` edge 1,
+       the first clocked synchronizer flop can still take the old value,
+       the clocked net falls one edge later and the pins are low from edge
+       4. A W = 16 word with its last transfer at edge 3 then completes,
+       although the text says it is cut, and a model written from the text
+       flags it.
+     - minor
+     - As for ``clk``, the text says that every ``trc_clk`` edge given for
+       the port reset can come one edge later when the fall is within a
+       setup time of edge 1, and the model accepts a word that ends at
+       edge 3 either whole or cut.
+     - ``top/stream_reset_phase`` (fall placed just before a ``trc_clk``
+       edge)
+   * - R72
+     - Memory mode with two bursts outstanding and the memory stalled,
+       ENABLE low. Software writes SNK_CTRL with CLEAR and MODE 2. "In
+       stream mode ENABLE low is enough" can be read with the MODE being
+       written, and the CLEAR then clears the AXI writer with AWVALID
+       raised, which AXI4 forbids, and the late responses reach a cleared
+       writer. After a debug reset the same write would skip the stale
+       count.
+     - minor
+     - The mode in use decides. A CLEAR that selects stream mode from
+       buffer or memory mode still needs the sink idle, and only a CLEAR
+       while stream mode is in use is accepted with words staged.
+     - ``sink/clear_to_stream``: CLEAR with MODE 2 during outstanding bursts
+       and during a stale count, ignored both times
+   * - R73
+     - W = 16, ``trc_clk`` equal to ``clk``, the FIFO empty and word A on
+       the pins. Word B is written at the edge before A's last transfer. It
+       is fetched in that cycle, pushed one or two cycles later and seen on
+       the ``trc_clk`` side only after the two-flop synchronizer, so idle
+       transfers follow A while the RAM held B. "While the RAM holds staged
+       words, no idle transfer between words" fails at the start of every
+       burst, and a throughput test written from it fails.
+     - minor
+     - The rule covers words staged ahead of the port, and the
+       specification gives the latency from the RAM write to the earliest
+       load on the ``trc_clk`` side (push at ``clk`` edge c+2, load at the
+       third ``trc_clk`` edge after it).
+     - ``top/stream_throughput`` (every width, bursts starting from an empty
+       RAM)
+
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the
 deepest stage is the read-beat lookup), the storage per port slice and the

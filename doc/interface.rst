@@ -1977,7 +1977,8 @@ write and SNK_RING_BASE, SNK_RING_SIZE and SNK_PORT_WIDTH from their
 registers into use. So
 the usual sequence is to program the ring, write CLEAR with the wanted MODE
 and STOP, and then write ENABLE with the same bits. A CLEAR changes neither
-SNK_BUF_ADDR nor the RAM contents.
+SNK_BUF_ADDR nor the RAM contents, and it sets the latched half that
+SNK_BUF_DATA_HI returns to zero.
 
 Where two requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -2106,13 +2107,18 @@ or a debug reset is the first word of a block.
 Width and throughput
 ~~~~~~~~~~~~~~~~~~~~
 
-SNK_PORT_WIDTH selects W. It is taken into use at an accepted CLEAR, and the
-``trc_clk`` side loads it only while the port side is in reset, so a word in
-flight at the CLEAR finishes at the old width.
+SNK_PORT_WIDTH selects W. It is taken into use at an accepted CLEAR. The
+``trc_clk`` side keeps a copy with no reset, which loads the width in use at
+every ``trc_clk`` edge at which the synchronizer's clocked net (below) is
+low, so a word in flight at the CLEAR finishes at the old width.
 
-While the RAM holds staged words, the port sends one word every 64/W
+While words are staged ahead of the port, it sends one word every 64/W
 ``trc_clk`` cycles with no idle transfer between words, at every ratio of
-``trc_clk`` to ``clk`` up to equal frequency.
+``trc_clk`` to ``clk`` up to equal frequency. A word written into the RAM at
+``clk`` edge c is pushed into the FIFO at edge c+2 at the earliest, when no
+buffer read or AXI fetch takes its bank, and can be loaded at the third
+``trc_clk`` edge after that push. A word that arrives later than that goes
+out after idle transfers, as at the start of every burst of trace.
 
 .. list-table::
    :header-rows: 1
@@ -2175,22 +2181,33 @@ gives the record's length. The reader replaces every word of a record with a
 pad word (zero) when either of these holds:
 
 * SECURE is set in the header and ``sec_dbg_en`` is low in that cycle;
-* the record is compact (TYPE 1) and an earlier record of the same port
-  (PORT) was replaced since the last full (TYPE 2) or loss (TYPE 3) record
-  of that port that went out whole.
+* the record is compact (TYPE 1) and the port (PORT) is held.
 
-So once a record of port p has been replaced, every compact record of p is
-replaced until a full or loss record of p goes out, whatever ``sec_dbg_en``
+A port is held from the moment a record of it is replaced, and from every
+accepted CLEAR, until a full record of it without REDACTED, or a loss record
+of it, goes out whole. A debug reset releases every port. So once a record
+of port p has been replaced, every compact record of p is replaced until the
+decoder can see a new time and address base for p, whatever ``sec_dbg_en``
 does meanwhile, and a decoder never applies a delta to a base it did not
-see. A full or loss record that is replaced keeps the rule in force for its
-port. The framing stays intact because a replaced record keeps its length.
+see. A redacted full record carries no address, so it does not release the
+port, because a later compact record with an address can still refer to the
+address of the record that was replaced. A CLEAR holds every port because
+the records still in the funnel after it may be compact against records
+that the CLEAR discarded. Loss records carry neither SECURE nor a delta, so
+they are never replaced. The framing stays intact because a replaced record
+keeps its length.
 
-SNK_PORT_HELD counts the records replaced and SNK_PORT_LOST adds up the loss
-counts (TAIL) that replaced full and loss records carried, so records
-delivered on the pins plus the losses counted at the sources plus
-SNK_PORT_LOST plus SNK_PORT_HELD equal the records offered. Both saturate at
-2^32 - 1 and clear at a CLEAR and at a debug reset. The rule's per-port state
-clears at the same times.
+SNK_PORT_HELD counts the records replaced, and SNK_PORT_LOST adds up the
+loss counts (TAIL) that the replaced full records carried. Both saturate at
+2^32 - 1 and clear at a CLEAR and at a debug reset. Counted from a debug
+reset, or from a CLEAR that found nothing staged together with an FN_CTRL
+clear of the funnel's loss counters, two sums close once the sources are idle
+and their last loss records have gone out:
+
+* records delivered on the pins plus the losses counted at the sources
+  (FN_LOSS) plus SNK_PORT_HELD equal the records offered;
+* the loss counts carried by records delivered on the pins plus
+  SNK_PORT_LOST equal the losses counted at the sources.
 
 A record whose header was pushed before ``sec_dbg_en`` fell goes out whole.
 From the first cycle in which the sink sees ``sec_dbg_en`` low, at most
@@ -2229,12 +2246,14 @@ words drain.
        two to four ``clk`` cycles after that transfer. With words in flight
        and ``trc_clk`` stopped it stays low.
 
-A CLEAR written while ENABLE is low is always accepted in stream mode,
-whether the sink is idle or not, so software can leave stream mode with
+A CLEAR written while ENABLE is low is always accepted when the mode in use
+is stream mode, whether the sink is idle or not (a CLEAR that switches from
+another mode into stream mode still needs the sink idle), so software can leave stream mode with
 ``trc_clk`` stopped. It discards the words in the sink's queue, in the RAM,
 in the reader and in the FIFO, and resets the port side. A record that the
 funnel is still delivering at the CLEAR is taken to its end and discarded.
-The discarded words are not counted anywhere. In the other modes a CLEAR
+The discarded words are not counted anywhere, and every port is held (see
+"Secure records") so that no compact record refers to a discarded one. In the other modes a CLEAR
 still needs the sink idle, and it resets the port side as well.
 
 The port side
@@ -2246,11 +2265,12 @@ for the one cycle after an accepted CLEAR. It clears the FIFO's write side
 and feeds a reset synchronizer in the ``trc_clk`` domain. The synchronizer's
 pin net clears the FIFO's read side at once, so the read side is in reset
 whenever the write side is, and stays in reset until the second ``trc_clk``
-edge after the port reset rises. Its clocked net clears the shift register,
-the width copy and the pin flops at a ``trc_clk`` edge, never in
-mid-period: counting ``trc_clk`` edges from the fall of the port reset, the
-word on the pins can go on at edges 1 and 2, and the pins are low from
-edge 3. A word in flight therefore either completes or is cut, and the next
+edge after the port reset rises. Its clocked net clears the shift register
+and the pin flops at a ``trc_clk`` edge, never in mid-period: counting
+``trc_clk`` edges from the fall of the port reset, the word on the pins can
+go on at edges 1 and 2, and the pins are low from edge 3. When the port
+reset falls within a setup time of edge 1, each of these can come one edge
+later. A word in flight therefore either completes or is cut, and the next
 word the pins carry is a block start. The first transfer after the port
 reset rises comes no earlier than the fifth ``trc_clk`` edge after the rise.
 
