@@ -2062,7 +2062,8 @@ module tb_sink;
       end
 
       "stream_widths", "stream_clocks", "stream_secure", "stream_clear", "stream_dbg_reset", "stream_full",
-          "stream_idle", "stale_read", "stream_registers":
+          "stream_idle", "stale_read", "stream_registers",
+          "stream_buf_reads":
         run_stream_test();
 
       default: fail({"unknown test ", test_name});

@@ -1127,6 +1127,38 @@
     mem_mode = 1'b0;
   endtask
 
+  // Buffer reads on both banks while the port fetches. The read takes the
+  // bank first and the fetch waits a cycle, so the pins and the reads stay exact.
+  task automatic test_stream_buf_reads();
+    int reads;
+    stream_init();
+    valid_pct = 100;
+    start_stream(4, 0);
+    reads = 0;
+    fork
+      run_accepted(1800);
+      begin
+        logic [63:0] word;
+        while (accepted < 1800) begin
+          if (exp_stream.size() > 48) begin
+            int index;
+            index = exp_stream.size() - 48 + $urandom_range(24);
+            read_buf_word(index, 1'b1, word);
+            if (word !== exp_stream[index]) begin
+              fail($sformatf("buffer read of word %0d while streaming: %h, expected %h", index, word, exp_stream[index]));
+            end
+            reads++;
+          end else begin
+            @(posedge clk);
+          end
+        end
+      end
+    join
+    finish_stream("buffer reads while streaming");
+    $display("%0d buffer reads while the port fetched", reads);
+    if (reads < 50) fail($sformatf("only %0d buffer reads while streaming", reads));
+  endtask
+
   task automatic run_stream_test();
     case (test_name)
       "stream_widths": test_stream_widths();
@@ -1138,6 +1170,7 @@
       "stream_idle": test_stream_idle();
       "stale_read": test_stale_read();
       "stream_registers": test_stream_registers();
+      "stream_buf_reads": test_stream_buf_reads();
       default: fail({"unknown test ", test_name});
     endcase
   endtask
