@@ -1143,6 +1143,8 @@
           if (exp_stream.size() > 48) begin
             int index;
             index = exp_stream.size() - 48 + $urandom_range(24);
+            // a random gap, so the reads do not lock to the port's fetch period
+            repeat ($urandom_range(3)) @(posedge clk);
             read_buf_word(index, 1'b1, word);
             if (word !== exp_stream[index]) begin
               fail($sformatf("buffer read of word %0d while streaming: %h, expected %h", index, word, exp_stream[index]));
