@@ -6,8 +6,11 @@ FLIST := rtl/$(TOP).f
 SMALL := -GNUM_PORTS=2 -GNUM_OUTSTANDING=4
 JOBS ?= 2
 export TMPDIR ?= /tmp
+# Verilator's makefiles put ccache in front of the compiler when it is installed. The mutants of
+# one unit share most of their generated files, so most of their objects come from the cache.
+export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 
-.PHONY: all lint test coverage elab mutants model formal synth pnr gates cells clean
+.PHONY: all lint test regress coverage elab mutants model formal synth pnr gates cells clean
 
 all: lint elab test
 
@@ -21,6 +24,11 @@ lint:
 # every bench is built with coverage on, so make coverage only merges this run's data
 test:
 	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
+
+# make test's lines together with those marked regress, the further seeds and the long measurement
+# runs of the README (outside CI), in all units or those named in UNITS
+regress:
+	python3 dv/run_tests.py --regress --build $(BUILD)/regress --jobs $(JOBS) $(UNITS)
 
 # line and branch coverage of rtl/ over the last make test run, plus the checkers' cover points
 coverage:
@@ -52,17 +60,19 @@ elab:
 	  { tail -n 20 $(BUILD)/elab/slice.err; exit 1; }
 	python3 syn/slice_flop_check.py syn/constraint.sdc $(BUILD)/elab/slice_hier.json $(BUILD)/elab/slice_flat.json
 
-# deliberate one-line faults in copies of rtl/, for units whose own tests pass
-# every mutant build uses two cores
-MUTANT_JOBS = $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+# Deliberate one-line faults in copies of rtl/, for units whose own tests pass. Each mutant
+# is built on one core, because verilating, linking and the test run use one core anyway.
 mutants:
-	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --build $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --build $(BUILD)/mutants --jobs $(JOBS) \
+	  --build-jobs 1
 
 model:
 	bash dv/murphi/run.sh $(BUILD)/murphi
 
+# one core per proof, and a third of the cores at most because CI runs the proofs beside make test
+FORMAL_JOBS = $(shell echo $$(( $(JOBS) > 5 ? $(JOBS) / 3 : 1 )))
 formal:
-	bash dv/formal/run.sh $(BUILD)/formal
+	FORMAL_JOBS=$(FORMAL_JOBS) bash dv/formal/run.sh $(BUILD)/formal
 
 # whole block at full size, or one unit alone with UNIT=port_slice, funnel, sink, regs or stop
 synth:

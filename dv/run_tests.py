@@ -14,6 +14,9 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+# Further seeds and long measurement runs end in this word. make test leaves them out and make
+# regress runs them together with the rest.
+REGRESS = "regress"
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "-O2", "--x-assign", "unique", "--x-initial", "unique", "--output-groups", "0"]
 # Without --output-groups 0 the system bench's C++ is concatenated into as many files as there
@@ -31,6 +34,12 @@ BIG_BENCHES = ("top", "openocd")
 # initial processes are moved to the slow list and compiled without optimization (OPT_SLOW).
 # The unit benches build in under two minutes and are left alone.
 SLOW_INITIAL_BENCHES = ("top",)
+# Verilator's gate pass took 700 of the 780 s it spent on the system bench and inlined only a few
+# thousand wires. Without it the bench builds in a tenth of the time and runs as fast.
+NO_GATE_BENCHES = ("top",)
+# Generated code is compiled at -O1 instead of Verilator's -Os. It builds about a third faster, and the
+# system bench and the unit benches run as fast with the same coverage counts and logs.
+OPT_FAST = "-O1"
 FUNCTION_HEAD = re.compile(r"^[A-Za-z_][^\n(;]*?\b(\w+)\([^\n]*\)\s*\{\s*$", re.M)
 
 
@@ -46,7 +55,8 @@ def read_known():
     return known
 
 
-def read_tests(units):
+def read_tests(units, regress=False):
+    """Test lines of the named units (all when none), with the lines ending in regress only when asked."""
     tests = []
     for fname in sorted(os.listdir(CASES)):
         if not fname.endswith(".tests"):
@@ -56,6 +66,10 @@ def read_tests(units):
             continue
         for line in open(os.path.join(CASES, fname)):
             fields = line.split("#", 1)[0].split()
+            if fields and fields[-1] == REGRESS:
+                if not regress:
+                    continue
+                fields = fields[:-1]
             if fields:
                 tests.append((unit, fields[0], fields[1] if len(fields) > 1 else "1", fields[2:]))
     return tests
@@ -65,7 +79,8 @@ def build_cost(unit, jobs):
     """Cores given to one testbench build; the full-size benches get more because they gate the longest runs."""
     if unit in BIG_BENCHES:
         return max(1, min(jobs, max(2, jobs // 2)))
-    return max(1, min(jobs, 2))
+    # on two cores two unit benches build side by side, so neither core waits on the other's verilator
+    return max(1, min(jobs // 2, 2))
 
 
 def initial_only_classes(obj):
@@ -120,9 +135,10 @@ def build(unit, build_dir, jobs, coverage=True):
     # verilated and compiled in two steps, so the class lists can be changed in between
     flags = ["--cc", "--exe", "--main"] + [flag for flag in VERILATOR_FLAGS if flag != "--binary"]
     flags += COVERAGE_FLAGS if coverage else []
+    flags += ["-fno-gate"] if unit in NO_GATE_BENCHES else []
     verilate = ["verilator"] + flags + ["-j", str(jobs), "--top-module", "tb_" + unit,
                                         "-f", flist, "-Mdir", obj, "-o", prefix]
-    compile_cmd = ["make", "-C", obj, "-f", prefix + ".mk", "-j", str(jobs)]
+    compile_cmd = ["make", "-C", obj, "-f", prefix + ".mk", "-j", str(jobs), "OPT_FAST=" + OPT_FAST]
 
     log = os.path.join(build_dir, "build_%s.log" % unit)
     start = time.time()
@@ -254,12 +270,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="cores to use for builds and runs together")
     parser.add_argument("--no-coverage", action="store_true",
                         help="build without coverage; make coverage cannot use such a run")
+    parser.add_argument("--regress", action="store_true",
+                        help="also run the lines that end in regress")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     build_dir = os.path.abspath(args.build)
     os.makedirs(build_dir, exist_ok=True)
     coverage = not args.no_coverage
-    tests = read_tests(args.units)
+    tests = read_tests(args.units, args.regress)
     units = sorted({t[0] for t in tests})
     report = Report(read_known())
     start = time.time()

@@ -1,4 +1,4 @@
-#!/bin/sh
+#!/usr/bin/env bash
 # Run every SymbiYosys proof of the block: dv/formal/run.sh <build folder>
 set -u
 
@@ -12,6 +12,8 @@ root=$(cd "$here/../.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
 task_limit=${FORMAL_TASK_TIMEOUT:-900}
+# proofs run at a time, each on one core
+task_jobs=${FORMAL_JOBS:-1}
 passed=0
 failed=0
 
@@ -34,6 +36,51 @@ task_option() {
   sed -n "s/^$2 *\([a-z0-9_]*\).*/\1/p" "$1/config.sby" | head -n 1
 }
 
+# Proves one task and leaves its table line in <name>_<task>.result
+run_task() {
+  local name=$1 task=$2
+  local log="$build/${name}_$task.log"
+  local work="$build/${name}_$task"
+  local start code seconds mode depth engine reason result
+  start=$(date +%s)
+  (cd "$build" && timeout "$task_limit" sby -f "$name.sby" "$task" >"$log" 2>&1)
+  code=$?
+  seconds=$(($(date +%s) - start))
+
+  mode=$(task_option "$work" mode)
+  depth=$(task_option "$work" depth)
+  engine=$(sed -n '/^\[engines\]/{n;p;}' "$work/config.sby" 2>/dev/null | awk '{print $1}')
+  [ -n "$mode" ] || mode="?"
+  if [ -z "$depth" ]; then
+    # abc pdr proofs are unbounded and take no depth
+    if [ "$engine" = "abc" ]; then depth="-"; else depth="?"; fi
+  fi
+
+  reason=""
+  if [ $code -eq 124 ]; then
+    result=FAIL
+    reason="undecided, stopped after $task_limit s"
+  elif grep -q "DONE (PASS" "$log"; then
+    result=PASS
+  elif grep -q "returned FAIL for induction" "$log"; then
+    result=FAIL
+    reason="undecided, induction step fails $(grep -o 'failed assertion [^ ]*' "$log" | head -n 1)"
+  elif grep -q "DONE (UNKNOWN\|DONE (TIMEOUT" "$log"; then
+    result=FAIL
+    reason="undecided"
+  elif grep -q "DONE (FAIL" "$log"; then
+    result=FAIL
+    reason="$(grep -o 'failed assertion [^ ]*\|unreached cover statement [^ ]*' "$log" | head -n 1)"
+  else
+    result=FAIL
+    reason="no result in ${name}_$task.log"
+  fi
+
+  printf '%-28s %-6s %-6s %-5s %5d s  %s\n' "$name/$task" "$mode" "$depth" "$result" "$seconds" "$reason" \
+    >"$build/${name}_$task.result"
+}
+
+order=()
 for sby_file in "$here"/*.sby; do
   name=$(basename "$sby_file" .sby)
 
@@ -45,49 +92,28 @@ for sby_file in "$here"/*.sby; do
 
   tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$build/$name.sby" | grep -v '^\[' | grep -v '^$')
   for task in $tasks; do
-    log="$build/${name}_$task.log"
-    work="$build/${name}_$task"
-    start=$(date +%s)
-    (cd "$build" && timeout "$task_limit" sby -f "$name.sby" "$task" >"$log" 2>&1)
-    code=$?
-    seconds=$(($(date +%s) - start))
-
-    mode=$(task_option "$work" mode)
-    depth=$(task_option "$work" depth)
-    engine=$(sed -n '/^\[engines\]/{n;p;}' "$work/config.sby" 2>/dev/null | awk '{print $1}')
-    [ -n "$mode" ] || mode="?"
-    if [ -z "$depth" ]; then
-      # abc pdr proofs are unbounded and take no depth
-      if [ "$engine" = "abc" ]; then depth="-"; else depth="?"; fi
-    fi
-
-    reason=""
-    if [ $code -eq 124 ]; then
-      result=FAIL
-      reason="undecided, stopped after $task_limit s"
-    elif grep -q "DONE (PASS" "$log"; then
-      result=PASS
-    elif grep -q "returned FAIL for induction" "$log"; then
-      result=FAIL
-      reason="undecided, induction step fails $(grep -o 'failed assertion [^ ]*' "$log" | head -n 1)"
-    elif grep -q "DONE (UNKNOWN\|DONE (TIMEOUT" "$log"; then
-      result=FAIL
-      reason="undecided"
-    elif grep -q "DONE (FAIL" "$log"; then
-      result=FAIL
-      reason="$(grep -o 'failed assertion [^ ]*\|unreached cover statement [^ ]*' "$log" | head -n 1)"
-    else
-      result=FAIL
-      reason="no result in ${name}_$task.log"
-    fi
-
-    printf '%-28s %-6s %-6s %-5s %5d s  %s\n' "$name/$task" "$mode" "$depth" "$result" "$seconds" "$reason"
-    if [ "$result" = PASS ]; then
-      passed=$((passed + 1))
-    else
-      failed=$((failed + 1))
-    fi
+    rm -f "$build/${name}_$task.result"
+    while [ "$(jobs -rp | wc -l)" -ge "$task_jobs" ]; do
+      wait -n
+    done
+    run_task "$name" "$task" &
+    order+=("${name}_$task")
   done
+done
+wait
+
+# table in the order of the files and their tasks
+for item in "${order[@]}"; do
+  if [ -f "$build/$item.result" ]; then
+    cat "$build/$item.result"
+  else
+    printf '%-28s %-6s %-6s %-5s %5s    %s\n' "$item" "?" "?" "FAIL" "-" "no result"
+  fi
+  if [ "$(awk '{print $4}' "$build/$item.result" 2>/dev/null)" = PASS ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
 done
 
 echo "$passed passed, $failed failed"
