@@ -17,7 +17,8 @@ port's new reset rule. The streaming trace port's plan was read by one
 reviewer with the requirements and the rest of the plan (R60 to R65), and
 its specification by another who saw no RTL (from R66 on).
 Every finding below held for the plan or the RTL, and the design carries the
-fix. The last column names the test or run that covers it, as ``unit/test``
+fix, except R63, whose test still misses 5 % on two seeds (see the known
+issues of the verification plan). The last column names the test or run that covers it, as ``unit/test``
 from ``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
 model and proof runs (``make lint``, ``make elab``, ``make model``,
 ``make formal``).
@@ -607,7 +608,7 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - serious
      - In every mode a read through SNK_BUF_DATA of a word not written since
        the last CLEAR or debug reset returns zero.
-     - ``top/stale_words`` (buffer, memory and stream mode, a non-secure
+     - ``top/stale_buffer``, ``top/stale_memory``, ``top/stale_stream`` (buffer, memory and stream mode, a non-secure
        CLEAR and separately a debug reset)
    * - R62
      - The port fetches through the AXI writer's fetch path, whose bank
@@ -714,8 +715,8 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - serious
      - A CLEAR zeroes the latched half as a debug reset does, so
        SNK_BUF_DATA_HI returns zero until the next LO read.
-     - ``top/stale_words`` with a secure LO read, a non-secure CLEAR and a
-       non-secure HI read
+     - ``sink/stale_read`` (a LO read, a CLEAR and a HI read), and
+       ``top/stale_buffer``, ``top/stale_memory``, ``top/stale_stream``
    * - R70
      - The width copy is cleared by the clocked net and loads only while the
        port side is in reset, so the only edges at which it can load are
@@ -729,8 +730,8 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        ``trc_clk`` edge at which the clocked net is low. It then changes
        from edge 3, together with the pin clear, and before the first
        transfer.
-     - ``top/stream_reset_phase`` with W changed at the CLEAR and words
-       ending at edges 1, 2 and 3
+     - ``sink/stream_clear`` (a CLEAR at a new width with words staged and
+       a word on the pins)
    * - R71
      - The port reset falls just after a ``clk`` edge, at any phase of
        ``trc_clk``. When it falls within a setup time of ``trc_clk`` edge 1,
@@ -758,8 +759,8 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - The mode in use decides. A CLEAR that selects stream mode from
        buffer or memory mode still needs the sink idle, and only a CLEAR
        while stream mode is in use is accepted with words staged.
-     - ``sink/clear_to_stream``: CLEAR with MODE 2 during outstanding bursts
-       and during a stale count, ignored both times
+     - ``sink/stream_registers`` (a CLEAR into stream mode while the sink
+       is not idle is ignored)
    * - R73
      - W = 16, ``trc_clk`` equal to ``clk``, the FIFO empty and word A on
        the pins. Word B is written at the edge before A's last transfer. It

@@ -528,6 +528,93 @@ expects with weights 1 to 4 and 4.5 % of the 66 it expects in memory
 mode, so the transaction-record target has almost no margin against this
 stimulus (see the known issue on standalone loss records).
 
+Trace port
+~~~~~~~~~~
+
+Stream mode is checked at two levels. The sink bench (``tb_sink``) drives
+the funnel side and a ``trc_clk`` of its own, and its stream tests compare
+every word on the pins with the bench's prediction of the RAM stream, with
+the records the specification says are replaced predicted as zero words.
+They are short (2 to 6 s), so the mutants of the port run against them. The
+system bench adds a ``trc_clk`` generator (equal to ``clk`` with a fixed or
+a drifting phase, a quarter, an unrelated ratio, stopped in mid-word) and
+the capture-device model ``dv/tb/nd_tb_capture.sv``, which samples the pins
+at the falling edge of ``trc_clk_out``, rebuilds words from ``trc_valid``
+and ``trc_start``, checks the framing and idle pins, allows a cut word only
+inside a port reset window that the test declares, and logs every word in
+``trc_words.log``. ``dv/model/nd_stream.py`` decodes that log from the
+first block start like the ring, and ``nd_check.py`` compares every port's
+records with the model's and checks both sums of the specification:
+records delivered plus FN_LOSS plus SNK_PORT_HELD equal the records
+offered, and the losses carried on the pins plus SNK_PORT_LOST equal
+FN_LOSS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it does
+   * - ``top/stream_w1`` to ``top/stream_w16``
+     - random traffic at each width, decoded against the model
+   * - ``top/stream_clk_drift``, ``stream_clk_quarter``,
+       ``stream_clk_ratio``, ``stream_clk_stop``
+     - port clock equal to ``clk`` with a drifting phase, a quarter of it,
+       an unrelated ratio, and stops and restarts in mid-word
+   * - ``top/stream_throughput``
+     - every width with a saturated source: ``trc_clk`` cycles per word and
+       idle transfers while the RAM holds words (README row)
+   * - ``top/stream_ram_full``
+     - ``trc_clk`` stopped until STATUS.FULL and the funnel backs up, then
+       the drain, with every loss counted
+   * - ``top/fairness_stream``
+     - 16 saturated sources at W = 16, ``trc_clk`` equal to ``clk``, equal
+       weights, every 8,192-cycle window
+   * - ``top/stream_trigger``, ``stream_enable_drain``,
+       ``stream_mode_change``
+     - trigger and post-trigger freeze, ENABLE cleared with words staged,
+       and MODE from stream to buffer and back through CLEAR
+   * - ``top/stream_secure``
+     - secure records staged, secure debug withdrawn and restored before
+       later secure and non-secure compact records of the same port, with
+       a redacted full record in between (R60, R66, R67)
+   * - ``top/stale_buffer``, ``stale_memory``, ``stale_stream``
+     - secure records written, secure debug withdrawn, a non-secure CLEAR
+       and separately a debug reset, then non-secure reads of the stale
+       words (R61, R69)
+   * - ``top/stream_fn_reset``
+     - functional resets in mid-stream with fetches in cycles 0, 1 and 2 on
+       both banks (R62)
+   * - ``top/stream_reset_phase``
+     - debug reset and CLEAR at random phases of ``trc_clk`` (R64, R71)
+   * - ``top/stream_partial_block``
+     - traffic stops with a partial block staged, every word leaves and
+       IDLE rises (R65)
+   * - ``top/stream_dbg_reset``, ``stream_clear_staged``,
+       ``stream_clear_stopped``
+     - each reset alone in mid-stream with a register access in the first
+       cycle after it, and the first transfer after it a block start (R68)
+   * - ``sink/stream_widths``, ``stream_clocks``, ``stream_secure``,
+       ``stream_clear``, ``stream_dbg_reset``, ``stream_full``,
+       ``stream_idle``, ``stale_read``, ``stream_registers``,
+       ``stream_buf_reads``
+     - the same rules at the sink's own ports, fast enough for the mutants,
+       including a CLEAR at a new width with words staged (R70), a CLEAR
+       from another mode into stream mode (R72) and buffer reads on both
+       banks while the port fetches
+
+The FIFO has its own proof (``dv/formal/nd_async_fifo.sby``): two free
+clocks, free resets with the read side in reset whenever the write side is,
+and a tracked word that must leave exactly once, in order and unchanged, with
+no push while full and no pop while empty. It is proven unbounded by
+k-induction (length 4, with strengthening invariants that are proven too) at
+2, 4 and 8 entries, and by abc pdr at 2 entries. The same properties run as
+concurrent assertions in ``nd_async_fifo_checker`` in every bench that
+contains the sink. ``nd_trace_port_checker`` checks the pin protocol
+(consecutive transfers, no idle transfer while the FIFO holds a word at a
+word boundary, ``trc_start`` only on a block's first word, idle pins low)
+and the redaction rules and counters at the reader.
+
 Bound checkers
 ~~~~~~~~~~~~~~
 
@@ -1940,5 +2027,35 @@ base). These are the open points, each with its reason.
      - ``make gates`` runs the sink tests on it with the behavioural model
        in ``dv/gates``, which follows the datasheet's operation table. The
        macro's BIST mode and its clock-to-output time are not simulated.
+   * - ``fairness_stream`` seeds 1 and 3 miss 5 % on transaction records
+     - At W = 16 a source expects about 36 records per window. In the worst
+       window of seed 1 (7.21 %) and of seed 3 (6.20 %) the source sent two
+       standalone loss records, each of which took one of its turns. All
+       records stay within 2.76 % on every seed. The two runs are listed in
+       ``dv/tests/known_failures.txt``, and this is the known issue on
+       standalone loss records, with less margin because the port delivers
+       fewer records per window than the buffer.
+   * - Trace port checks that rest on thresholds
+     - The system bench's throughput check reads "RAM not empty" only at the
+       two ends of each window, and its IDLE check allows 16 cycles after the
+       last transfer. Some stream tests check replaced records against a
+       run-wide allowance rather than per port, and ``stream_trigger``
+       skips the per-source loss bounds. The sink bench checks the timing of
+       a CLEAR's port reset with two cycles of tolerance.
+   * - Trace port cases not simulated
+     - ``trc_clk`` that never starts, and a port reset that falls within a
+       setup time of a ``trc_clk`` edge (zero-delay simulation never
+       produces the late case, so only the model's acceptance of both
+       outcomes is exercised). The FIFO proof does not model metastability.
+   * - A debug reset clears SNK_PORT_HELD and SNK_PORT_LOST one edge early
+     - They take the port reset, which falls just after edge 1, while the
+       other sink registers clear at edge 2. No register access can complete
+       in between.
+   * - Clock groups of ``trc_clk``
+     - OpenSTA drops a ``set_max_delay`` between asynchronous clock groups,
+       so ``clk`` and ``trc_clk`` are not declared as groups. Hold is cut
+       between them and every crossing of the port is named with its
+       exception. A new crossing that is not named would be timed as a
+       path of one clock, which is pessimistic but not flagged.
    * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
      - 617 lines of logic, most of them the port lists of its instances.

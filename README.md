@@ -5,7 +5,8 @@ small-satellite payload processor, written in Verilog-2005 for IHP SG13G2 at
 96 MHz. Every port gets an inline run-control shell that can stop and
 single-step traffic and a monitor with four filters. Matches count, trigger a
 fabric-wide stop that reaches every port in the same cycle, and produce trace
-records that a fair funnel merges into an on-chip buffer or a ring in memory.
+records that a fair funnel merges into an on-chip buffer, a ring in memory
+or a dedicated off-chip trace port.
 Software reaches it through APB4 or a JTAG TAP.
 
 ```
@@ -21,6 +22,9 @@ Software reaches it through APB4 or a JTAG TAP.
                        trace funnel (16 FIFOs, weighted DRR)
                                        v
                    trace sink: 32 KiB SRAM buffer | AXI4 ring writer (regulated)
+                                       |          | stream mode
+                                       |          v
+                                       |   trace port (trc_clk): FIFO -> 1 to 16 pins
  APB4 ---+
          +--> config regs --> pipelined register bus --> every unit
  JTAG ---+ (TAP window, CDC by toggle handshake)
@@ -58,6 +62,15 @@ Software reaches it through APB4 or a JTAG TAP.
   the functional reset through the `snk_rst_n` output. AWVALID, WVALID and
   BREADY are low in every cycle in which `snk_rst_n` is low, so the port
   keeps to AXI4 across both resets.
+- Stream mode of the sink: the staged words leave on a trace port of 1, 2,
+  4, 8 or 16 data pins with `trc_valid` and `trc_start`, clocked by the
+  board's `trc_clk` (up to 96 MHz, asynchronous to `clk`) through a
+  four-word Gray-pointer FIFO, one word every 64/W port clocks. Records with
+  secure content go out as pad words when secure debug is off, a port whose
+  record was replaced stays held until a record with a new base, and the
+  replaced records and the losses they carried are counted. A functional
+  reset does not touch the stream, and a read of a buffer word not written
+  since the last CLEAR or debug reset returns zero in every mode.
 - APB4 registers with shadowed per-port configuration and commit at a
   quiescent boundary, secure and non-secure debug enables, and an IEEE 1149.1
   TAP with a register window.
@@ -109,6 +122,8 @@ once on the same bench.
 | Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,098 cycles and at least 1,915,335 handshakes each) | `make test` (`top/passthrough`) |
 | Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records over 12 seeds: 2.12 % with equal weights, 3.50 % with weights 1 to 4 and 4.55 % in memory mode at equal weights (at least 53 records per source and window); counting every delivered record, as the target is stated, no seed is worse than 1.77 % | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
 | Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 499 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default`, `top/sink_share_other`) |
+| Trace port throughput, every width | one word every 64/W `trc_clk` cycles, no idle transfer while words are staged | 64.00, 32.00, 16.00, 8.00 and 4.00 `trc_clk` cycles per word at W = 1, 2, 4, 8 and 16, each over 2,560 cycles with the RAM holding at least 35 staged words at both ends of the window, and 0 idle transfers (seed 1) | `make test` (`top/stream_throughput`) |
+| Stream fairness, 16 saturated sources, W = 16, `trc_clk` equal to `clk`, equal weights | within 5 % of the weight share in every 8,192-cycle window | counting every delivered record, as the target is stated, no seed of 12 is worse than 2.76 % (at least 33 records per source and window); transaction records alone range from 2.60 % to 7.21 %, and seeds 1 (7.21 %) and 3 (6.20 %) miss 5 % because a source sent two standalone loss records in a window of about 36 records (known issue) | `make test` (`top/fairness_stream` seed 1), `make regress` (seeds 2 to 12) |
 
 The fairness rows were measured again with all twelve seeds on the
 current design. The other rows come from twelve-seed runs on the design
@@ -146,7 +161,7 @@ Slack is in ns.
 | Whole block at full size | within three hours and 20 GB, no negative slack | 3,298,150 cells and 2 macros, 354,948 flops, 50.2 mm2; synthesis 654 s and 6.4 GB, timing step 1,166 s and 12.6 GB; setup +0.848 slow, +3.251 fast; hold -0.446 slow, -0.158 fast, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
 | Port slice, full size | no negative slack | 195,995 cells, 20,799 flops; setup +1.737 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
-| Sink with both macros | no negative slack | 6,241 cells, 984 flops; setup +0.848 slow, +5.344 fast; hold -0.455 slow, -0.163 fast at the macros' data inputs | `make synth UNIT=sink` |
+| Sink with both macros and the trace port | no negative slack | 9,090 cells and 2 macros, 1,540 flops (the port with its FIFO, synchronizers and clock buffer at least 2,710 cells and 533 flops, the FIFO alone 689 cells and 270 flops); `clk` setup +0.490 slow, +5.179 fast; `trc_clk` setup +8.379 slow, +9.561 fast; port pins against `trc_clk_out` +1.424 slow, +1.582 fast; hold +0.288 slow, +0.123 fast on `trc_clk`, and -0.434 slow, -0.152 fast on `clk` at the macros' data inputs only | `make synth UNIT=sink` |
 | Monitor, full size | no negative slack | 160,027 cells, 13,889 flops; setup +2.170 slow, +6.104 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=monitor` |
 | Register block with TAP, full size | no negative slack | 1,749 cells, 477 flops; setup +5.854 slow, +6.468 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
 | Stop network with timestamp and trigger sequencer, full size | no negative slack | 7,937 cells, 1,122 flops (the sequencer 4,731 cells and 737 flops); setup +4.648 slow, +5.954 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
