@@ -1057,8 +1057,9 @@ class TraceChecker:
                 if e[2]:
                     enc.lose()
             sec_en, trace_data = chk.record_context.get((port, txn.seq), (False, False))
-            # secure debug falling since the last full record asks for a full one
-            falls = [c for c, on in chk.sec_changes if not on and last_full < c <= txn.done + LOSS_WINDOW]
+            # Secure debug falling since the last full record asks for a full one. That record is built
+            # a few cycles after its DONE, so it may answer a fall that comes just after DONE.
+            falls = [c for c, on in chk.sec_changes if not on and last_full + LOSS_WINDOW < c <= txn.done + LOSS_WINDOW]
             if any(c + LOSS_WINDOW < txn.done for c in falls):
                 enc.request_full()
             sec_near = any(txn.done - LOSS_WINDOW <= c <= txn.done + 2 * LOSS_WINDOW for c, _ in chk.sec_changes)
@@ -1986,6 +1987,7 @@ class PortSession:
             self.written.append(cycle)
 
     def pad_to(self, size, cycle):
+        cycle = max([cycle] + self.written[-1:])
         while len(self.words) % size:
             self.words.append(0)
             self.written.append(cycle)
@@ -2064,6 +2066,9 @@ class PortReview:
         for record in records:
             index = bisect.bisect_right(starts, record[0][0]) - 1
             sessions[index].add_record(record)
+        for session in sessions:
+            for cycle in session.pad_points:
+                session.pad_to(BURST_WORDS, cycle)
         self.sessions = sessions
 
     def snk_stream(self):
@@ -2531,11 +2536,15 @@ class PortReview:
             self.check_accounting(trace)
             held = sum(len(c[0][1]) for c in self.candidates.values() if c)
             by_port = sum(self.held_only(i, c[0]) for i, c in self.candidates.items() if c)
-            print("stream_secure: %d records replaced, %d of them by the port rule alone, at most %d secure words "
-                  "after a fall of sec_dbg_en" % (held, by_port, worst))
+            carried = sum(self.sessions[i].words[h] >> 35 for i, c in self.candidates.items() if c
+                          for h in c[0][1] if self.sessions[i].words[h] & 0xF == r.TYPE_FULL)
+            print("stream_secure: %d records replaced, %d of them by the port rule alone, %d losses carried by them, "
+                  "at most %d secure words after a fall of sec_dbg_en" % (held, by_port, carried, worst))
             if not by_port:
                 self.fail(0, "records replaced by the port rule alone (compact, pushed with sec_dbg_en high or "
                           "without SECURE)", "none of %d" % held)
+            if not carried:
+                self.fail(0, "a replaced full record carrying a loss count", "none")
         if test == "stream_partial_block" and last_stream is not None:
             if len(self.sessions[last_stream].words) % r.BLOCK_WORDS == 0:
                 self.fail(0, "a partial block staged when the traffic stopped", "whole blocks")

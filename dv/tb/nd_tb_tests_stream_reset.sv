@@ -158,60 +158,96 @@
   // ------------------------------------------------------------------
   // stream_secure: records staged behind a stopped trc_clk while sec_dbg_en falls and returns
 
-  // Port p carries only secure transactions. The records staged before the fall go out replaced,
-  // and so do the redacted compact records staged after it, because a redacted full record does
-  // not release the port. After the restore the compact records of p are replaced until a full
+  // Initiator ports p and q carry only secure transactions. The records staged before the fall go
+  // out replaced, among them full records of q that carry loss counts. p loses nothing, so the
+  // redacted compact records it makes after the fall are replaced too, because a redacted full
+  // record does not release it, and so are its compact records after the restore until a full
   // record with an address goes out.
   task automatic test_stream_secure();
     int port;
+    int lossy;
     int unsigned pins;
     int unsigned at;
     int unsigned staged_at_fall;
+    int unsigned staged;
+    logic [15:0] ports;
     logic [31:0] held;
     logic [31:0] lost;
     logic [31:0] status;
     logic [63:0] framed[$];
     int unsigned cycles[$];
     int unsigned records[P];
+    init_cfg_t saved[NUM_INIT];
     max_cycles = 200000;
     stream_traffic(2);
     port = $urandom_range(NUM_INIT - 1);
-    for (int i = 0; i < NUM_INIT; i++) init_cfg[i].secure_pct = (i == port) ? 100 : 20;
+    do lossy = $urandom_range(NUM_INIT - 1); while (lossy == port);
+    for (int i = 0; i < NUM_INIT; i++) init_cfg[i].secure_pct = (i == port || i == lossy) ? 100 : 20;
     init_cfg[port].gen_pct = 4;
     start_up(1'b0);
     run_state = RUN_FREE;
     pins = 16 >> $urandom_range(1);
-    stream_trace_ports(stream_pick_ports(2) | (16'(1) << port), 1'b1);
+    ports = (16'(1) << port) | (16'(1) << lossy);
+    while ($countones(ports) < 3) ports |= 16'(1) << $urandom_range(P - 1);
+    stream_trace_ports(ports, 1'b1);
+
+    // p is served first and q last, so only q loses records when the funnel is the bottleneck
+    for (int k = 0; k < P / 4; k++) begin
+      logic [31:0] weights;
+      for (int b = 0; b < 4; b++) weights[b*8+:8] = (4 * k + b == port) ? 8'd255 : (4 * k + b == lossy) ? 8'd1 : 8'd16;
+      reg_write(ND_REG_FN_WEIGHT + 16'(4 * k), weights);
+    end
     review_secure_on();
     review_start(pins, SNK_STREAM);
     traffic_enable(1'b1);
     wait_cycles(1500);
 
-    // records of every traced port pile up in the RAM behind a stopped clock
+    // Records pile up in the RAM behind a stopped clock, with a functional reset among them and
+    // then a burst of short transactions on every initiator but p.
     log_cmd("MARK stage_secure");
     at = 1 + $urandom_range(64 / pins - 2);
     trc_clock_stop_in_word(at, 20000);
-    wait_cycles(1000 + $urandom_range(800));
+    wait_cycles(200);
+    for (int w = 0; w < 2000 && open_at_port[lossy] == 0; w++) wait_cycles(1);
+    review_fn_reset(3 + $urandom_range(9));
+    wait_cycles(300);
+    foreach (saved[i]) saved[i] = init_cfg[i];
+    for (int i = 0; i < NUM_INIT; i++) begin
+      if (i == port) continue;
+      init_cfg[i].gen_pct = 60;
+      init_cfg[i].max_len = 1;
+    end
+    wait_cycles(300);
+    foreach (saved[i]) init_cfg[i] = saved[i];
+    wait_cycles(300 + $urandom_range(300));
     reg_read(ND_REG_SNK_STATUS, status);
     if (!status[5]) fail($sformatf("SNK_STATUS %08h with secure records staged, expected SECURE", status));
 
-    // withdrawn while stopped; the port then sends past the records staged after the fall
+    // p pauses around the fall, so that none of its records waits in the funnel then
+    init_cfg[port].enable = 1'b0;
+    wait_cycles(300);
     log_cmd("MARK secure_off");
     frame_probe_stream(framed, cycles, records);
     staged_at_fall = framed.size();
     set_spiden(1'b0);
+    wait_cycles(50);
+    init_cfg[port].enable = 1'b1;
     wait_cycles(400);
     traffic_enable(1'b0);
+    wait_cycles(300);
+
+    // the port sends every word staged up to now while secure debug is low
+    frame_probe_stream(framed, cycles, records);
+    staged = framed.size();
     trc_clock_start();
-    for (int w = 0; u_capture.words() - stream_first < staged_at_fall + 40; w++) begin
-      if (w > 5000) begin
-        fail($sformatf("the port never got 40 words past the %0d staged at the fall", staged_at_fall));
+    for (int w = 0; u_capture.words() - stream_first < staged; w++) begin
+      if (w > 10000) begin
+        fail($sformatf("the port sent only %0d of %0d staged words", u_capture.words() - stream_first, staged));
         return;
       end
       wait_cycles(8);
     end
-    at = 1 + $urandom_range(64 / pins - 2);
-    trc_clock_stop_in_word(at, 20000);
+    trc_clock_stop();
 
     // restored while stopped, with new secure records staged behind the old ones
     log_cmd("MARK secure_on");
@@ -226,8 +262,8 @@
     review_finish(SNK_STREAM, 60000);
     reg_read(ND_REG_SNK_PORT_HELD, held);
     reg_read(ND_REG_SNK_PORT_LOST, lost);
-    $display("%s: secure traffic on port %0d, W=%0d, %0d words staged at the fall, SNK_PORT_HELD %0d, SNK_PORT_LOST %0d",
-             test_name, port, pins, staged_at_fall, held, lost);
+    $display("%s: secure traffic on ports %0d and %0d (losing), W=%0d, %0d and %0d words staged at the fall and while low, SNK_PORT_HELD %0d, SNK_PORT_LOST %0d",
+             test_name, port, lossy, pins, staged_at_fall, staged, held, lost);
     if (held == 0) fail("no record was replaced on the pins");
   endtask
 
@@ -257,7 +293,8 @@
   endtask
 
   // Fresh words up to about a RAM index, then ENABLE off before the traffic drains, so that the
-  // RAM does not wrap. Returns the RAM index of the next write.
+  // RAM does not wrap. Returns the RAM index of the next write. In stream mode the staged words
+  // may still be leaving, because a word counts as written once it is in the RAM.
   task automatic stale_fresh(input logic [31:0] enable, input int unsigned index, output int unsigned written);
     logic [31:0] value;
     int unsigned scale;
@@ -272,7 +309,7 @@
     end while (value < index * scale && ++guard < 400);
     reg_write(ND_REG_SNK_CTRL, enable & ~SNK_ENABLE);
     traffic_drain(REVIEW_DRAIN);
-    wait_sink_idle(40000);
+    if (!(enable & SNK_STREAM)) wait_sink_idle(40000);
     reg_read(ND_REG_SNK_WRPTR, value);
     written = value / scale;
     if (written >= BUFFER_WORDS) fail($sformatf("the RAM wrapped (SNK_WRPTR %0d)", value));
