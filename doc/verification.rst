@@ -12,7 +12,12 @@ come from the models or from zlib, never from the design.
 
 Everything listed under "Tests" runs in ``make test``, which builds each
 testbench with Verilator (assertions on, unknown values randomized) and runs
-every test and seed listed in ``dv/tests/cases/<unit>.tests``. A test prints
+every test and seed listed in ``dv/tests/cases/<unit>.tests``, except the
+lines that end in ``regress``. Those are the further seeds and the long
+measurement runs (seeds 2 to 12 of the fairness, stop latency, sequencer
+and sink share tests, ``passthrough`` 2 and 3, and the second seeds of the
+trace port tests), and ``make regress`` runs them together with the rest.
+CI runs ``make test``, so it keeps every test name with at least one seed. A test prints
 one ``RESULT PASS`` or ``RESULT FAIL`` line with the cycle and the expected
 and seen values, and every test has a cycle watchdog that fails it.
 
@@ -2057,5 +2062,12 @@ base). These are the open points, each with its reason.
        between them and every crossing of the port is named with its
        exception. A new crossing that is not named would be timed as a
        path of one clock, which is pessimistic but not flagged.
+   * - ``.ci/run`` takes about 69 minutes on two cores
+     - Measured on a fresh clone with an empty HOME under ``taskset -c 0,1``
+       and ``JOBS=2`` before the last trace port tests were added, while
+       other jobs ran on the other cores: 4,141 s, of which ``make test``
+       2,977 s (the system bench builds in 643 s and the sink bench in
+       575 s), ``make mutants`` 1,152 s, ``make formal`` 892 s beside them,
+       lint 158 s and elab 195 s. The aim is 60 minutes.
    * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
      - 617 lines of logic, most of them the port lists of its instances.

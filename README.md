@@ -87,10 +87,11 @@ issues in `doc/verification.rst`. Software sees the register map through
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the two-port build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets, then flattens the two-port design and fails on any conflicting driver (for example a loop variable shared by two always blocks), and checks in the flattened port slice that every unit input of `slice_flop_names` in `syn/constraint.sdc` is driven straight by a flop |
-| `make test` | every unit and top-level test listed in `dv/tests/cases`, with assertions and coverage counters on |
+| `make test` | every unit and top-level test listed in `dv/tests/cases` except the lines that end in `regress`, with assertions and coverage counters on |
+| `make regress` | the lines of `make test` together with those that end in `regress` (the further seeds and the long measurement runs that the tables below quote), outside CI; `UNITS=` limits it to some benches |
 | `make coverage` | line and branch coverage of the RTL and the cover points of the bound checkers, from the data of the last `make test` |
 | `make mutants` | the drawn one-line RTL faults of `dv/mutants/mutants.tsv`, each in a copy of `rtl/` built without coverage counters, against the test named for it, longest first |
-| `make formal` | the SymbiYosys proofs of the shell, the funnel and the trigger sequencer |
+| `make formal` | the SymbiYosys proofs of the shell, the funnel, the trigger sequencer and the trace port's FIFO |
 | `make model` | the Murphi model of the shell's stop and step protocol (rumur), outside CI |
 | `make synth` | full-size synthesis and timing before placement with the stock OpenROAD flow, or one unit with `UNIT=`, outside CI |
 | `make pnr` | layout of the units one by one at reduced size, outside CI |
@@ -101,7 +102,8 @@ The test command is `.ci/run`, which installs what the flow needs (Debian
 packages `make`, `g++`, `zlib1g-dev`, `python3` and `openocd`; Verilator,
 slang, Yosys, SymbiYosys, eqy and the solvers come with the machine image)
 and runs `make lint`, `make elab`, `make test`, `make coverage`,
-`make mutants` and `make formal` with `JOBS=$(nproc)`, then prints one line
+`make mutants` and `make formal` with `JOBS` from the environment, or the
+number of cores it may run on (`nproc`), then prints one line
 `N passed, N failed` over all of them. Make runs two jobs unless `JOBS` is
 given. `make model` needs the Debian package `rumur`, and `make synth`,
 `make pnr` and `make gates` the OpenROAD flow scripts and the IHP SG13G2 PDK
@@ -111,9 +113,14 @@ given. `make model` needs the Debian package `rumur`, and `make synth`,
 
 The four targets of the block are measured at the top level under random
 traffic. Every figure is the worst over all seeds run, which are seeds 1
-to 12 for each test and 1 to 3 for `passthrough`. The seeds listed in
-`dv/tests/cases/top.tests` run in `make test`, and the others were run
-once on the same bench.
+to 12 for each test and 1 to 3 for `passthrough`. CI (`make test`) runs
+one seed of every test name, and a few more where a seed once failed or
+came closest to a limit (for example `fairness_weights` 12 and
+`fairness_mem` 5), 74 top-level runs in all. The other seeds that the
+tables quote are lines of `dv/tests/cases/top.tests` that end in `regress`
+and run in `make regress` (148 lines). Apart from the trace port's rows,
+they were run on the design of release 1.1, and `make regress` was not run
+on the current design.
 
 | Figure | Target | Measured, worst over all seeds | Make target (test) |
 |---|---|---|---|
@@ -143,7 +150,8 @@ Closure checks:
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
-| Mutants | every mutant killed, at most two waived | in the CI run 46 passed and 2 failed: 46 killed, 4 survivors excused as proven equivalent (M27 by eqy; M43, M50 and M55 by an sby miter with abc pdr at 16 ports, `run.py --prove`), 2 waived (M24, M34), and M22 and M25 reported as line-gone because the sequencer had moved their stop network lines more than 40 lines away; with the rows pointed at their lines, `make mutants` on the final table gives 48 passed, 0 failed (48 killed, 6 excused, 307 s on eight jobs). M41 to M58 are new deliberate test bugs drawn over the changed lines (`draw.py --add 9 9 --since b6dc8d8 --round 6`); M52 is killed by the two-port bench `stop_network_small`; four rows are kept as line-gone (M16, M23, M29, and M38, whose line went with the memory port change) | `make mutants`, and `python3 dv/mutants/run.py --ids M27 M43 M50 M55 --prove` for the proofs |
+| Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
+| Mutants | every mutant killed, at most two waived | M59 to M84 are 26 new deliberate test bugs drawn over the lines changed for stream mode (`draw.py --add 13 13 --since 78280d1 --round 7`, 183 candidate lines): 24 killed by sink bench tests, M67 only after `sink/stream_buf_reads` was added (its first version let the reads lock to the port's fetch period, so random gaps were added), and M65 and M84 proven equivalent by a miter of the port's pin side with abc pdr (`python3 dv/mutants/run.py --ids M65 M84 --prove`); M66 is killed by the sink bench's cycle watchdog after 600,000 cycles (152 s on an idle core). The older rows are as in release 1.1 (M27, M43, M50 and M55 proven, M24 and M34 waived, M16, M23, M29 and M38 line-gone); M05, M09, M14, M17 and M39 now point at their lines after the framer moved to its own module | `make mutants` |
 | CI time | within 120 minutes, and 100 minutes on two cores | 1,754 s (29 minutes) on eight cores, from a fresh clone with an empty HOME, while another job built and ran the system bench on two of the cores: 543 passed, 2 failed (the two mutant rows above); `make test` 1,432 s (421 passed, no known failure), `make coverage` 4 s, `make mutants` 315 s, lint 38 s, elab 72 s, formal 376 s. Two cores were not measured this time; the earlier two-core run took 82 minutes, and this release adds about 23 top-level runs, 18 mutant rows and the sequencer proofs, so by our estimate it takes about 110 minutes there, inside the hard limit but past the 100-minute aim (see the known issues) | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
@@ -181,20 +189,17 @@ trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
 the clock is still ideal there. The layout's hold repair fixes it (see the
 sink layout).
 
-This is release 1.1. It adds the trigger sequencer and keeps the sink's
-memory port to AXI4 in every cycle of the memory side's reset. Every unit
-whose RTL changed (the stop network, the event unit, the sink and the
-monitor) was laid out again on the final RTL and passes; the other units'
-RTL is unchanged since their layouts. `make synth` of the whole block and
-`make gates` pass on the final RTL, and the only negative slack before
-placement is the hold at the trace buffer macros' data inputs, which the
-sink's layout repairs. The one `.ci/run` of the final design failed on two
-mutant rows (M22, M25) that the sequencer had moved more than 40 lines from
-their recorded place; the rows now point at their lines, and `make mutants`
-on the final table then passed (48 killed, 0 failed). The full `.ci/run`
-was not repeated after that table change.
+The released version is 1.1, with the trigger sequencer. Stream mode and
+the trace port are in the RTL, specified, tested and proven as the tables
+above say, but they are not released as 1.2 yet, because these do not pass:
+`fairness_stream` misses 5 % on transaction records on seeds 1 and 3 (all
+records stay within 2.76 %), `.ci/run` takes longer than an hour on two
+cores, and `make regress` has not been run on the current design. The
+units that did not change keep their layouts and figures of release 1.1.
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
-The main ones: a sequenced stop, like every stop, reaches only the ports that RC_PORT_EN enables, and the sequencer's timeout stands still in every network stop, scoped or not; the memory side of the sink's port must take `snk_rst_n` (the block cannot see another reset of it); APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; a debug reset with L = 1 and a late fall can send one extra sync record and let one completion of the old session into the new statistics; standalone loss records take turns from transaction records, which put one fairness seed of an earlier design over 5 %; and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
+The main ones: `fairness_stream` misses 5 % on transaction records on two
+of twelve seeds, through standalone loss records; `.ci/run` takes about 69
+minutes on two cores; a sequenced stop, like every stop, reaches only the ports that RC_PORT_EN enables, and the sequencer's timeout stands still in every network stop, scoped or not; the memory side of the sink's port must take `snk_rst_n` (the block cannot see another reset of it); APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; a debug reset with L = 1 and a late fall can send one extra sync record and let one completion of the old session into the new statistics; standalone loss records take turns from transaction records, which put one fairness seed of an earlier design over 5 %; and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
