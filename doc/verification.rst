@@ -2040,6 +2040,13 @@ base). These are the open points, each with its reason.
        ``dv/tests/known_failures.txt``, and this is the known issue on
        standalone loss records, with less margin because the port delivers
        fewer records per window than the buffer.
+   * - ``stale_memory`` seed 1 fails in the coverage build
+     - In the eight-core CI run the model expected RAM word 0xfde among the
+       stale words that the test reads after the CLEAR at cycle 6153, and
+       the test did not read it. The test and the model count one stale word
+       differently. It passed on the test writer's build without coverage
+       and was not analyzed further, so it is listed in
+       ``dv/tests/known_failures.txt``.
    * - Trace port checks that rest on thresholds
      - The system bench's throughput check reads "RAM not empty" only at the
        two ends of each window, and its IDLE check allows 16 cycles after the

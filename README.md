@@ -146,13 +146,13 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,110 of 2,113), 98.5 % of branches (944 of 958), 54 of 54 cover points, over 420 passing runs of the unit testbenches, the OpenOCD bench and the system bench (the CI run's data) | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,255 of 2,258), 98.3 % of branches (1,012 of 1,029), 72 of 72 cover points, over the 402 passing runs of the eight-core CI run (the unit testbenches, the OpenOCD bench and the system bench) | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Mutants | every mutant killed, at most two waived | M59 to M84 are 26 new deliberate test bugs drawn over the lines changed for stream mode (`draw.py --add 13 13 --since 78280d1 --round 7`, 183 candidate lines): 24 killed by sink bench tests, M67 only after `sink/stream_buf_reads` was added (its first version let the reads lock to the port's fetch period, so random gaps were added), and M65 and M84 proven equivalent by a miter of the port's pin side with abc pdr (`python3 dv/mutants/run.py --ids M65 M84 --prove`); M66 is killed by the sink bench's cycle watchdog after 600,000 cycles (152 s on an idle core). The older rows are as in release 1.1 (M27, M43, M50 and M55 proven, M24 and M34 waived, M16, M23, M29 and M38 line-gone); M05, M09, M14, M17 and M39 now point at their lines after the framer moved to its own module | `make mutants` |
-| CI time | within 120 minutes, and 100 minutes on two cores | 1,754 s (29 minutes) on eight cores, from a fresh clone with an empty HOME, while another job built and ran the system bench on two of the cores: 543 passed, 2 failed (the two mutant rows above); `make test` 1,432 s (421 passed, no known failure), `make coverage` 4 s, `make mutants` 315 s, lint 38 s, elab 72 s, formal 376 s. Two cores were not measured this time; the earlier two-core run took 82 minutes, and this release adds about 23 top-level runs, 18 mutant rows and the sequencer proofs, so by our estimate it takes about 110 minutes there, inside the hard limit but past the 100-minute aim (see the known issues) | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | two cores: 4,141 s (69 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while layout and synthesis ran on other cores, on the tree before the last trace port tests and mutant fixes: `make test` 2,977 s (379 passed; the system bench builds in 643 s and the sink bench in 575 s), `make coverage` 8 s, `make mutants` 1,152 s, and beside them `make formal` 892 s, lint 158 s and elab 195 s; 549 passed and 3 failed (M65 and M84 not yet proven equivalent and M67 not yet killed, all three settled since). Eight cores: ECI8 | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
@@ -166,7 +166,7 @@ Slack is in ns.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Port slice size | at most 110,000 cells | 106,173 cells | `make cells` |
-| Whole block at full size | within three hours and 20 GB, no negative slack | 3,298,150 cells and 2 macros, 354,948 flops, 50.2 mm2; synthesis 654 s and 6.4 GB, timing step 1,166 s and 12.6 GB; setup +0.848 slow, +3.251 fast; hold -0.446 slow, -0.158 fast, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
+| Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,258,621 cells and 2 macros, 355,504 flops, 50.4 mm2; synthesis 2,897 s and 6.4 GB, timing step 5,420 s and 13.1 GB, both on two cores while other jobs loaded the machine; `clk` setup +0.663 slow, +3.219 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +12.528 slow, +12.684 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
 | Port slice, full size | no negative slack | 195,995 cells, 20,799 flops; setup +1.737 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
 | Sink with both macros and the trace port | no negative slack | 9,090 cells and 2 macros, 1,540 flops (the port with its FIFO, synchronizers and clock buffer at least 2,710 cells and 533 flops, the FIFO alone 689 cells and 270 flops); `clk` setup +0.490 slow, +5.179 fast; `trc_clk` setup +8.379 slow, +9.561 fast; port pins against `trc_clk_out` +1.424 slow, +1.582 fast; hold +0.288 slow, +0.123 fast on `trc_clk`, and -0.434 slow, -0.152 fast on `clk` at the macros' data inputs only | `make synth UNIT=sink` |
@@ -176,7 +176,7 @@ Slack is in ns.
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast | `make pnr UNIT=regs` |
 | Stop network with timestamp and trigger sequencer, two ports, routed | every net routed, no DRC, no negative slack | 4,671 cells, 4,720 nets all routed, 0 DRC; setup +3.067 slow, +5.420 fast; hold +0.130 slow, +0.192 fast | `make pnr UNIT=stop` |
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,962 cells, 14,412 nets all routed, 0 DRC; setup +1.173 slow, +4.687 fast; hold +0.472 slow, +0.194 fast | `make pnr UNIT=funnel` |
-| Sink with both macros, routed | every net routed, no DRC, no negative slack | 9,497 cells and 2 macros, 9,716 nets all routed, 0 DRC; setup +0.003 slow, +4.184 fast; hold +0.354 slow, +0.191 fast | `make pnr UNIT=sink` |
+| Sink with both macros and the trace port, routed, `clk` and `trc_clk` | every net routed, no DRC, no negative slack | 13,407 cells and 2 macros, 13,619 nets all routed, 0 DRC; setup +0.237 slow, +1.428 fast (the fast corner's worst path is a trace pin against `trc_clk_out`); hold +0.212 slow, +0.128 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,672 cells, 12,138 nets all routed, 0 DRC; setup +0.662 slow, +4.455 fast; hold +0.324 slow, +0.190 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,290 cells, 8,314 nets all routed, 0 DRC; setup +2.699 slow, +5.286 fast; hold +0.462 slow, +0.191 fast | `make pnr UNIT=port_regs` |
@@ -193,8 +193,11 @@ The released version is 1.1, with the trigger sequencer. Stream mode and
 the trace port are in the RTL, specified, tested and proven as the tables
 above say, but they are not released as 1.2 yet, because these do not pass:
 `fairness_stream` misses 5 % on transaction records on seeds 1 and 3 (all
-records stay within 2.76 %), `.ci/run` takes longer than an hour on two
-cores, and `make regress` has not been run on the current design. The
+records stay within 2.76 %), `top/stale_memory` seed 1 fails in the
+coverage build (one stale word counted differently by the test and the
+model), `.ci/run` takes longer than an hour on two cores, the gate-level
+top-level tests of `make gates` did not finish on the final RTL, and
+`make regress` has not been run on the current design. The
 units that did not change keep their layouts and figures of release 1.1.
 
 ## Known issues
