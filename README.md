@@ -153,7 +153,7 @@ Closure checks:
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Mutants | every mutant killed, at most two waived | M59 to M84 are 26 new deliberate test bugs drawn over the lines changed for stream mode (`draw.py --add 13 13 --since 78280d1 --round 7`, 183 candidate lines): 24 killed by sink bench tests, M67 only after `sink/stream_buf_reads` was added (its first version let the reads lock to the port's fetch period, so random gaps were added), and M65 and M84 proven equivalent by a miter of the port's pin side with abc pdr (`python3 dv/mutants/run.py --ids M65 M84 --prove`); M66 is killed by the sink bench's cycle watchdog after 600,000 cycles (152 s on an idle core). The older rows are as in release 1.1 (M27, M43, M50 and M55 proven, M24 and M34 waived, M16, M23, M29 and M38 line-gone); M05, M09, M14, M17 and M39 now point at their lines after the framer moved to its own module | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | two cores: 4,141 s (69 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while layout and synthesis ran on other cores, on the tree before the last trace port tests and mutant fixes: `make test` 2,977 s (379 passed; the system bench builds in 643 s and the sink bench in 575 s), `make coverage` 8 s, `make mutants` 1,152 s, and beside them `make formal` 892 s, lint 158 s and elab 195 s; 549 passed and 3 failed (M65 and M84 not yet proven equivalent and M67 not yet killed, all three settled since). eight cores: 2,473 s (41 minutes) on a fresh clone of the final design with an empty HOME, while the sink layout and the gate-level build still ran on four of the cores: `make test` 1,884 s (403 passed, 1 failed, 1 known), `make coverage` 5 s, `make mutants` 578 s (72 killed, 8 excused), and beside them `make formal` 1,286 s (23 proofs), lint 214 s and elab 386 s; 574 passed and 2 failed, both from `top/stale_memory` seed 1 (the test and its coverage), which is now a listed known failure. The run was not repeated after that listing | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | two cores: 4,141 s (69 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while layout and synthesis ran on other cores, on the tree before the last trace port tests and mutant fixes: `make test` 2,977 s (379 passed; the system bench builds in 643 s and the sink bench in 575 s), `make coverage` 8 s, `make mutants` 1,152 s, and beside them `make formal` 892 s, lint 158 s and elab 195 s; 549 passed and 3 failed (M65 and M84 not yet proven equivalent and M67 not yet killed, all three settled since). eight cores: 2,473 s (41 minutes) on a fresh clone with an empty HOME of the final RTL (before the last change of the `stream_secure` test and its model check, whose own runs and `secure`, `e2e_trace` passed afterwards), while the sink layout and the gate-level build still ran on four of the cores: `make test` 1,884 s (403 passed, 1 failed, 1 known), `make coverage` 5 s, `make mutants` 578 s (72 killed, 8 excused), and beside them `make formal` 1,286 s (23 proofs), lint 214 s and elab 386 s; 574 passed and 2 failed, both from `top/stale_memory` seed 1 (the test and its coverage), which is now a listed known failure. The run was not repeated after that listing | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
