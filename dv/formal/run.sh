@@ -81,6 +81,7 @@ run_task() {
 }
 
 order=()
+failed_items=()
 for sby_file in "$here"/*.sby; do
   name=$(basename "$sby_file" .sby)
 
@@ -113,7 +114,14 @@ for item in "${order[@]}"; do
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
+    failed_items+=("$item")
   fi
+done
+
+# the end of each failed task's log, so that a run whose logs are gone still shows why
+for item in "${failed_items[@]}"; do
+  echo "-- last lines of $item.log"
+  tail -n 15 "$build/$item.log" 2>/dev/null || echo "no log"
 done
 
 echo "$passed passed, $failed failed"
