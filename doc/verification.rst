@@ -458,11 +458,13 @@ Top-level targets over seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The four targets in the README are measured by seven top-level tests.
-Beyond the seeds in ``top.tests``, we ran every test once on seeds 1 to 12
-(``passthrough`` on 1 to 3) on one build of the system bench, each run
-with the model check. The table gives the worst figure over
-those seeds, as printed by the bench (stop latency, passthrough) or by
-``nd_check.py`` (fairness and share).
+We ran every test once on seeds 1 to 12 (``passthrough`` on 1 to 3) on one
+build of the system bench, each run with the model check. Every one of
+those seeds has its line in ``top.tests``. ``make test`` runs the seed in
+the column below, and the other lines end in ``regress``, so
+``make regress`` repeats the whole measurement. The table gives the worst
+figure over those seeds, as printed by the bench (stop latency,
+passthrough) or by ``nd_check.py`` (fairness and share).
 
 .. list-table::
    :header-rows: 1
@@ -475,50 +477,59 @@ those seeds, as printed by the bench (stop latency, passthrough) or by
      - Limit
    * - ``stop_latency``
      - 1 to 12
-     - 1 to 3
+     - 1
      - 6 cycles in all 144 stops, with ports withholding in the predicted
        cycle every time and none before it
      - 6 cycles
    * - ``passthrough``
      - 1 to 3
-     - 1, 2
+     - 1
      - identical in every cycle, at least 98,186 handshakes on one port
      - identical
    * - ``fairness_equal``
      - 1 to 12
-     - 1 to 3
+     - 1
      - 2.12 % (seed 9)
      - 5 %
    * - ``fairness_weights``
      - 1 to 12
-     - 1 to 3, 12
+     - 12
      - 3.50 % (seed 11). Seed 12, which failed at 5.97 % on an earlier
        design, is at 1.80 %.
      - 5 %
    * - ``fairness_mem``
      - 1 to 12
-     - 1 to 3, 5
+     - 5
      - 4.55 % (seed 5, 63 records in the worst window)
      - 5 %
    * - ``sink_share_default``
      - 1 to 12
-     - 1 to 3
+     - 1
      - 256 W beats in a 1,024-cycle window
      - 256
    * - ``sink_share_other``
      - 1 to 12
-     - 1 to 3
+     - 1, 2
      - 499 at share 500 (odd seeds), 100 at share 100 (even seeds)
      - the share
 
 The three fairness rows were measured again with all twelve seeds on the
 current design (the sink and monitor changes of the memory port and the
-debug-reset flag; the funnel and encoders are unchanged). Seed 3 of every
-test was added to ``make test`` as the next seed in order, together with
-``passthrough`` seed 2, ``fairness_weights`` seed 12, which failed on an
-earlier design, and ``fairness_mem`` seed 5, the pass closest to the
-limit. The nine runs add about 900 s of run time with the model
-check, a little under 8 minutes on two jobs.
+debug-reset flag; the funnel and encoders are unchanged).
+
+CI runs one seed of every top-level test, because the system bench takes
+10 to 220 s per run on one core, and two cores must finish the whole of
+``.ci/run`` within the hour. That is seed 1, except that
+``fairness_weights`` runs seed 12, which failed on an earlier design, and
+``fairness_mem`` seed 5, the pass closest to the limit. Where the seed
+picks the case, every case runs: ``sink_share_other`` 1 and 2 (share 500
+and 100), ``dbg_reset_stop_cut`` 1 to 3, and seeds 1 and 2 of
+``seq_counts``, ``seq_port_alone``, ``seq_stop_long``, ``seq_halt_pin``
+and ``seq_resets``. The other seeds of the tests above, ``seq_random``
+seeds 2 to 12 (the README's sequenced stop row) and the further seeds of
+the corner, reset and sequencer tests end in ``regress``. Every line of
+the unit testbenches runs in ``make test``, because their runs take
+seconds.
 
 The fairness figures are deviations of transaction records. Counting all
 records, no seed is worse than 1.77 %. On the earlier design the worst
@@ -1826,7 +1837,8 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. The list is empty at present: ``fairness_weights`` seed 12
+fail on them. The list holds ``fairness_stream`` seeds 1 and 3 and
+``stale_memory`` seed 1 (see the rows below). ``fairness_weights`` seed 12
 passes on the current design (see the fairness rows above), and the three
 top-level sink-port seeds that the model first rejected were model faults:
 a full record took losses from outside its window, and the model did not
@@ -1932,18 +1944,6 @@ base). These are the open points, each with its reason.
        target-side port is tested on the netlist. The reference model keeps
        its 256-beat early-write buffer, and the four runs never filled the
        16-beat one (at most 6 beats ahead of their AW).
-   * - ``.ci/run`` on two cores was not measured for this release
-     - The last two-core run (an earlier design) took 4,946 s, 18 minutes
-       inside the 100 that CI aims at on two cores. This release's run was
-       on eight cores, 1,754 s from a fresh clone with an empty HOME
-       (``make test`` 1,432 s, ``make mutants`` 315 s, formal 376 s). It adds
-       23 top-level runs (about 1,500 s of single-core simulation), 18
-       mutant rows of 25 to 50 s each, the sequencer's proofs (about 5
-       minutes, alongside the others) and a longer stop network bench
-       build. Adding these to the earlier run gives about 110 minutes on two
-       cores, past the 100 that CI aims at and inside the hard limit of
-       120. This is an estimate, not a measurement. More top-level tests
-       would need seeds moved out of the run.
    * - Some checker cover points are reached only in the unit testbenches
      - Every checker also runs in ``tb_top`` (see "Bound checkers"), and all
        42 top-level runs pass with them. Those runs alone hit 23 of the 38
@@ -2076,5 +2076,14 @@ base). These are the open points, each with its reason.
        2,977 s (the system bench builds in 643 s and the sink bench in
        575 s), ``make mutants`` 1,152 s, ``make formal`` 892 s beside them,
        lint 158 s and elab 195 s. The aim is 60 minutes.
+   * - One proof of the trace port FIFO failed in one CI run
+     - The last eight-core ``.ci/run`` printed 22 proofs passed and 1
+       failed, and the part of its log that was kept shows only the passing
+       ones, which leaves one of the FIFO's four prove tasks (k-induction at
+       2, 4 and 8 entries, abc pdr at 2) as the failing one. Run again here,
+       from a fresh clone with an empty HOME and two proofs at a time, all
+       five FIFO tasks pass in 1 to 14 s, so the cause is not known.
+       ``dv/formal/run.sh`` now prints the last lines of every failed
+       task's log after its table, so the next failure shows its reason.
    * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
      - 617 lines of logic, most of them the port lists of its instances.

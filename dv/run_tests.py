@@ -29,13 +29,14 @@ RUN_TIMEOUT = 900
 BUILD_TIMEOUT = 3 * 3600
 # full-size benches, built first and with more cores because their runs finish last
 BIG_BENCHES = ("top", "openocd")
-# Verilator inlines every test task of the system bench into one coroutine, which gcc took almost
-# eight minutes to compile at -Os. That code runs once per test, so files holding nothing but
-# initial processes are moved to the slow list and compiled without optimization (OPT_SLOW).
-# The unit benches build in under two minutes and are left alone.
-SLOW_INITIAL_BENCHES = ("top",)
+# Verilator inlines every test task of a bench into one coroutine, which took gcc several minutes
+# to compile for the system bench and for the sink bench. That code mostly waits on
+# clock edges, so files that are almost all initial processes are moved to the slow list and
+# compiled without optimization (OPT_SLOW). On two otherwise idle cores the sink bench then built in
+# 54 s and the system bench in 335 s, and all 55 sink bench runs passed.
+INITIAL_SHARE = 0.95
 # Verilator's gate pass took 700 of the 780 s it spent on the system bench and inlined only a few
-# thousand wires. Without it the bench builds in a tenth of the time and runs as fast.
+# thousand wires. Without it Verilator needs a tenth of the time, and the bench runs as fast.
 NO_GATE_BENCHES = ("top",)
 # Generated code is compiled at -O1 instead of Verilator's -Os. It builds about a third faster, and the
 # system bench and the unit benches run as fast with the same coverage counts and logs.
@@ -84,12 +85,17 @@ def build_cost(unit, jobs):
 
 
 def initial_only_classes(obj):
-    """Generated files whose functions are all initial processes."""
+    """Generated files whose function text is almost all initial processes."""
     names = []
     for path in sorted(glob.glob(os.path.join(obj, "*.cpp"))):
         with open(path) as f:
-            functions = FUNCTION_HEAD.findall(f.read())
-        if functions and all("___eval_initial__" in name for name in functions):
+            text = f.read()
+        heads = [(match.start(), match.group(1)) for match in FUNCTION_HEAD.finditer(text)]
+        if not heads:
+            continue
+        ends = [start for start, _ in heads[1:]] + [len(text)]
+        initial = sum(end - start for (start, name), end in zip(heads, ends) if "___eval_initial__" in name)
+        if initial >= INITIAL_SHARE * (len(text) - heads[0][0]):
             names.append(os.path.basename(path)[:-len(".cpp")])
     return names
 
@@ -123,7 +129,7 @@ def build_step(cmd, out, deadline):
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
         proc.wait()
-        out.write("build wall-clock time-out after %d s\n" % BUILD_TIMEOUT)
+        out.write("build wall-clock time-out\n")
         return -1
 
 
@@ -144,7 +150,7 @@ def build(unit, build_dir, jobs, coverage=True):
     start = time.time()
     with open(log, "w") as out:
         rc = build_step(verilate, out, start + BUILD_TIMEOUT)
-        if rc == 0 and unit in SLOW_INITIAL_BENCHES:
+        if rc == 0:
             moved = move_to_slow(obj, prefix, initial_only_classes(obj))
             out.write("compiled as slow code: %s\n" % (" ".join(moved) or "none"))
             out.flush()

@@ -107,7 +107,8 @@ number of cores it may run on (`nproc`), then prints one line
 `N passed, N failed` over all of them. Make runs two jobs unless `JOBS` is
 given, and it compiles the benches through ccache when that is installed,
 so the mutants of one unit take most of their objects from the cache.
-`make model` needs the Debian package `rumur`, and `make synth`, `make pnr` and `make gates` the OpenROAD flow scripts and the IHP SG13G2 PDK
+`make model` needs the Debian package `rumur`, and `make synth`, `make pnr`
+and `make gates` the OpenROAD flow scripts and the IHP SG13G2 PDK
 (`FLOW_HOME`, `PDK_ROOT`).
 
 ## Measured results
