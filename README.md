@@ -154,7 +154,7 @@ Closure checks:
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Mutants | every mutant killed, at most two waived | M59 to M84 are 26 new deliberate test bugs drawn over the lines changed for stream mode (`draw.py --add 13 13 --since 78280d1 --round 7`, 183 candidate lines): 24 killed by sink bench tests, M67 only after `sink/stream_buf_reads` was added (its first version let the reads lock to the port's fetch period, so random gaps were added), and M65 and M84 proven equivalent by a miter of the port's pin side with abc pdr (`python3 dv/mutants/run.py --ids M65 M84 --prove`); M66 is killed by the sink bench's cycle watchdog after 600,000 cycles (152 s on an idle core). The older rows are as in release 1.1 (M27, M43, M50 and M55 proven, M24 and M34 waived, M16, M23, M29 and M38 line-gone); M05, M09, M14, M17 and M39 now point at their lines after the framer moved to its own module | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | two cores: 4,141 s (69 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while layout and synthesis ran on other cores, on the tree before the last trace port tests and mutant fixes: `make test` 2,977 s (379 passed; the system bench builds in 643 s and the sink bench in 575 s), `make coverage` 8 s, `make mutants` 1,152 s, and beside them `make formal` 892 s, lint 158 s and elab 195 s; 549 passed and 3 failed (M65 and M84 not yet proven equivalent and M67 not yet killed, all three settled since). eight cores: 2,473 s (41 minutes) on a fresh clone with an empty HOME of the final RTL (before the last change of the `stream_secure` test and its model check, whose own runs and `secure`, `e2e_trace` passed afterwards), while the sink layout and the gate-level build still ran on four of the cores: `make test` 1,884 s (403 passed, 1 failed, 1 known), `make coverage` 5 s, `make mutants` 578 s (72 killed, 8 excused), and beside them `make formal` 1,286 s (23 proofs), lint 214 s and elab 386 s; 574 passed and 2 failed, both from `top/stale_memory` seed 1 (the test and its coverage), which is now a listed known failure. The run was not repeated after that listing | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | eight cores: 1,065 s (18 minutes) on a fresh clone with an empty HOME of the current tree, while `make gates` ran on two of the cores: `make test` 777 s (404 passed, 0 failed, 1 known: `fairness_stream` seed 1), `make coverage` 2 s, `make mutants` 282 s, and beside them `make formal` 258 s (23 proofs), lint 36 s and elab 70 s; 575 passed, 0 failed. two cores: not measured on the current tree; the last measurement, 4,141 s (69 minutes) on an older tree before the bench build change of `dv/run_tests.py`, is over the 60-minute aim | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
@@ -184,7 +184,7 @@ Slack is in ns.
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,290 cells, 8,314 nets all routed, 0 DRC; setup +2.699 slow, +5.286 fast; hold +0.462 slow, +0.191 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,574 cells, 26,050 nets all routed, 0 DRC; setup +0.193 slow, +4.121 fast; hold +0.460 slow, +0.193 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 59,204 cells, 60,049 nets all routed, 0 DRC; setup +0.551 slow, +5.086 fast; hold +0.333 slow, +0.141 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 221,622 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output, `snk_rst_n` among them, known 68 cycles after reset from X, and no unknown SRAM enable from the third clock edge (the trace RAM closes on the clocked net, see the known issues); sink tests 43 of 43 pass on the SRAM macro model; synthesis 166 s, tests on the netlist 511 s | `make gates` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 221,934 cells on the current RTL; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 55 of 55 pass on the SRAM macro model; synthesis 173 s, tests on the netlist 2,562 s with the build | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
@@ -195,11 +195,11 @@ The released version is 1.1, with the trigger sequencer. Stream mode and
 the trace port are in the RTL, specified, tested and proven as the tables
 above say, but they are not released as 1.2 yet, because these do not pass:
 `fairness_stream` misses 5 % on transaction records on seeds 1 and 3 (all
-records stay within 2.76 %), `top/stale_memory` seed 1 fails in the
-coverage build (one stale word counted differently by the test and the
-model), `.ci/run` takes longer than an hour on two cores, the gate-level
-top-level tests of `make gates` did not finish on the final RTL, and
-`make regress` has not been run on the current design. The
+records stay within 2.76 %), `.ci/run` has not been measured on two cores
+on the current tree (the last two-core figure, on an older tree, is over an
+hour), and `make regress` has not been run on the current design.
+`make gates` passes on the current RTL, and `top/stale_memory` seed 1,
+which failed in one earlier CI run, passes in the current one. The
 units that did not change keep their layouts and figures of release 1.1.
 
 ## Known issues
