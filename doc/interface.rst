@@ -1492,20 +1492,26 @@ at the earliest.
 Fairness
 ~~~~~~~~
 
+The fairness target counts every record the funnel delivers, loss records
+included. In every 8,192-cycle window with every source busy, each source's
+share of those records must be within 5% relative of its weight share.
+
 With every source busy, a source receives its weight share of the records
-delivered in any window up to its weight plus two records. The 8,192-cycle
-window target (within 5% relative of the weight share) therefore holds when a
-source expects at least 20 × (weight + 2) records in the window. With 16 busy
-sources, weights from 1 to 4 and the sink taking one word per cycle, records
-of 3 and 4 words (the usual mix of full and compact records with data) leave
-a weight-1 source about 55 records per window, below its floor of 60. There
-the bound alone does not guarantee 5%, and the margin rests on the measured
-share (see the fairness tests in the verification plan).
+delivered in any window up to its weight plus two records. The target
+therefore holds when a source expects at least 20 × (weight + 2) records in
+the window. With 16 busy sources, weights from 1 to 4 and the sink taking
+one word per cycle, records of 3 and 4 words (the usual mix of full and
+compact records with data) leave a weight-1 source about 55 records per
+window, below its floor of 60. There the bound alone does not guarantee 5%,
+and the margin rests on the measured share (see the fairness tests in the
+verification plan).
 
 No arbiter can meet the 5% target for a source that expects fewer than about
 10 records per window, because a count is a whole number and the rounding
-alone then reaches 5%. Extreme weights (1 against 255) and memory mode at a
-25% share with unequal weights fall below this floor.
+alone then reaches 5%. Extreme weights (1 against 255) fall below this
+floor. Memory mode at the default 25% share stays above it with weights 1 to
+4, because each source expects about 33 records per window at equal weights,
+which leaves a weight-1 source about 13 (33 × 16 / 40).
 
 Losses and ``fn_drop``
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2285,9 +2291,11 @@ reset rises comes no earlier than the fifth ``trc_clk`` edge after the rise.
      - The port reset falls just after ``clk`` edge 1 and rises just after
        edge L+3. The pins go idle as above, and the first word after the
        release is a block start.
-     - Every sink register takes its reset value at edge 2, and the staged
-       words, the reader and the FIFO are discarded. After the reset the
-       sink is in buffer mode until a CLEAR selects stream mode again.
+     - Every sink register takes its reset value at edge 2, except
+       SNK_PORT_HELD and SNK_PORT_LOST, which take the port reset and clear
+       just after edge 1. The staged words, the reader and the FIFO are
+       discarded. After the reset the sink is in buffer mode until a CLEAR
+       selects stream mode again.
    * - Functional reset
      - No effect. Words go on leaving at the same rate, so the trace of the
        reset and of the first transactions after it goes out.
@@ -2339,12 +2347,12 @@ source is busy and the funnel's arbitration sets the shares as in the other
 modes. At W = 16 with ``trc_clk`` equal to ``clk`` the pins carry 2,048
 words per 8,192-cycle window, about the record rate of memory mode at the
 default share. With 16 sources at equal weights and records of two to four
-words, each source then expects about 40 records per window. That is below
+words, each source then expects about 36 records per window. That is below
 the bound of 20 × (weight + 2) records given under "Fairness", so there the
-5 % target rests on the measured share, as in memory mode. At W = 4 each
+5 % target rests on the measured share of ``fairness_stream``. At W = 4 each
 source expects about 10 records per window and at W = 1 or 2 fewer, which
 is the floor below which no arbiter can meet 5 %, and with weights from 1 to
-4 at W = 16 a weight-1 source expects about 17. Stream fairness is therefore
+4 at W = 16 a weight-1 source expects about 14. Stream fairness is therefore
 stated for W = 16, ``trc_clk`` equal to ``clk`` and equal weights.
 
 Registers

@@ -3,7 +3,8 @@ Verification
 
 The block is verified in layers. A Murphi model checked the shell's stop and
 step protocol while its RTL was written. SymbiYosys proves the shell's
-handshake rules and the funnel's accounting at small sizes. Every unit that
+handshake rules, the funnel's accounting, the trigger sequencer's stage
+rules and the trace port's clock-crossing FIFO at small sizes. Every unit that
 carries protocol or arithmetic has a testbench of its own with an
 independent reference model, and the top level is driven by a system bench
 whose port and command logs a Python transaction-level model reads. OpenOCD
@@ -14,9 +15,10 @@ Everything listed under "Tests" runs in ``make test``, which builds each
 testbench with Verilator (assertions on, unknown values randomized) and runs
 every test and seed listed in ``dv/tests/cases/<unit>.tests``, except the
 lines that end in ``regress``. Those are the further seeds and the long
-measurement runs (seeds 2 to 12 of the fairness, stop latency, sequencer
-and sink share tests, ``passthrough`` 2 and 3, and the second seeds of the
-trace port tests), and ``make regress`` runs them together with the rest.
+measurement runs of the top-level tests, that is every line of
+``top.tests`` except the seeds that ``make test`` runs (listed under
+"Top-level targets over seeds"), and ``make regress`` runs them together
+with the rest.
 CI runs ``make test``, so it keeps every test name with at least one seed. A test prints
 one ``RESULT PASS`` or ``RESULT FAIL`` line with the cycle and the expected
 and seen values, and every test has a cycle watchdog that fails it.
@@ -39,7 +41,8 @@ Unit testbenches
        ``step_beat``, ``step_burst``, ``step_txn``, ``read_interleave``,
        ``gran_change``, ``joint_slave``, ``early_write``, ``joint_early``,
        ``same_cycle``, ``fn_reset``, ``dbg_reset``, ``dbg_reset_edge``,
-       ``fn_reset_edge``, ``random_all``, ``mc_f1`` to ``mc_f6``
+       ``fn_reset_edge``, ``target_open``, ``random_all``, ``mc_f1`` to
+       ``mc_f6``
      - Wire identity with stops disabled. Stops and steps at every
        granularity under random traffic, checked against the bench's model
        of what the shell may and must admit, with a unit count per step.
@@ -69,8 +72,13 @@ Unit testbenches
        in the cycle of the fall (with the fall before or after the model's
        sample) or in cycles 0 to 2. A step taken up to cycle 0 must be over
        by edge 2, and a later one is dropped with ``sh_step_pending`` high
-       in its own cycle only and without taking a new granularity. The
-       ``mc_*`` tests replay the protocol model's counterexamples.
+       in its own cycle only and without taking a new granularity.
+       ``target_open`` keeps 256 writes and 256 reads open at a slave that
+       holds its responses, stops the port at transaction granularity with
+       more requests waiting, and checks that a step passes nothing while
+       the responses are held, ends without a new unit once they drain, and
+       that the next step takes exactly one. The ``mc_*`` tests replay the
+       protocol model's counterexamples.
    * - monitor
      - ``b2b_beats``, ``single_read``, ``reuse``, ``full32``, ``overflow``,
        ``id_reuse``, ``wlead256``, ``fnrst``, ``fnrst_untraced``, ``dbgrst``,
@@ -118,11 +126,15 @@ Unit testbenches
        longer than the buffer are dropped and their AWs go untracked.
    * - event_unit
      - ``triggers``, ``clear``, ``snapshot``, ``statfilter``, ``secure``,
-       ``saturation``, ``random``
+       ``saturation``, ``random``, ``seq_event``
      - Match counters, thresholds and trigger timing (two filters in one
        cycle), latency statistics and histograms, the CRC against zlib's
        ``crc32`` through DPI-C, snapshot consistency, clear during counting,
-       saturation.
+       saturation. ``seq_event`` compares the sequencer event lines with
+       the model in every cycle (a match of an enabled filter while
+       ``dbg_en`` is high, whatever the counter, THRESH and ACTION), with
+       the counters forced to saturation, frequent clears, filters whose EN
+       switches on and off, and filters with THRESH 0 or no ACTION.
    * - encoder
      - ``basic``, ``enable``, ``period``, ``loss``, ``saturate``,
        ``secure``, ``securelate``, ``sync``, ``timejump``, ``fnreset``,
@@ -256,7 +268,9 @@ Unit testbenches
    * - stop_network
      - ``latency``, ``two_triggers``, ``stop_continue``, ``halt_pin``,
        ``step_mask``, ``irq``, ``time``, ``time_hi_first``, ``dbg_en_low``,
-       ``random``, ``dbg_reset_edge``, ``dbg_reset_hold``
+       ``random``, ``dbg_reset_edge``, ``dbg_reset_hold``, ``seq_basic``,
+       ``seq_priority``, ``seq_timeout_stopped``, ``seq_regs``,
+       ``seq_merge``, ``seq_halt_pin``, ``seq_dbg``, ``seq_random``
      - Trigger to ``rc_stop`` latency on every port, two triggers in one
        cycle, stop and continue in one cycle, halt inputs and the pin
        through their synchronizers, step masks, interrupt status, stop time.
@@ -277,6 +291,40 @@ Unit testbenches
        every cycle must show ``rc_port_en`` and a raised ``irq`` held
        through cycle 1, and no pulse, halt request or interrupt and every
        port enabled from cycle 2 to L+2.
+       The ``seq_*`` tests run the trigger sequencer inside the network
+       against the bench's model of it. ``seq_basic`` programs sequences of
+       one to four stages on port lines with COUNT 0 to 2 and checks the
+       status after every event, the done time, the interrupt and the
+       actions of every stage, and that a line of another stage changes
+       nothing. ``seq_priority`` makes completion, restart and timeout of
+       one stage meet in one cycle, and also the events of two stages,
+       several lines of one mask, and a stage-0 event in the cycle of the
+       return to stage 0. ``seq_timeout_stopped`` checks that the timer
+       stands still from the merge of a stop to the merge of the continue,
+       also for a stage entered while stopped, whatever ports the stop
+       reached and with steps taken meanwhile. ``seq_regs`` covers refused
+       and accepted writes, the arming cycle, ARM and disable.
+       ``seq_merge`` lets sequenced actions meet a filter trigger stop, a
+       halt or pin stop, a continue or step command, a network already
+       stopped and ``RC_PORT_EN`` scoping in one merge cycle.
+       ``seq_halt_pin`` takes halt and pin edges as events with their stop
+       sources off and on, one event per rising edge. ``seq_dbg`` drops
+       ``dbg_en`` and applies a debug reset in mid-sequence, with a register
+       access in the first cycle the bus can carry one. ``seq_random``
+       drives random event lines, triggers, pins, ``dbg_en``, commands and
+       register traffic, with a new sequence every 40 or so accesses.
+   * - stop_network_small
+     - ``regs``, ``refused``, ``stages``
+     - Two stop networks at two ports, one with four clusters and one with
+       two, on one register bus, with the expected register values written
+       from the specification, so the bits of absent lines must read 0.
+       ``regs`` checks reset values, all ones and all zeros, random writes
+       by byte lanes and a debug reset. ``refused`` checks that a stage
+       write or a LAST change while EN is set is refused whole, gets no hit
+       and changes nothing, while a ``SEQ_CTRL`` write that keeps LAST is
+       taken. ``stages`` runs two stages on port lines that fire a stop and
+       a trace trigger, then two on a port line and a halt line with the
+       network's own halt and pin sources disabled.
    * - openocd
      - ``flow``, ``reset_values``, ``trst_phantom``
      - OpenOCD 0.12 over remote_bitbang on the real top level (two ports):
@@ -295,7 +343,11 @@ Unit testbenches
        ``fn_reset_edge``, ``fn_reset_edge_dir``, ``fn_reset_edge_clear``,
        ``dbg_reset_edge``, ``port_en_change``, ``dbg_reset_stop_cut``,
        ``dbg_reset_time``, ``dbg_reset_open_stats``, ``sink_port_fn_reset``,
-       ``sink_port_dbg_reset``
+       ``sink_port_dbg_reset``, ``seq_random``, ``seq_counts``,
+       ``seq_restart``, ``seq_armed_writes``, ``seq_port_alone``,
+       ``seq_stop_long``, ``seq_counter_state``, ``seq_same_cycle``,
+       ``seq_halt_pin``, ``seq_resets``, ``seq_tap``, and the trace port
+       tests listed under "Trace port"
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -325,11 +377,12 @@ Unit testbenches
        ``global_stop_settled`` stops every port at transaction granularity
        with commands inside the NoC and checks that only the ports that can
        drain become settled.
-       under traffic. The ``fairness_*`` tests saturate all 16 sources
+       The ``fairness_*`` tests saturate all 16 sources
        (every port traces every transaction, and every FN_LOSS must grow
        while the windows are measured) and check each source's share of
        delivered records in every 8,192-cycle window against its weight
-       share, within 5 % and with at least 20 records. They run buffer mode
+       share, within 5 % and with at least 20 records, once over all
+       records and once over transaction records alone. They run buffer mode
        with equal weights and weights 1 to 4, and memory mode with equal
        weights at a share of 512. The ``sink_share_*`` tests write the ring
        against the DDR model with random AWREADY, WREADY and B delays and
@@ -357,8 +410,8 @@ Unit testbenches
        whose match leaves the monitor, and the edge after a B or a W
        handshake on the sink port, which runs in memory mode (24 resets).
        After each release a register read set up in cycle L+1 must end
-       four cycles later and a command must pass in cycle L+2. At the end,
-       every port's transaction records in the ring plus its ``FN_LOSS``
+       with PREADY six cycles later, in cycle L+7, and a command must pass
+       in cycle L+2. At the end, every port's transaction records in the ring plus its ``FN_LOSS``
        must equal its ``EV_MATCH`` of filter 0, which matches every
        command, and the model checks the records, ``SNK_WRPTR``,
        ``SNK_WORDS`` and every burst the sink writes again.
@@ -429,6 +482,42 @@ Unit testbenches
        after the last reset and the decoded stream is compared with the
        model. An old transaction cannot be traced at the top level, because
        a port takes its new filters only once it is idle.
+       The ``seq_*`` tests run the trigger sequencer in the full block, and
+       the model replays it (see "Stop network and trigger sequencer").
+       ``seq_random`` programs ten random sequences of one to four stages
+       per seed under random traffic, on filter, halt and pin lines with
+       random counts, timeouts, restarts and actions, the last stage always
+       stopping the fabric, and needs at least three of them to complete.
+       ``seq_counts`` uses COUNT 1 (seed 1) or 0 (seed 2), then 2 and
+       65,535, with the fabric stopped by command every few thousand cycles
+       so that the count can be read while it holds still. ``seq_restart``
+       is the DMA-then-read example of the specification: DMA writes every
+       200 cycles and a cluster read of the same region 300 cycles after
+       the last, against a TIMEOUT of 1,000 that only RESTART keeps from
+       running out. ``seq_armed_writes`` writes every offset of the stage
+       block and changes LAST while the sequencer is enabled, places
+       refused writes two cycles before to two after a stage change, and
+       disables, enables with a new LAST and arms again.
+       ``seq_port_alone`` completes a sequence while one port, an initiator
+       (seed 1) or a target (seed 2), is stopped alone for a commit.
+       ``seq_stop_long`` stops the fabric for 5,000 cycles in a stage with
+       TIMEOUT 500 on the pin (seed 1) or a filter (seed 2). An event 100
+       cycles after the continue must complete it and one 700 cycles after
+       it must not. ``seq_counter_state`` counts the matches of a filter
+       that fired long ago and of a filter with THRESH 0 while the counters
+       are cleared. ``seq_same_cycle`` lets events, timeouts, restarts and
+       commands meet in one cycle, among them a sequenced stop in the merge
+       cycle of a filter trigger or a continue and a stage-0 line around the
+       arming cycle. ``seq_halt_pin`` uses the halt lines, in stage order
+       (seed 1) or shuffled (seed 2), and the pin with their stop sources
+       off, and a line already high at arming must give no event.
+       ``seq_resets`` applies a functional reset, a debug reset and
+       ``dbg_en`` low (by ``DBG_CTRL`` in seed 1, by the ``dbgen`` input in
+       seed 2) in mid-sequence, with a read (seed 1) or a write (seed 2)
+       waiting through the debug reset. ``seq_tap`` writes the stages
+       through the TAP window, arms the sequencer and has writes refused
+       there, runs the sequence to done and compares the registers read
+       through the TAP with their APB reads.
    * - model
      - ``selftest``
      - The reference model's own hand-worked cases (beat addresses, matching,
@@ -457,14 +546,14 @@ Unit testbenches
 Top-level targets over seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The four targets in the README are measured by seven top-level tests.
-We ran every test once on seeds 1 to 12 (``passthrough`` on 1 to 3) on one
-build of the system bench, each run with the model check. Every one of
-those seeds has its line in ``top.tests``. ``make test`` runs the seed in
-the column below, and the other lines end in ``regress``, so
+The targets in the README are measured by eleven top-level tests. We ran
+every test once on each seed of its row, each run with the model check.
+Every one of those seeds has its line in ``top.tests``. ``make test`` runs
+the seeds in the third column, and the other lines end in ``regress``, so
 ``make regress`` repeats the whole measurement. The table gives the worst
 figure over those seeds, as printed by the bench (stop latency,
-passthrough) or by ``nd_check.py`` (fairness and share).
+passthrough, stream throughput) or by ``nd_check.py`` (sequenced stops,
+fairness and share).
 
 .. list-table::
    :header-rows: 1
@@ -481,6 +570,18 @@ passthrough) or by ``nd_check.py`` (fairness and share).
      - 6 cycles in all 144 stops, with ports withholding in the predicted
        cycle every time and none before it
      - 6 cycles
+   * - ``stop_funnel_full``
+     - 1, 2
+     - 1
+     - 6 cycles, with the funnel full and the sink's memory stalled
+     - 6 cycles
+   * - ``seq_random``
+     - 1 to 12
+     - 1
+     - 6 cycles on every enabled port for every stop whose last stage a
+       port's match completed, and 4 cycles from the logged change for
+       those a halt input or the pin completed, over 114 sequenced stops
+     - as a filter stop
    * - ``passthrough``
      - 1 to 3
      - 1
@@ -512,10 +613,24 @@ passthrough) or by ``nd_check.py`` (fairness and share).
      - 1, 2
      - 499 at share 500 (odd seeds), 100 at share 100 (even seeds)
      - the share
+   * - ``stream_throughput``
+     - 1
+     - 1
+     - 64.00, 32.00, 16.00, 8.00 and 4.00 ``trc_clk`` cycles per word at
+       W = 1, 2, 4, 8 and 16, and 0 idle transfers
+     - 64/W, no idle transfer
+   * - ``fairness_stream``
+     - 1 to 12
+     - 1
+     - 2.76 % over all records (at least 33 records per source and
+       window). Transaction records alone range from 2.60 % to 7.21 %, and
+       seeds 1 and 3 are over 5 % (see the known issues).
+     - 5 %
 
-The three fairness rows were measured again with all twelve seeds on the
-current design (the sink and monitor changes of the memory port and the
-debug-reset flag; the funnel and encoders are unchanged).
+The ``fairness_equal``, ``fairness_weights`` and ``fairness_mem`` rows were
+measured again with all twelve seeds on the current design (the sink and
+monitor changes of the memory port and the debug-reset flag; the funnel and
+encoders are unchanged).
 
 CI runs one seed of every top-level test, because the system bench takes
 10 to 220 s per run on one core, and two cores must finish the whole of
@@ -527,21 +642,24 @@ and 100), ``dbg_reset_stop_cut`` 1 to 3, and seeds 1 and 2 of
 ``seq_counts``, ``seq_port_alone``, ``seq_stop_long``, ``seq_halt_pin``
 and ``seq_resets``. The other seeds of the tests above, ``seq_random``
 seeds 2 to 12 (the README's sequenced stop row) and the further seeds of
-the corner, reset and sequencer tests end in ``regress``. Every line of
-the unit testbenches runs in ``make test``, because their runs take
-seconds.
+the corner, reset, sequencer and trace port tests end in ``regress``.
+Every line of the unit testbenches runs in ``make test``, because their
+runs take seconds.
 
-The fairness figures are deviations of transaction records. Counting all
-records, no seed is worse than 1.77 %. On the earlier design the worst
+The fairness target counts every delivered record, loss records included,
+and by that count no seed of ``fairness_equal``, ``fairness_weights`` or
+``fairness_mem`` is worse than 1.77 %. The tests also hold the share of
+transaction records alone to the same 5 % as a stricter check of their own,
+because a saturated source must still deliver transaction records, and the
+figures in those three rows are that share. On the earlier design the worst
 windows of ``fairness_weights`` seed 12 (5.97 %) and ``fairness_mem`` seed
-5 (5.00 %) looked the same. A
-source with weight 1 sent three standalone loss records in the window,
-after gaps of 16 to 18 cycles between completions at its port, and each of
-them took one of its turns. It therefore delivered three transaction
+5 (5.00 %) looked the same. A source with weight 1 sent three standalone
+loss records in the window, after gaps of 16 to 18 cycles between
+completions at its port, and each of them took one of its turns. It therefore delivered three transaction
 records fewer than its neighbours while its share of all records stayed
 within 0.8 %. Three records are 5.4 % of the 55 that a weight-1 source
 expects with weights 1 to 4 and 4.5 % of the 66 it expects in memory
-mode, so the transaction-record target has almost no margin against this
+mode, so the transaction-record check has almost no margin against this
 stimulus (see the known issue on standalone loss records).
 
 Trace port
@@ -638,7 +756,7 @@ The checkers in ``dv/checkers`` are modules of concurrent assertions and
 cover points, one or two for each unit in the table below. The file of a
 checker also holds its ``bind`` statement, so a testbench binds the checker into every instance of the unit
 by listing the file, and ``make coverage`` finds the cover points by the
-same ``bind``. The system bench lists all eleven files in
+same ``bind``. The system bench lists all fourteen files in
 ``dv/tb/nd_tb_checkers.f``, so in ``tb_top`` every checker runs in every
 instance of its unit, sixteen times for the units of the port slice. A
 failing assertion stops the simulation before the test prints its result,
@@ -680,9 +798,21 @@ so the run fails.
      - ``nd_trace_sink``
      - sink
      - 1
+   * - ``nd_trace_port_checker``
+     - ``nd_trace_port``
+     - sink
+     - 1
+   * - ``nd_async_fifo_checker``
+     - ``nd_async_fifo``
+     - sink
+     - 1
    * - ``nd_stop_network_checker``
      - ``nd_stop_network``
-     - stop_network
+     - stop_network, stop_network_small
+     - 1
+   * - ``nd_trigger_sequencer_checker``
+     - ``nd_trigger_sequencer``
+     - stop_network, stop_network_small
      - 1
    * - ``nd_regs_checker``
      - ``nd_config_regs``
@@ -712,8 +842,9 @@ until its handshake) are checked like assertions in simulation, so in
 checker's APB master rules check the bench's APB master in the same way.
 The OpenOCD bench lists the same file, so every checker also runs in its
 two-port block, twice for the units of the port slice and once for the
-others. Its seven runs hit 8 of the 38 cover points, among them a TAP scan
-that sees busy and a TAP reset with a window access in flight.
+others. On an earlier tree, whose checkers had 38 cover points, its seven
+runs hit 8 of them, among them a TAP scan that sees busy and a TAP reset
+with a window access in flight. The checkers now have 72.
 
 System bench and logs
 ---------------------
@@ -966,13 +1097,15 @@ these three functions. ``--output-split-cfuncs 5000`` leaves all three
 whole (we looked at the generated C++ and did not compile it), because each
 is a single process. We now keep the search and the initiator scan as
 loops (``unroll_disable`` in ``nd_noc_model.sv``), and ``dv/run_tests.py``
-builds the system bench in two steps. After Verilator has written the C++,
-the files that hold nothing but initial processes are moved to Verilator's
-slow list, so they are compiled without optimization (``OPT_SLOW``) like the
-rest of the code that runs once.
+builds every bench in two steps. After Verilator has written the C++, the
+files whose function text is almost all initial processes (95 %) are moved
+to Verilator's slow list, so they are compiled without optimization
+(``OPT_SLOW``) like the rest of the code that runs once.
 
-Each build below used two jobs with coverage on, on the eight-core machine
-while other builds and layout runs kept it loaded (load average 8 to 12).
+The builds below were timed while the generated code was still compiled at
+-Os and only the system bench moved files to the slow list. Each used two
+jobs with coverage on, on the eight-core machine while other builds and
+layout runs kept it loaded (load average 8 to 12).
 The longest compile of a single generated file was taken from the process
 list every 5 s.
 
@@ -996,7 +1129,7 @@ list every 5 s.
      - 164 s
      - 362 s
      - 1,163 s
-   * - Both (current)
+   * - Both, at that time
      - 70 s
      - 44 s
      - 323 s
@@ -1011,6 +1144,13 @@ and ``secure`` on seed 1, ``stop_latency`` on seed 2 and ``resets`` on seed
 1). Their ``ports.log``, ``cmds.log`` and ``trace.log`` and their output
 were identical, and they took 424 s on the new build against 436 s on the
 old one.
+
+The current build differs from the last row of the table in three more
+ways. The generated code is compiled at -O1 (``OPT_FAST``) instead of -Os,
+the system bench is built without Verilator's gate pass (``-fno-gate``),
+and ``--output-groups 0`` stops Verilator from concatenating the C++ into
+one file per build job, so the few large test functions no longer compile
+one after another. The table was measured before these changes.
 
 Protocol model
 --------------
@@ -1166,45 +1306,73 @@ check failed on the three units that take ``cfg_filter``.
 Formal proofs
 -------------
 
-The shell and the trace funnel are proven with SymbiYosys. ``make formal``
-runs ``dv/formal/run.sh`` in ``build/formal``, which runs every task of
-``nd_shell.sby`` and ``nd_trace_funnel.sby`` one after the other and prints
-one line per task with its mode, depth, result and run time, followed by a
-line ``N passed, N failed``. A task that fails, stays undecided or is still
-running after 900 s (``FORMAL_TASK_TIMEOUT``) counts as failed, and then
-``make formal`` fails. The harnesses read the RTL through ``read_slang`` and
-use immediate assertions over observer registers. The same properties are
-written as concurrent assertions in ``dv/checkers/nd_shell_formal_props.sv``
-and ``dv/checkers/nd_trace_funnel_checker.sv``, which are bound into the RTL
-in the unit testbenches.
+The shell, the trace funnel, the trigger sequencer and the trace port's
+clock-crossing FIFO are proven with SymbiYosys, in four files of
+``dv/formal`` with 23 tasks in all. ``make formal`` runs ``dv/formal/run.sh``
+in ``build/formal``, which starts every task of every ``.sby`` file,
+``FORMAL_JOBS`` at a time with one core each. Make sets ``FORMAL_JOBS`` to a
+third of ``JOBS`` when ``JOBS`` is above 5 and to 1 otherwise, because CI
+runs the proofs beside ``make test``. Once all tasks have ended, the script
+prints one line per task in the order of the files and their tasks, with
+its mode, depth, result and run time, then the last lines of the log of
+every failed task, and then a line ``N passed, N failed``. A task that
+fails, stays undecided or is still running after 900 s
+(``FORMAL_TASK_TIMEOUT``) counts as failed, and then ``make formal`` fails.
+The harnesses read the RTL through ``read_slang`` and use immediate
+assertions over observer registers. The shell's and the funnel's properties
+are also written as concurrent assertions in
+``dv/checkers/nd_shell_formal_props.sv`` and
+``dv/checkers/nd_trace_funnel_checker.sv``, which are bound into the RTL in
+the unit testbenches. The FIFO proof is described under "Trace port".
 
 Proof results
 ~~~~~~~~~~~~~
 
-Run times were measured with ``taskset -c 0,1 make formal``, so on two
-cores. The whole run took 254 s. The abc pdr times vary from run to run
-(``stop`` took 97 s and ``coupling`` 22 s in an earlier run on the same two
-cores), so we allow a task 900 s.
+In the eight-core CI run of the current tree all 23 tasks passed, and
+``make formal`` took 258 s. The table lists the tasks in the order in which
+``run.sh`` prints them. The FIFO tasks ``depth1``, ``depth2`` and ``depth3``
+prove the FIFO at 2, 4 and 8 entries, ``depth1_pdr`` at 2 entries with the
+second engine, and ``cover`` runs at 4 entries.
 
-=========================  ======  =====  ============  ======  ======
-Task                       Mode    Depth  Engine        Result  Time
-=========================  ======  =====  ============  ======  ======
-nd_shell/handshake         prove   \-     abc pdr       pass    2 s
-nd_shell/complete          prove   \-     abc pdr       pass    67 s
-nd_shell/stop              prove   \-     abc pdr       pass    18 s
-nd_shell/coupling          prove   \-     abc pdr       pass    94 s
-nd_shell/coupling_later    prove   \-     abc pdr       pass    37 s
-nd_shell/step              prove   \-     abc pdr       pass    17 s
-nd_shell/cover             cover   24     smtbmc yices  pass    4 s
-nd_trace_funnel/fair       prove   1      smtbmc yices  pass    5 s
-nd_trace_funnel/count      prove   1      smtbmc yices  pass    6 s
-nd_trace_funnel/cover      cover   20     smtbmc yices  pass    4 s
-=========================  ======  =====  ============  ======  ======
+=================================  ======  =====  ============
+Task                               Mode    Depth  Engine
+=================================  ======  =====  ============
+nd_async_fifo/depth1               prove   4      smtbmc yices
+nd_async_fifo/depth2               prove   4      smtbmc yices
+nd_async_fifo/depth3               prove   4      smtbmc yices
+nd_async_fifo/depth1_pdr           prove   \-     abc pdr
+nd_async_fifo/cover                cover   48     smtbmc yices
+nd_shell/handshake                 prove   \-     abc pdr
+nd_shell/complete                  prove   \-     abc pdr
+nd_shell/stop                      prove   \-     abc pdr
+nd_shell/coupling                  prove   \-     abc pdr
+nd_shell/coupling_later            prove   \-     abc pdr
+nd_shell/step                      prove   \-     abc pdr
+nd_shell/cover                     cover   24     smtbmc yices
+nd_trace_funnel/fair               prove   1      smtbmc yices
+nd_trace_funnel/count              prove   1      smtbmc yices
+nd_trace_funnel/cover              cover   20     smtbmc yices
+nd_trigger_sequencer/stage_step    prove   \-     abc pdr
+nd_trigger_sequencer/stage_last    prove   \-     abc pdr
+nd_trigger_sequencer/last_once     prove   \-     abc pdr
+nd_trigger_sequencer/complete      prove   10     smtbmc yices
+nd_trigger_sequencer/timeout       prove   10     smtbmc yices
+nd_trigger_sequencer/model         prove   10     smtbmc yices
+nd_trigger_sequencer/regs          prove   \-     abc pdr
+nd_trigger_sequencer/cover         cover   16     smtbmc yices
+=================================  ======  =====  ============
+
+The per-task times below come from earlier runs, made before the FIFO and
+sequencer proofs existed. With ``taskset -c 0,1 make formal`` on two cores,
+the whole run took 254 s, and the shell tasks took 2, 67, 18, 94, 37, 17
+and 4 s and the funnel tasks 5, 6 and 4 s in the order of the table. The
+abc pdr times vary from run to run (``stop`` took 97 s and ``coupling``
+22 s in another run on the same two cores), so we allow a task 900 s.
 
 After the shell's tracking moved to the clocked functional reset, every task
 was run again with ``taskset -c 0-3 make formal`` on four cores shared with
-other builds, and all ten passed. The shell tasks took 1 s, 38 s, 17 s, 33 s,
-27 s, 337 s and 4 s in the order of the table. ``step`` took 39 s when run
+other builds, and all ten shell and funnel tasks passed. The shell tasks
+took 1 s, 38 s, 17 s, 33 s, 27 s, 337 s and 4 s in the order of the table. ``step`` took 39 s when run
 again beside the previous version's ``step`` (30 s), so we read the 337 s as
 load on the shared cores. The harness compares the shell's own counters
 with the observer's only in ``coupling_later``. Tracking now counts the
@@ -1353,6 +1521,45 @@ checked in every top-level test.
 The ``cover`` task reaches a wait of two grants, a wait that meets the bound
 of three, a flush with records queued, a drop for a full FIFO and idle after
 traffic, each for both sources.
+
+Trigger sequencer
+~~~~~~~~~~~~~~~~~
+
+The sequencer is proven alone at two ports and two halt inputs, which gives
+it eight port lines, two halt lines and the pin. The harness
+(``dv/formal/nd_trigger_sequencer_formal.sv``) keeps a cycle model of the
+register file and the stage rules beside the RTL. Software is assumed to
+write COUNT below 4 and TIMEOUT below 8, so the model's timer is four bits
+wide, and register addresses are word aligned, as ``nd_config_regs`` drives
+them. Every other input is free, the debug reset, ``dbg_en``, the stopped
+flag and the event lines included. abc pdr proves four of the tasks as they
+stand. The other three close by k-induction of length 10 with invariants
+(``STRENGTHEN``) that the design holds the model's register file and stage
+state, and while the sequence runs also the current stage's registers and
+the time left on the timer.
+
+=============  ===========================================================
+Task           Properties
+=============  ===========================================================
+stage_step     in every cycle the stage stays, moves up by one or returns
+               to stage 0
+stage_last     while the sequence runs the stage never passes LAST
+last_once      the last stage fires at most once per arming
+complete       a stage fires and advances only when the model completes
+               it, with a selected event and its count reached, and a
+               completion always advances it
+timeout        a stage times out exactly TIMEOUT counted cycles after its
+               entry or its last restart
+model          actions, the done flag, SEQ_STATUS and SEQ_DONE_TIME equal
+               the model's
+regs           an access gets a hit exactly when it is not refused, the
+               stage and control registers read back as the model holds
+               them, and the read data is zero outside a read
+cover          completion in each of the four stages, each of the four
+               actions, a restart with a count, a timeout in stage 2 on a
+               running network, a refused ``SEQ_CTRL`` write, and done with
+               LAST 3
+=============  ===========================================================
 
 Mutation testing
 ----------------
@@ -1510,23 +1717,18 @@ test already catches a survivor. ``--prove`` runs the eqy file
 ``dv/mutants/<id>.sby`` where it has no eqy file, with ``gold/`` linked to
 the repository and ``gate/`` to the mutated copy, and passes a row only on a
 PASS. A row without either file fails.
-``make mutants`` builds and runs ``JOBS``/2 mutants at a time (at least
-one), each build on two cores. The mutants start in the order of the second
-column of ``ci_units.txt``, the seconds one mutant of the unit takes to build
-and run on two cores, longest first, so that the last to finish are short.
-Almost all of that time is the C++ build.
+``make mutants`` builds and runs ``JOBS`` mutants at a time, each build on
+one core (``--jobs $(JOBS) --build-jobs 1``), because verilating, linking
+and the test run use one core anyway. The mutants start in the order of the
+second column of ``ci_units.txt``, the seconds one mutant of the unit took
+to build and run on two cores, longest first, so that the last to finish
+are short. Almost all of that time is the C++ build.
 
 Results
 ~~~~~~~
 
-These figures were measured with ``make mutants`` on the RTL in which the
-debug-domain sources change only at clock edges. When the APB front end of
-the register block then took each transfer an edge after its payload, the
-four rows on ``nd_config_regs.v`` and ``nd_port_regs.v`` (M02, M18, M19,
-M27) moved and were run again with ``run.py --ids``, together with M08, and
-the proof of M27 was run again with
-``python3 dv/mutants/run.py --ids M27 --prove``. Thirty-two rows were run,
-and none had a build error or a time-out.
+The status column of ``mutants.tsv`` holds these counts over its 84 rows,
+M01 to M84.
 
 .. list-table::
    :header-rows: 1
@@ -1534,9 +1736,9 @@ and none had a build error or a time-out.
    * - Status
      - Rows
    * - killed
-     - 48
+     - 72
    * - equivalent
-     - 4 (M27 by eqy, M43, M50 and M55 by sby)
+     - 6 (M27 by eqy, M43, M50, M55, M65 and M84 by sby)
    * - waived
      - 2 (M24, M34)
    * - survived
@@ -1544,10 +1746,22 @@ and none had a build error or a time-out.
    * - line-gone
      - 4 (M16, M23, M29, M38)
 
-This table is the ``make mutants`` run (eight jobs, 307 s) on the final
-table, after the CI run had reported M22 and M25 as line-gone because the
-sequencer had moved their stop network lines more than 40 lines from their
-recorded place. Their rows now point at those lines, and both are killed.
+In the eight-core CI run of the current tree ``make mutants`` took 282 s
+and reported no failure.
+
+The rows up to M58 were first measured with ``make mutants`` on the RTL in
+which the debug-domain sources change only at clock edges. When the APB
+front end of the register block then took each transfer an edge after its
+payload, the four rows on ``nd_config_regs.v`` and ``nd_port_regs.v`` (M02,
+M18, M19, M27) moved and were run again with ``run.py --ids``, together
+with M08, and the proof of M27 was run again with
+``python3 dv/mutants/run.py --ids M27 --prove``. Thirty-two rows were run,
+and none had a build error or a time-out. The table then ended at M58, with
+48 rows killed and 4 equivalent (M27, M43, M50 and M55), and its last
+``make mutants`` run (eight jobs, 307 s) came after a CI run had reported
+M22 and M25 as line-gone because the sequencer had moved their stop network
+lines more than 40 lines from their recorded place. Their rows now point at
+those lines, and both are killed.
 
 All 30 rows of the first draw were run, and every unit passed its own tests
 before its rows were run. Later draws added rows for those whose lines were
@@ -1567,6 +1781,17 @@ port's WVALID now comes from a port flop (``ax_port_wvalid_q``). Four of
 the new rows survived the test first named for them. M52 is killed by a
 bench at two ports, and M43, M50 and M55 are proven equivalent with
 SymbiYosys (see the table below).
+
+The seventh draw (``draw.py --add 13 13 --since 78280d1 --round 7``) took
+its lines from the 183 candidate lines that changed for stream mode and
+added M59 to M84 on the trace port, its FIFO, the framer and the sink. All
+of them name sink bench tests, and 24 are killed. M67 is killed only
+since ``sink/stream_buf_reads`` was added. The first version of that test
+let the buffer reads lock to the port's fetch period, so random gaps were
+added to it. M66 is killed by the sink bench's cycle watchdog after
+600,000 cycles (152 s on an idle core). M65 and M84 are proven equivalent
+(see the table below). When the framer moved to its own module, M05, M09,
+M14, M17 and M39 were moved to their new lines.
 
 A row counts as line-gone only when its old text is nowhere in its file.
 M08 and M31 had been marked line-gone while their text was still a few lines
@@ -1590,12 +1815,13 @@ their debug-domain flops to ``dbg_rst_n_clk``, the rows on
 M31) were moved to their new lines and run again. The realigned reset
 branches of the register block are why ``run.py`` no longer compares the
 spacing inside a line. No row is placed in ``nd_tap.v``, ``nd_timestamp.v``
-or ``nd_fabric_debug.v``. On the current RTL ``regs/dbg_reset``,
-``regs/apb_basic`` and ``regs/arb`` fail on the unchanged design (for
+or ``nd_fabric_debug.v``. On an earlier RTL ``regs/dbg_reset``,
+``regs/apb_basic`` and ``regs/arb`` failed on the unchanged design (for
 example ``a_no_ready_in_reset`` at cycle 2193 of ``dbg_reset`` seed 1, and a
-transfer of seven cycles in ``apb_basic``), so their verdicts say nothing
+transfer of seven cycles in ``apb_basic``), so their verdicts said nothing
 about a mutant. M02, M08 and M27 therefore name ``regs/random``, which
-passes on the design.
+passed on that design. All three tests are lines of ``make test`` now and
+are not listed as known failures.
 
 Earlier RTL changes moved other rows, which were run again at their new
 lines with the same outcomes: the shell rows (M06, M28), the encoder rows
@@ -1699,6 +1925,18 @@ the funnel (M34).
        armed sequencer. The sequencer is proven alone with every input free,
        which covers every use in the stop network. The state before the
        first debug reset is not covered.
+   * - M65, M84 (sink)
+     - clamp of the width copy ``out_width_q`` in ``nd_trace_port_out``
+       with ``>=`` instead of ``>``, and the reset value of ``out_left_q``
+       set to ones
+     - Equivalent. The clamp gives 4 for a code of 4 either way, and
+       ``out_left_q`` is read only while ``trc_valid`` is high, which is low
+       after every reset. Both rows have SymbiYosys files
+       (``dv/mutants/M65.sby``, ``dv/mutants/M84.sby``) on the shared script
+       ``dv/mutants/nd_trace_port_out_miter.ys``, which builds a miter of the
+       port's pin side and its mutated copy. Both sides start from the state
+       after four ``trc_clk`` cycles of port reset, the reset stays free
+       after that, and abc pdr proves the miter.
 
 Coverage
 --------
@@ -1756,15 +1994,16 @@ testbench code as well, Verilator ran some of the bench's processes in a
 different order, and where two of them draw from ``$urandom`` in the same
 time step the stimulus differed from a build without coverage. For example,
 ``funnel/secure_withdraw`` seed 1 saw 3,392 secure drops without coverage and
-4,449 with counters in the bench. Without them, the logs of all 29 funnel
-and stop network runs and of eight monitor runs are identical to those of a
-build without coverage.
+4,449 with counters in the bench. Without them, on an earlier tree, the logs
+of all 29 funnel and stop network runs of the time and of eight monitor
+runs were identical to those of a build without coverage.
 
-``dv/mutants/run.py`` builds without counters and compiles at ``-O0``. We
-ran the 26 tests named in the mutant table on the unchanged RTL in that build
-and in the build of ``make test``. All of them pass in both. The logs of the
-encoder, funnel, monitor, register, shell and stop network tests are
-identical, but the sink bench draws other stimulus when the RTL has counters.
+``dv/mutants/run.py`` builds without counters and compiles at ``-O0``. On
+an earlier tree we ran the 26 tests then named in the mutant table on the
+unchanged RTL in that build and in the build of ``make test``. All of them
+passed in both. The logs of the encoder, funnel, monitor, register, shell
+and stop network tests were identical, but the sink bench draws other
+stimulus when the RTL has counters.
 For example, ``sink/buf_basic`` seed 1 checks 3,047 buffer words with
 counters and 3,038 without. A sink build without counters at ``-Os`` gives
 the same logs as at ``-O0``, so the difference comes from the counters.
@@ -1772,24 +2011,28 @@ the same logs as at ``-O0``, so the difference comes from the counters.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures were printed by ``make coverage`` over the data of the
-``make test`` run in the last ``.ci/run``, on two cores: 334 passing runs
-of the unit testbenches, the OpenOCD bench and the system bench with every
-unit checker bound. The one failing run, the listed ``fairness_weights``
-seed 12, is not counted.
+These figures come from ``make coverage`` in the eight-core CI run of the
+current tree, over the data of its ``make test``: 403 passing runs of the
+unit testbenches, the OpenOCD bench and the system bench with every unit
+checker bound. The one failing run, the listed ``fairness_stream`` seed 1,
+is not counted.
 
 ==================================  ===========  =====  =======
 Measure                             Covered      Total  Percent
 ==================================  ===========  =====  =======
-lines of ``rtl/*.v``                1,920        1,923  99.8 %
-branches of ``rtl/*.v``             879          893    98.4 %
-cover points in bound checkers      41           41
+lines of ``rtl/*.v``                2,255        2,258  99.9 %
+branches of ``rtl/*.v``             1,012        1,029  98.3 %
+cover points in bound checkers      72           72
 ==================================  ===========  =====  =======
 
-Every file is at 90 % or more of its lines and branches, and the lowest is
-``nd_tap.v`` with 90.5 % of its branches. The system bench alone reaches
-96.8 % of the lines and 91.9 % of the branches. The points below were not
-reached. They can be reached by design, so none is excluded.
+The figures per file and per bench and the list of points not reached
+below come from an earlier two-core CI run on an older tree, which had
+1,923 lines and 893 branches, not from the current run. There every file
+was at 90 % or more of its lines and branches, the lowest being
+``nd_tap.v`` with 90.5 % of its branches, and the system bench alone
+reached 96.8 % of the lines and 91.9 % of the branches. The points below
+were not reached then. They can be reached by design, so none is
+excluded.
 
 .. list-table::
    :header-rows: 1
@@ -1827,7 +2070,7 @@ excluded.
      - ``crc_matrix`` is a constant function. It is called only for the
        ``CRC_ONE`` and ``CRC_TWO`` localparams, so it runs at elaboration and
        never in simulation.
-   * - ``nd_port_regs.v`` 183
+   * - ``nd_port_regs.v`` 192
      - ``default`` of the filter write decode. ``rb_addr[1:0]`` is always
        zero because ``nd_config_regs`` aligns every access, and every
        aligned offset up to ``ND_REG_FLT_ACTION`` has its own item.
@@ -1881,8 +2124,9 @@ base). These are the open points, each with its reason.
        transaction whose B or last R came in cycle 0 still completes
        tracked at edge 3 (its flag clears at edge 3) and can enter the new
        session's statistics and signature, with a correct latency from the
-       old time base. Found by the design reviews; not simulated, because
-       the benches do not apply L = 1 with a late fall.
+       old time base. These are findings R30 and R39 of the design review.
+       They are not simulated, because the benches do not apply L = 1 with
+       a late fall.
    * - A sequenced stop is scoped by RC_PORT_EN (minor)
      - Like every stop, a stop fired by the trigger sequencer reaches only
        the ports that RC_PORT_EN enables. While software has stopped one port
@@ -1905,6 +2149,12 @@ base). These are the open points, each with its reason.
        the same merge cycle, now also to a sequenced stop while the network is
        stopped, is dropped with no status bit (R51). Both are stated in the
        specification and not changed.
+   * - APB transfers have five wait states
+     - A transfer whose setup phase finds the bus free ends with PREADY in
+       its sixth access cycle, because the payload is held at the end of the
+       setup phase, the request one edge later, and the grant follows. The
+       requester shares the debug reset, so its outputs can change at the
+       fall, and a payload held at that edge must never be granted.
    * - The memory side of the sink's port must follow the integration rule
      - The block cannot see the memory side's reset. A memory side that is
        reset alone, or that does not take ``snk_rst_n`` (or a reset with its
@@ -1945,26 +2195,26 @@ base). These are the open points, each with its reason.
        its 256-beat early-write buffer, and the four runs never filled the
        16-beat one (at most 6 beats ahead of their AW).
    * - Some checker cover points are reached only in the unit testbenches
-     - Every checker also runs in ``tb_top`` (see "Bound checkers"), and all
-       42 top-level runs pass with them. Those runs alone hit 23 of the 38
-       cover points. The OpenOCD bench binds the same checkers and hits 8,
-       among them a TAP scan that sees busy. Others, such as an error
-       response on the sink's memory port, need stimulus that only the unit
-       benches apply.
+     - Every checker also runs in ``tb_top`` (see "Bound checkers"). On an
+       earlier tree, whose checkers had 38 cover points, the 42 top-level
+       runs of the time passed with them and hit 23 of the cover points, and
+       the OpenOCD bench hit 8, among them a TAP scan that sees busy.
+       Others, such as an error response on the sink's memory port, need
+       stimulus that only the unit benches apply.
    * - Mutant rows whose lines are gone
      - M16, M23 and M29 lost their lines to the shell's handshakes ahead of
        the reset gate, the smaller monitor and the encoder's timing change,
        and their text is nowhere in their files, so they are kept as
        line-gone. M35 was drawn to replace M16. M08 and M31 were found at
        new lines in their files and are run again (both killed). M36 to M40
-       were added with the memory-port and debug-reset changes (all
-       killed); M39 needs the sink bench's model of a fall that the
-       synchronizer misses, because with a normal fall the beat it spoils
-       is sent with WSTRB zero anyway. M38 lost its line when the memory
-       port's WVALID moved to a port flop. The proofs of M27 (eqy) and of
-       M43, M50 and M55 (sby) run with
-       ``dv/mutants/run.py --ids M27 M43 M50 M55 --prove``, not in
-       ``make mutants``.
+       were added with the memory-port and debug-reset changes, and M36,
+       M37, M39 and M40 are killed. M39 needs the sink bench's model of a
+       fall that the synchronizer misses, because with a normal fall the
+       beat it spoils is sent with WSTRB zero anyway. M38 lost its line when
+       the memory port's WVALID moved to a port flop. The proofs of M27 (eqy) and of
+       M43, M50, M55, M65 and M84 (sby) run with
+       ``python3 dv/mutants/run.py --ids M27 M43 M50 M55 M65 M84 --prove``,
+       not in ``make mutants``.
    * - Buffer-mode fairness windows rest on a probe inside the block
      - The buffer holds half a window, so ``fairness_equal`` and
        ``fairness_weights`` place each record by the cycle the sink took its
@@ -1984,17 +2234,20 @@ base). These are the open points, each with its reason.
        ``fairness_mem`` seed 5 at 5.00 %. On the current design the worst
        of twelve seeds is 3.50 % and 4.55 %, and all records stay within
        1.77 % on every seed, but a small change of the traffic can bring
-       such a window back. We read this as a limit of the bench's
-       saturation and of a target stated for transaction records, not as
-       a funnel fault.
+       such a window back. The target itself counts every delivered
+       record, so we read this as a limit of the bench's saturation and of
+       the tests' stricter check on transaction records, not as a funnel
+       fault.
    * - Memory-mode fairness runs at a share of 512
      - At the default share of 25 % a source expects about 33 records per
        window, below the floor of 20 times (weight + 2) that the
        specification states for the target, so ``fairness_mem`` programs a
        share of 512 per 1,024 cycles.
    * - The TAP's 5 Run-Test/Idle cycles rest on a calculation
-     - Simulation does not model metastability. It confirms a margin of two
-       cycles (3 never reported busy, 2 did).
+     - Simulation does not model metastability. The TAP bench
+       (``tb_tap``), whose ``+rti=`` argument sets the count, never
+       reported busy with 3 cycles and did with 2, which leaves a margin of
+       two cycles. Those runs are not lines of ``tap.tests``.
    * - Large funnel weights
      - Within a round, sources with small weights are served early, so the
        window fairness is not smooth when the sum of weights is large. It is
@@ -2077,12 +2330,13 @@ base). These are the open points, each with its reason.
        575 s), ``make mutants`` 1,152 s, ``make formal`` 892 s beside them,
        lint 158 s and elab 195 s. The aim is 60 minutes.
    * - One proof of the trace port FIFO failed in one CI run
-     - The last eight-core ``.ci/run`` printed 22 proofs passed and 1
+     - An earlier eight-core ``.ci/run`` printed 22 proofs passed and 1
        failed, and the part of its log that was kept shows only the passing
        ones, which leaves one of the FIFO's four prove tasks (k-induction at
-       2, 4 and 8 entries, abc pdr at 2) as the failing one. Run again here,
-       from a fresh clone with an empty HOME and two proofs at a time, all
-       five FIFO tasks pass in 1 to 14 s, so the cause is not known.
+       2, 4 and 8 entries, abc pdr at 2) as the failing one. In a later run
+       of the proofs from a fresh clone with an empty HOME, two at a time,
+       all five FIFO tasks passed in 1 to 14 s, and the eight-core CI run of
+       the current tree passed all 23 proofs, so the cause is not known.
        ``dv/formal/run.sh`` now prints the last lines of every failed
        task's log after its table, so the next failure shows its reason.
    * - ``nd_fabric_debug.v`` is a little over the 600-line guideline

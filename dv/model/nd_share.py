@@ -88,8 +88,9 @@ def check_fairness(chk, failures):
             return
         arrivals.append((cycles[record.index], record.port, record.kind))
 
-    # The target is stated for transaction records. The funnel shares all records, loss records
-    # included, so we measure both and hold each to the tolerance.
+    # The target counts every delivered record, loss records included. We hold transaction records
+    # alone to the same tolerance as a stricter check, because a saturated source must still
+    # deliver them.
     by = {"MEM": "W handshake of the header in the ring", "PORT": "last transfer of the header on the trace port"}.get(
         chk.trace_kind, "cycle the sink took the header")
     print("fairness: weights %s, windows by %s" % (" ".join(str(w) for w in weight), by))

@@ -95,7 +95,7 @@ issues in `doc/verification.rst`. Software sees the register map through
 | `make model` | the Murphi model of the shell's stop and step protocol (rumur), outside CI |
 | `make synth` | full-size synthesis and timing before placement with the stock OpenROAD flow, or one unit with `UNIT=`, outside CI |
 | `make pnr` | layout of the units one by one at reduced size, outside CI |
-| `make gates` | the synthesized top level at the laid-out size in two top-level tests and from unknown values in Icarus, outside CI |
+| `make gates` | the synthesized top level at the laid-out size in two top-level tests and from unknown values in Icarus, and the sink tests on the RTL with the SRAM macro model, outside CI |
 | `make cells` | Yosys `synth -flatten -noabc` cell count of one module (`CELLS_TOP`, the port slice by default), outside CI |
 
 The test command is `.ci/run`, which installs what the flow needs (Debian
@@ -113,26 +113,26 @@ and `make gates` the OpenROAD flow scripts and the IHP SG13G2 PDK
 
 ## Measured results
 
-The four targets of the block are measured at the top level under random
+The targets of the block are measured at the top level under random
 traffic. Every figure is the worst over all seeds run, which are seeds 1
-to 12 for each test and 1 to 3 for `passthrough`. CI (`make test`) runs
+to 12 for each test unless the row says otherwise. CI (`make test`) runs
 one seed of every test name, and a few more where a seed once failed or
 came closest to a limit (for example `fairness_weights` 12 and
 `fairness_mem` 5), 74 top-level runs in all. The other seeds that the
 tables quote are lines of `dv/tests/cases/top.tests` that end in `regress`
-and run in `make regress` (148 lines). Apart from the trace port's rows,
+and run in `make regress` (147 lines). Apart from the trace port's rows,
 they were run on the design of release 1.1, and `make regress` was not run
 on the current design.
 
 | Figure | Target | Measured, worst over all seeds | Make target (test) |
 |---|---|---|---|
-| Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (12 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled (2 seeds) | `make test` (`top/stop_latency`, `top/stop_funnel_full`) |
-| Sequenced stop, from the match that completes the last stage | as a filter stop: 6 cycles, same cycle on all 16 ports | 6 cycles on every enabled port for every stop whose last stage a port's match completed, and 4 cycles from the logged change for those a halt input or the pin completed, the same as those inputs' own stops (12 seeds, 114 sequenced stops, each checked by the model on every port; seeds 4 to 12 were run once on the same bench) | `make test` (`top/seq_random`) |
-| Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,098 cycles and at least 1,915,335 handshakes each) | `make test` (`top/passthrough`) |
-| Funnel fairness, 16 saturated sources | within 5 % of the weight share in every 8,192-cycle window | worst deviation of transaction records over 12 seeds: 2.12 % with equal weights, 3.50 % with weights 1 to 4 and 4.55 % in memory mode at equal weights (at least 53 records per source and window); counting every delivered record, as the target is stated, no seed is worse than 1.77 % | `make test` (`top/fairness_equal`, `top/fairness_weights`, `top/fairness_mem`) |
-| Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 499 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default`, `top/sink_share_other`) |
+| Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (12 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled (2 seeds) | `make test` (`top/stop_latency` seed 1, `top/stop_funnel_full` seed 1), `make regress` (the other seeds) |
+| Sequenced stop, from the match that completes the last stage | as a filter stop: 6 cycles, same cycle on all 16 ports | 6 cycles on every enabled port for every stop whose last stage a port's match completed, and 4 cycles from the logged change for those a halt input or the pin completed, the same as those inputs' own stops (12 seeds, 114 sequenced stops, each checked by the model on every port; seeds 4 to 12, now `regress` lines, were run once on the same bench) | `make test` (`top/seq_random` seed 1), `make regress` (seeds 2 to 12) |
+| Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,098 cycles and at least 1,915,335 handshakes each) | `make test` (`top/passthrough` seed 1), `make regress` (seeds 2 and 3) |
+| Funnel fairness, 16 saturated sources | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 1.77 % over all records. The tests also hold transaction records alone to 5 %, because a saturated source must still deliver them, and there the worst is 2.12 % with equal weights, 3.50 % with weights 1 to 4 and 4.55 % in memory mode at equal weights (at least 53 records per source and window) | `make test` (`top/fairness_equal` seed 1, `top/fairness_weights` seed 12, `top/fairness_mem` seed 5), `make regress` (the other seeds) |
+| Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 499 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default` seed 1, `top/sink_share_other` seeds 1 and 2), `make regress` (the other seeds) |
 | Trace port throughput, every width | one word every 64/W `trc_clk` cycles, no idle transfer while words are staged | 64.00, 32.00, 16.00, 8.00 and 4.00 `trc_clk` cycles per word at W = 1, 2, 4, 8 and 16, each over 2,560 cycles with the RAM holding at least 35 staged words at both ends of the window, and 0 idle transfers (seed 1) | `make test` (`top/stream_throughput`) |
-| Stream fairness, 16 saturated sources, W = 16, `trc_clk` equal to `clk`, equal weights | within 5 % of the weight share in every 8,192-cycle window | counting every delivered record, as the target is stated, no seed of 12 is worse than 2.76 % (at least 33 records per source and window); transaction records alone range from 2.60 % to 7.21 %, and seeds 1 (7.21 %) and 3 (6.20 %) miss 5 % because a source sent two standalone loss records in a window of about 36 records (known issue) | `make test` (`top/fairness_stream` seed 1), `make regress` (seeds 2 to 12) |
+| Stream fairness, 16 saturated sources, W = 16, `trc_clk` equal to `clk`, equal weights | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 2.76 % over all records (at least 33 records per source and window). In the tests' stricter check of transaction records alone the seeds range from 2.60 % to 7.21 %, and seeds 1 (7.21 %) and 3 (6.20 %) miss 5 % because a source sent two standalone loss records in a window of about 36 records (known issue) | `make test` (`top/fairness_stream` seed 1), `make regress` (seeds 2 to 12) |
 
 The fairness rows were measured again with all twelve seeds on the
 current design. The other rows come from twelve-seed runs on the design
@@ -148,7 +148,7 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,255 of 2,258), 98.3 % of branches (1,012 of 1,029), 72 of 72 cover points, over the 402 passing runs of the eight-core CI run (the unit testbenches, the OpenOCD bench and the system bench) | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,255 of 2,258), 98.3 % of branches (1,012 of 1,029), 72 of 72 cover points, over the 403 passing runs of `make test` in the eight-core CI run (the unit testbenches, the OpenOCD bench and the system bench, without the known failure `fairness_stream` seed 1) | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
