@@ -1509,9 +1509,10 @@ verification plan).
 No arbiter can meet the 5% target for a source that expects fewer than about
 10 records per window, because a count is a whole number and the rounding
 alone then reaches 5%. Extreme weights (1 against 255) fall below this
-floor. Memory mode at the default 25% share stays above it with weights 1 to
-4, because each source expects about 33 records per window at equal weights,
-which leaves a weight-1 source about 13 (33 × 16 / 40).
+floor. Memory mode at the default 25% share with weights 1 to 4 comes close
+to it: each source expects about 33 records per window at equal weights, so
+a weight-1 source expects about 13 (33 × 16 / 40), and we state no fairness
+figure for that case.
 
 Losses and ``fn_drop``
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2352,8 +2353,9 @@ the bound of 20 × (weight + 2) records given under "Fairness", so there the
 5 % target rests on the measured share of ``fairness_stream``. At W = 4 each
 source expects about 10 records per window and at W = 1 or 2 fewer, which
 is the floor below which no arbiter can meet 5 %, and with weights from 1 to
-4 at W = 16 a weight-1 source expects about 14. Stream fairness is therefore
-stated for W = 16, ``trc_clk`` equal to ``clk`` and equal weights.
+4 at W = 16 a weight-1 source expects about 14, close to that floor. Stream
+fairness is therefore stated for W = 16, ``trc_clk`` equal to ``clk`` and
+equal weights.
 
 Registers
 ---------
