@@ -216,6 +216,16 @@ module tb_shell;
   assign ar_id = rd_id[mst_ar_next];
   assign ar_len = rd_len[mst_ar_next];
 
+  // burst and beat counts after one W handshake
+  function automatic void count_w_beat(inout int bursts, inout int beat);
+    if (s_wlast) begin
+      bursts++;
+      beat = 0;
+    end else begin
+      beat++;
+    end
+  endfunction
+
   always @(posedge clk) begin
     int aw_next, w_next, w_beat, ar_next, aw_raised, w_beats;
     if (!ref_fn_rst_n) begin
@@ -246,12 +256,7 @@ module tb_shell;
       // W in AW order, leading the raised AWs by at most w_lead writes
       if (s_wvalid && s_wready) begin
         w_beats++;
-        if (s_wlast) begin
-          w_next++;
-          w_beat = 0;
-        end else begin
-          w_beat++;
-        end
+        count_w_beat(w_next, w_beat);
       end
       if (!(s_wvalid && !s_wready)) begin
         mst_wvalid <= traffic_on && w_next < n_writes && w_next < aw_raised + w_lead
@@ -404,13 +409,8 @@ module tb_shell;
       end
       if (m_wvalid && m_wready) begin
         if (w_tag != wl_count) fail($sformatf("W tag %0d, expected %0d", w_tag, wl_count));
-        if (s_wlast) begin
-          slv_write_seen[wl_count][1] = 1'b1;
-          wl_count++;
-          w_beat = 0;
-        end else begin
-          w_beat++;
-        end
+        if (s_wlast) slv_write_seen[wl_count][1] = 1'b1;
+        count_w_beat(wl_count, w_beat);
       end
       if (m_arvalid && m_arready) begin
         slv_reads.push_back('{id: ar_id, len: ar_len, sent: 0});
@@ -482,15 +482,33 @@ module tb_shell;
     return (g == 2'd0) ? GRAN_BEAT : (g == 2'd1) ? GRAN_BURST : GRAN_TXN;
   endfunction
 
+  // write pairing as the model tracks it
+  function automatic bit ref_ahead();
+    return ref_w_write > ref_aw_count || (ref_w_write == ref_aw_count && ref_w_beat > 0);
+  endfunction
+
+  function automatic bit ref_open_write();
+    return (ref_w_write != ref_aw_count) || ref_w_beat > 0;
+  endfunction
+
+  function automatic bit ref_quiet();
+    return !ref_open_write() && ref_wr_out == 0 && ref_rd_out == 0;
+  endfunction
+
   function automatic bit ref_settled(int g);
-    bit open_write, quiet;
-    open_write = (ref_w_write != ref_aw_count) || ref_w_beat > 0;
-    quiet = !open_write && ref_wr_out == 0 && ref_rd_out == 0;
     if (ref_pend_aw || ref_pend_w || ref_pend_ar) return 0;
     if (g == GRAN_BEAT) return 1;
-    if (open_write) return 0;
-    return (g == GRAN_BURST) || quiet;
+    if (ref_open_write()) return 0;
+    return (g == GRAN_BURST) || ref_quiet();
   endfunction
+
+  task automatic ref_end_step();
+    ref_step = 0;
+    ref_armed = 0;
+    ref_adm_aw = 0;
+    ref_adm_w = 0;
+    ref_adm_ar = 0;
+  endtask
 
   task automatic ref_reset_run();
     ref_en = 0;
@@ -498,12 +516,8 @@ module tb_shell;
     ref_stopped = 0;
     ref_gran = GRAN_BEAT;
     ref_gran_after = GRAN_BEAT;
-    ref_step = 0;
+    ref_end_step();
     ref_close = 0;
-    ref_armed = 0;
-    ref_adm_aw = 0;
-    ref_adm_w = 0;
-    ref_adm_ar = 0;
     ref_read_turn = 0;
   endtask
 
@@ -562,9 +576,9 @@ module tb_shell;
     gate = ref_fn_rst_n_gate;
     if (!track) ref_reset_fn();
     owed = ref_w_write < ref_aw_count;
-    ahead = ref_w_write > ref_aw_count || (ref_w_write == ref_aw_count && ref_w_beat > 0);
-    open_write = (ref_w_write != ref_aw_count) || ref_w_beat > 0;
-    quiet = !open_write && ref_wr_out == 0 && ref_rd_out == 0;
+    ahead = ref_ahead();
+    open_write = ref_open_write();
+    quiet = ref_quiet();
 
     // rules of the current cycle
     stop_now = ref_en && (rc_stop || (ref_stopped && !rc_continue));
@@ -623,12 +637,8 @@ module tb_shell;
       gcfg_next = norm_gran(cfg_gran);
       if (!stop_now) begin
         ref_stopped = 0;
-        ref_step = 0;
+        ref_end_step();
         ref_close = 0;
-        ref_armed = 0;
-        ref_adm_aw = 0;
-        ref_adm_w = 0;
-        ref_adm_ar = 0;
       end else if (new_stop) begin
         ref_stopped = 1;
         ref_gran = ref_gran_cfg;
@@ -637,11 +647,7 @@ module tb_shell;
         done = ref_step && !ref_armed && !ref_adm_aw && !ref_adm_w && !ref_adm_ar
             && ref_settled(ref_gran);
         if (!ref_fn_rst_n_clk || done) begin
-          ref_step = 0;
-          ref_armed = 0;
-          ref_adm_aw = 0;
-          ref_adm_w = 0;
-          ref_adm_ar = 0;
+          ref_end_step();
           if (ref_close) ref_gran = ref_gran_after;
           ref_close = 0;
         end else if (step_acc && (ref_gran_cfg != ref_gran || !ref_settled(ref_gran))) begin
@@ -680,12 +686,7 @@ module tb_shell;
       if (rl_hs) ref_rd_out--;
       if (w_hs) begin
         if (s_wlast != (ref_w_beat == wr_len[ref_w_write])) fail("wlast out of step with burst length");
-        if (s_wlast) begin
-          ref_w_write++;
-          ref_w_beat = 0;
-        end else begin
-          ref_w_beat++;
-        end
+        count_w_beat(ref_w_write, ref_w_beat);
       end
       if (ref_wr_out < 0 || ref_rd_out < 0) fail("response without a request");
     end
@@ -765,6 +766,12 @@ module tb_shell;
     cnt_ar = 0;
   endtask
 
+  task automatic release_commands();
+    rc_stop = 1'b0;
+    rc_continue = 1'b0;
+    rc_step = 1'b0;
+  endtask
+
   // one-cycle command, counters cleared at its start
   task automatic pulse(bit stop, bit cont, bit step);
     clear_counts();
@@ -772,9 +779,7 @@ module tb_shell;
     rc_continue = cont;
     rc_step = step;
     sync();
-    rc_stop = 1'b0;
-    rc_continue = 1'b0;
-    rc_step = 1'b0;
+    release_commands();
     #1;
   endtask
 
@@ -798,19 +803,24 @@ module tb_shell;
     end
   endtask
 
-  task automatic drain_and_check();
+  // every write and read of the master finished, in at most limit cycles
+  task automatic wait_done(int writes, int reads, int limit, string what);
     int n;
-    pulse(0, 1, 0);
     n = 0;
-    while (!(mst_aw_done == n_writes && mst_wl_done == n_writes && mst_ar_done == n_reads
-             && mst_b_done == n_writes && mst_r_done == n_reads)) begin
+    while (!(mst_aw_done == writes && mst_wl_done == writes && mst_b_done == writes
+             && mst_ar_done == reads && mst_r_done == reads)) begin
       sync();
       n++;
-      if (n > 100000) begin
-        fail($sformatf("drain stuck aw=%0d w=%0d ar=%0d b=%0d r=%0d", mst_aw_done, mst_wl_done,
-                       mst_ar_done, mst_b_done, mst_r_done));
+      if (n > limit) begin
+        fail($sformatf("%s: writes %0d/%0d/%0d reads %0d/%0d, expected %0d writes %0d reads", what,
+                       mst_aw_done, mst_wl_done, mst_b_done, mst_ar_done, mst_r_done, writes, reads));
       end
     end
+  endtask
+
+  task automatic drain_and_check();
+    pulse(0, 1, 0);
+    wait_done(n_writes, n_reads, 100000, "drain stuck");
     tick(4);
     if (sh_quiescent !== 1'b1) fail("not quiescent after drain");
   endtask
@@ -841,6 +851,25 @@ module tb_shell;
       end
       if (gran == GRAN_TXN && sh_quiescent !== 1'b1) fail("transaction step ended busy");
     end
+  endtask
+
+  task automatic expect_run(bit stopped, bit pending, string what);
+    if (sh_stopped !== stopped || sh_step_pending !== pending) begin
+      fail($sformatf("%s: stopped, step pending expected %b%b seen %b%b", what, stopped, pending, sh_stopped,
+                     sh_step_pending));
+    end
+  endtask
+
+  task automatic expect_nothing_passed(string what);
+    if (cnt_aw + cnt_w + cnt_ar != 0) begin
+      fail($sformatf("%s passed AW %0d W %0d AR %0d, expected none", what, cnt_aw, cnt_w, cnt_ar));
+    end
+  endtask
+
+  task automatic step_and_check(int gran, int limit);
+    pulse(0, 0, 1);
+    wait_step_done(limit);
+    check_unit(gran);
   endtask
 
   // ---------------------------------------------------------------------
@@ -886,9 +915,7 @@ module tb_shell;
       compared++;
       sync();
     end
-    rc_stop = 1'b0;
-    rc_continue = 1'b0;
-    rc_step = 1'b0;
+    release_commands();
     drain_and_check();
     if (compared != 20000) fail("compared cycles missing");
   endtask
@@ -899,10 +926,7 @@ module tb_shell;
     fn_rst_n_in = 1'b0;
     #1;
     repeat (cycles) begin
-      if (m_awvalid || s_awready || m_wvalid || s_wready || s_bvalid || m_bready || m_arvalid
-          || s_arready || s_rvalid || m_rready) begin
-        fail("VALID or READY high during functional reset");
-      end
+      if (|port_bits()) fail("VALID or READY high during functional reset");
       sync();
     end
     fn_rst_n_in = 1'b1;
@@ -937,9 +961,7 @@ module tb_shell;
         cfg_stop_en = 1'b1;
       end
       sync();
-      rc_stop = 1'b0;
-      rc_continue = 1'b0;
-      rc_step = 1'b0;
+      release_commands();
       if (sh_stopped) stopped_cycles++;
       if (fn_reset_per_mille > 0 && (next_rand(rng_ctrl) % 1000) < fn_reset_per_mille) begin
         do_fn_reset(2 + next_rand(rng_ctrl) % 4);
@@ -968,9 +990,7 @@ module tb_shell;
     pulse(1, 0, 0);
     for (int i = 0; i < steps; i++) begin
       wait_settled(5000);
-      pulse(0, 0, 1);
-      wait_step_done(5000);
-      check_unit(gran);
+      step_and_check(gran, 5000);
       if ($test$plusargs("trace")) $display("STEP aw=%0d w=%0d ar=%0d", cnt_aw, cnt_w, cnt_ar);
       if (reads_only && cnt_aw + cnt_w != 0) fail("write passed in a read test");
       units_aw += cnt_aw;
@@ -1041,9 +1061,7 @@ module tb_shell;
 
       // the next step is a unit of the new granularity
       wait_settled(5000);
-      pulse(0, 0, 1);
-      wait_step_done(5000);
-      check_unit(to_gran);
+      step_and_check(to_gran, 5000);
       pulse(0, 1, 0);
       tick(20 + next_rand(rng_ctrl) % 50);
     end
@@ -1096,7 +1114,7 @@ module tb_shell;
       bit ahead;
       // stop while the data passed leads its address
       for (int n = 0; n < 3000; n++) begin
-        ahead = ref_w_write > ref_aw_count || (ref_w_write == ref_aw_count && ref_w_beat > 0);
+        ahead = ref_ahead();
         if (ahead) break;
         sync();
       end
@@ -1106,9 +1124,7 @@ module tb_shell;
         if (cnt_aw == 0) fail("no AW let through for early write data");
         forced++;
       end
-      pulse(0, 0, 1);
-      wait_step_done(5000);
-      check_unit(GRAN_BURST);
+      step_and_check(GRAN_BURST, 5000);
       pulse(0, 1, 0);
       tick(next_rand(rng_ctrl) % 40);
     end
@@ -1122,9 +1138,7 @@ module tb_shell;
       pulse(1, 0, 0);
       for (int i = 0; i < 4; i++) begin
         wait_settled(5000);
-        pulse(0, 0, 1);
-        wait_step_done(5000);
-        check_unit(GRAN_BEAT);
+        step_and_check(GRAN_BEAT, 5000);
       end
       pulse(0, 1, 0);
     end
@@ -1142,20 +1156,18 @@ module tb_shell;
     if (sh_stopped !== 1'b1) fail("stop with continue did not stop");
     tick(20);
     pulse(1, 1, 1);
-    if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) fail("stop did not beat continue and step");
+    expect_run(1, 0, "stop did not beat continue and step");
     pulse(0, 1, 1);
-    if (sh_stopped !== 1'b0 || sh_step_pending !== 1'b0) fail("continue with step misbehaved");
+    expect_run(0, 0, "continue with step misbehaved");
     tick(20);
     pulse(0, 0, 1);
-    if (sh_stopped !== 1'b0 || sh_step_pending !== 1'b0) fail("step while running was taken");
+    expect_run(0, 0, "step while running was taken");
     pulse(1, 0, 1);
     if (sh_step_pending !== 1'b0) fail("step in the stop cycle was taken");
     wait_settled(5000);
     pulse(0, 0, 1);
     if (sh_step_pending !== 1'b1) fail("step while stopped was not taken");
-    pulse(0, 0, 1);
-    wait_step_done(5000);
-    check_unit(GRAN_BEAT);
+    step_and_check(GRAN_BEAT, 5000);
 
     // enables are sampled: a release shows one cycle later
     cfg_stop_en = 1'b0;
@@ -1188,11 +1200,9 @@ module tb_shell;
     if (sh_stopped !== 1'b1) fail("stop lost in functional reset");
     clear_counts();
     tick(100);
-    if (cnt_aw + cnt_ar + cnt_w != 0) fail("stopped port passed traffic after functional reset");
+    expect_nothing_passed("stopped port after functional reset");
     if (!(s_awvalid || s_arvalid)) fail("no request waiting at the stopped port");
-    pulse(0, 0, 1);
-    wait_step_done(5000);
-    check_unit(GRAN_BURST);
+    step_and_check(GRAN_BURST, 5000);
     pulse(0, 1, 0);
     random_commands(20000, GRAN_TXN, 1, 2);
     drain_and_check();
@@ -1206,8 +1216,7 @@ module tb_shell;
       pulse(1, 0, 0);
       tick(5 + next_rand(rng_ctrl) % 10);
     end
-    port_before = {m_awvalid, s_awready, m_wvalid, s_wready, m_arvalid, s_arready, s_bvalid, m_bready,
-              s_rvalid, m_rready};
+    port_before = port_bits();
     #2;
     // configuration and command flops upstream clear with it
     dbg_rst_n_in = 1'b0;
@@ -1215,8 +1224,7 @@ module tb_shell;
     cfg_stop_en = 1'b0;
     cfg_gran = 2'd0;
     #1;
-    port_after = {m_awvalid, s_awready, m_wvalid, s_wready, m_arvalid, s_arready, s_bvalid, m_bready,
-             s_rvalid, m_rready};
+    port_after = port_bits();
     if (port_before !== port_after) begin
       fail($sformatf("debug reset changed the port mid-cycle %b -> %b", port_before, port_after));
     end
@@ -1334,21 +1342,17 @@ module tb_shell;
     expect_state(1, 0, 0, "stopped at 256 open");
     pulse(0, 0, 1);
     tick(200);
-    if (cnt_aw + cnt_w + cnt_ar != 0) begin
-      fail($sformatf("step at 256 open passed aw=%0d w=%0d ar=%0d", cnt_aw, cnt_w, cnt_ar));
-    end
+    expect_nothing_passed("step at 256 open");
     expect_state(1, 1, 0, "step at 256 open");
     expect_busy(0, "step at 256 open");
 
     // responses drain, the step ends without a new unit, and the next step takes one
     slv_hold_resp = 0;
     wait_step_done(20000);
-    if (cnt_aw + cnt_w + cnt_ar != 0) fail("closing step passed a new unit");
+    expect_nothing_passed("closing step at 256 open");
     if (mst_b_done != TARGET_OPEN || mst_r_done != TARGET_OPEN) fail("step ended before the drain");
     wait_settled(100);
-    pulse(0, 0, 1);
-    wait_step_done(5000);
-    check_unit(GRAN_TXN);
+    step_and_check(GRAN_TXN, 5000);
     drain_and_check();
   endtask
 
@@ -1368,6 +1372,12 @@ module tb_shell;
     p_bready = 100;
     p_rvalid = 100;
     p_rready = 100;
+  endtask
+
+  // writes A, B, C and on with these burst lengths
+  task automatic mc_writes(int lengths[$], int reads);
+    mc_setup(lengths.size(), reads);
+    foreach (lengths[k]) wr_len[k] = lengths[k];
   endtask
 
   task automatic allow(int aw, int w, int ar);
@@ -1412,21 +1422,22 @@ module tb_shell;
     if (ar && !(s_arvalid && !m_arvalid)) fail($sformatf("%s: AR not withheld", what));
   endtask
 
-  task automatic mc_drain();
-    allow(MAX_TXN, MAX_TXN * 8, MAX_TXN);
+  task automatic slave_ready();
     dir_aw_ready = 1'b1;
     dir_w_ready = 1'b1;
     dir_ar_ready = 1'b1;
+  endtask
+
+  task automatic mc_drain();
+    allow(MAX_TXN, MAX_TXN * 8, MAX_TXN);
+    slave_ready();
     drain_and_check();
   endtask
 
   // F1: a beat step never picks a W beat whose own AW has not passed
   task automatic test_mc_f1();
     bit aw_first;
-    mc_setup(3, 0);
-    wr_len[0] = 0;
-    wr_len[1] = 0;
-    wr_len[2] = 1;
+    mc_writes({0, 0, 1}, 0);
     slv_w_hold[1] = 0;
     slv_w_hold[2] = 1;
     cfg_gran = GRAN_BEAT;
@@ -1501,10 +1512,7 @@ module tb_shell;
   // F2: a beat step never picks AW while a W beat is owed
   task automatic test_mc_f2();
     bit b1_first;
-    mc_setup(3, 0);
-    wr_len[0] = 1;
-    wr_len[1] = 0;
-    wr_len[2] = 0;
+    mc_writes({1, 0, 0}, 0);
     for (int i = 0; i < 3; i++) slv_aw_pair[i] = 1'b1;
     cfg_gran = GRAN_BEAT;
     tick(2);
@@ -1558,10 +1566,7 @@ module tb_shell;
   // F3: a beat stop lets the owed W beats through while an AW waits for its data
   task automatic test_mc_f3();
     bit together;
-    mc_setup(3, 1);
-    wr_len[0] = 1;
-    wr_len[1] = 1;
-    wr_len[2] = 0;
+    mc_writes({1, 1, 0}, 1);
     for (int i = 0; i < 3; i++) slv_aw_pair[i] = 1'b1;
     cfg_gran = GRAN_BEAT;
     allow(1, 1, 0);
@@ -1602,11 +1607,7 @@ module tb_shell;
 
   // F4: a W beat waiting for its own AW keeps AW open, also with data ahead
   task automatic test_mc_f4();
-    mc_setup(4, 1);
-    wr_len[0] = 0;
-    wr_len[1] = 0;
-    wr_len[2] = 0;
-    wr_len[3] = 1;
+    mc_writes({0, 0, 0, 1}, 1);
     slv_w_hold[1] = 0;
     slv_w_hold[3] = 1;
     cfg_gran = GRAN_BEAT;
@@ -1658,10 +1659,7 @@ module tb_shell;
 
   // F5: W stays open for a waiting AW at burst granularity too
   task automatic test_mc_f5();
-    mc_setup(3, 1);
-    wr_len[0] = 0;
-    wr_len[1] = 1;
-    wr_len[2] = next_rand(rng_ctrl) % 3;
+    mc_writes({0, 1, next_rand(rng_ctrl) % 3}, 1);
     for (int i = 0; i < 3; i++) slv_aw_pair[i] = 1'b1;
     cfg_gran = GRAN_BEAT;
     allow(1, 1, 0);
@@ -1698,18 +1696,14 @@ module tb_shell;
     allow(3, 3 + wr_len[2] + 1, 1);
     tick(3);
     expect_held(1, 1, 1, "F5 write C raised");
-    pulse(0, 0, 1);
-    wait_step_done(50);
-    check_unit(GRAN_BURST);
+    step_and_check(GRAN_BURST, 50);
     expect_state(1, 0, 1, "F5 after a burst step");
     mc_drain();
   endtask
 
   // F6: a burst stop lets the W burst owed to a passed AW through
   task automatic test_mc_f6();
-    mc_setup(2, 1);
-    wr_len[0] = 1;
-    wr_len[1] = next_rand(rng_ctrl) % 3;
+    mc_writes({1, next_rand(rng_ctrl) % 3}, 1);
     cfg_gran = GRAN_BURST;
     allow(1, 0, 0);
     tick(4);
@@ -1726,9 +1720,7 @@ module tb_shell;
     expect_log("A1 A2", "F6 after the stop");
     expect_state(1, 0, 1, "F6 settled");
     expect_held(1, 1, 1, "F6 settled");
-    pulse(0, 0, 1);
-    wait_step_done(50);
-    check_unit(GRAN_BURST);
+    step_and_check(GRAN_BURST, 50);
     mc_drain();
   endtask
 
@@ -1845,32 +1837,13 @@ module tb_shell;
       end
       if (m_wvalid && m_wready) begin
         if (w_tag == watch_joint_tag && mst_w_beat == 0) watch_joint_w = cycle;
-        if (s_wlast) begin
-          watch_bursts++;
-          watch_beat = 0;
-        end else begin
-          watch_beat++;
-        end
+        count_w_beat(watch_bursts, watch_beat);
       end
       if (m_bvalid && m_bready) watch_b++;
       if (m_arvalid && m_arready) watch_ar++;
       if (m_rvalid && m_rready && m_rlast) watch_rlast++;
     end
   end
-
-  task automatic wait_done(int writes, int reads, string what);
-    int n;
-    n = 0;
-    while (!(mst_aw_done == writes && mst_wl_done == writes && mst_b_done == writes
-             && mst_ar_done == reads && mst_r_done == reads)) begin
-      sync();
-      n++;
-      if (n > 500) begin
-        fail($sformatf("%s: writes %0d/%0d/%0d reads %0d/%0d, expected %0d writes %0d reads", what,
-                       mst_aw_done, mst_wl_done, mst_b_done, mst_ar_done, mst_r_done, writes, reads));
-      end
-    end
-  endtask
 
   localparam int WAIT_AW = 0;
   localparam int WAIT_W = 1;
@@ -1889,6 +1862,21 @@ module tb_shell;
   int edge_writes = 0;
   int edge_reads = 0;
   int edge_released = 0;
+
+  task automatic expect_port_kept(logic [9:0] expected, string what, string when);
+    if (port_bits() !== expected || sh_stopped !== 1'b1) begin
+      fail($sformatf("%s: port %b, stopped %b %s, expected %b, 1", what, port_bits(), sh_stopped, when,
+                     expected));
+    end
+  endtask
+
+  // up VALID, up READY, down VALID, down READY of one channel
+  task automatic expect_first_handshake(string what, string channel, logic [3:0] handshake);
+    if (!(&handshake)) begin
+      fail($sformatf("%s: %s offered in the first cycle after release, handshake expected, seen %b%b up %b%b down",
+                     what, channel, handshake[3], handshake[2], handshake[1], handshake[0]));
+    end
+  endtask
 
   // One debug reset on a stopped port with a VALID waiting downstream
   task automatic dbg_edge_round(int gran, int kind, int on_offset, int off_offset);
@@ -1959,16 +1947,10 @@ module tb_shell;
     port_start = port_bits();
     dbg_rst_n_in = 1'b0;
     #1;
-    if (port_bits() !== port_start || sh_stopped !== 1'b1) begin
-      fail($sformatf("%s: port %b, stopped %b after the reset, expected %b, 1", what, port_bits(), sh_stopped,
-                     port_start));
-    end
+    expect_port_kept(port_start, what, "after the reset");
     if (on_offset < 8) begin
       #(8 - on_offset);
-      if (port_bits() !== port_start || sh_stopped !== 1'b1) begin
-        fail($sformatf("%s: port %b, stopped %b before the first edge in reset, expected %b, 1", what,
-                       port_bits(), sh_stopped, port_start));
-      end
+      expect_port_kept(port_start, what, "before the first edge in reset");
     end
 
     // The enables stay high here, so the stop holds until the clocked reset
@@ -2000,11 +1982,7 @@ module tb_shell;
     writes = (kind == WAIT_W || kind == WAIT_AR) ? target + 2 : target + 1;
     reads = (kind == WAIT_AR) ? edge_reads + 1 : edge_reads + 2;
     for (int i = 0; i <= hold + 4; i++) begin
-      if (i == ready_at) begin
-        dir_aw_ready = 1'b1;
-        dir_w_ready = 1'b1;
-        dir_ar_ready = 1'b1;
-      end
+      if (i == ready_at) slave_ready();
       if (i == hold) begin
         if (off_offset > 1) #(off_offset - 1);
         port_start = port_bits();
@@ -2020,21 +1998,15 @@ module tb_shell;
         else ar_limit = reads;
       end
       if (i == hold + 2) begin
-        if (kind == WAIT_AR && !(s_awvalid && s_awready && m_awvalid && m_awready)) begin
-          fail($sformatf("%s: AW offered in the first cycle after release, handshake expected, seen %b%b up %b%b down",
-                         what, s_awvalid, s_awready, m_awvalid, m_awready));
-        end
-        if (kind != WAIT_AR && !(s_arvalid && s_arready && m_arvalid && m_arready)) begin
-          fail($sformatf("%s: AR offered in the first cycle after release, handshake expected, seen %b%b up %b%b down",
-                         what, s_arvalid, s_arready, m_arvalid, m_arready));
-        end
+        if (kind == WAIT_AR) expect_first_handshake(what, "AW", {s_awvalid, s_awready, m_awvalid, m_awready});
+        else expect_first_handshake(what, "AR", {s_arvalid, s_arready, m_arvalid, m_arready});
       end
       sync();
     end
 
     // everything completes and the counts agree
     allow(writes, beats_of(writes), reads);
-    wait_done(writes, reads, what);
+    wait_done(writes, reads, 500, what);
     tick(3);
     if (sh_quiescent !== 1'b1 || sh_wait !== 6'b0) begin
       fail($sformatf("%s: after the drain quiescent %b wait %b, expected 1 000000", what, sh_quiescent, sh_wait));
@@ -2106,13 +2078,6 @@ module tb_shell;
       end
     end
   end
-
-  task automatic expect_run_state(bit pending, string when);
-    if (sh_stopped !== 1'b1 || sh_step_pending !== pending) begin
-      fail($sformatf("%s stopped, step pending expected 1%b seen %b%b", when, pending, sh_stopped,
-                     sh_step_pending));
-    end
-  endtask
 
   // Functional reset between edges on a stopped port under random traffic.
   // A step command comes in the cycle before the fall (-2), in the cycle of
@@ -2216,10 +2181,7 @@ module tb_shell;
       // Cycle L+1 is the last one with the gates closed, and the neighbours
       // stop driving just before edge L+2.
       #1;
-      if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) begin
-        fail($sformatf("%s: stopped, step pending in cycle L+1 seen %b%b, expected 10", what, sh_stopped,
-                       sh_step_pending));
-      end
+      expect_run(1, 0, {what, ": in cycle L+1"});
       #6;
       port_noise = 1'b0;
       @(posedge clk);
@@ -2230,12 +2192,9 @@ module tb_shell;
       // the stopped port withholds the new commands
       clear_counts();
       tick(30);
-      if (cnt_aw + cnt_w + cnt_ar != 0) begin
-        fail($sformatf("%s: stopped port after functional reset passed AW %0d W %0d AR %0d, expected none",
-                       what, cnt_aw, cnt_w, cnt_ar));
-      end
+      expect_nothing_passed({what, ": stopped port after functional reset"});
       if (!(s_awvalid || s_arvalid)) fail({what, ": no command raised after the functional reset"});
-      if (sh_stopped !== 1'b1 || sh_step_pending !== 1'b0) fail({what, ": stop lost after functional reset"});
+      expect_run(1, 0, {what, ": after functional reset"});
 
       // A granularity changed in reset first takes a closing step, which
       // also shows that no step in reset took the new granularity.
@@ -2243,15 +2202,10 @@ module tb_shell;
       if (change_now) begin
         pulse(0, 0, 1);
         wait_step_done(500);
-        if (cnt_aw + cnt_w + cnt_ar != 0) begin
-          fail($sformatf("%s: closing step passed AW %0d W %0d AR %0d, expected none", what, cnt_aw, cnt_w,
-                         cnt_ar));
-        end
+        expect_nothing_passed({what, ": closing step"});
         wait_settled(500);
       end
-      pulse(0, 0, 1);
-      wait_step_done(5000);
-      check_unit(new_gran);
+      step_and_check(new_gran, 5000);
       pulse(0, 1, 0);
     end
     $display("fn_reset_edge: %0d steps pending at edge 0, %0d of them with the unit open, %0d dropped, %0d granularity changes, %0d handshakes stopped by the gate, %0d ports open in cycle L+2",
@@ -2301,9 +2255,7 @@ module tb_shell;
     dbg_en = 1'b1;
     cfg_stop_en = 1'b1;
     cfg_gran = 2'd0;
-    rc_stop = 1'b0;
-    rc_continue = 1'b0;
-    rc_step = 1'b0;
+    release_commands();
     tick(3);
     dbg_rst_n_in = 1'b1;
     fn_rst_n_in = 1'b1;
