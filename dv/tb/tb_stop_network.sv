@@ -85,24 +85,9 @@ module tb_stop_network;
       .rb_rdata       (rb_rdata)
   );
 
-  string test_name;
-  int unsigned seed;
-  int cycle;
+`include "nd_tb_stop_common.svh"
+
   int stops_seen, continues_seen, steps_seen, halts_seen, traces_seen;
-
-  task automatic fail(string msg);
-    $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cycle, msg);
-    $fatal(1);
-  endtask
-
-  // Time base as nd_timestamp makes it, on the clocked reset net
-  always @(posedge clk or negedge dbg_rst_n_clk) begin
-    if (!dbg_rst_n_clk) ts_time <= '0;
-    else ts_time <= ts_time + 1;
-  end
-
-  // dbg_en from nd_config_regs is low from the cycle in which the clocked net falls
-  always @(negedge dbg_rst_n_clk) dbg_en = 1'b0;
 
   // ---------------------------------------------------------------------
   // Model. Index k is the cycle that ends at rising edge k.
@@ -158,6 +143,16 @@ module tb_stop_network;
     bit hit;
   } read_t;
   read_t read_q[$];
+
+  // Answer to the bus access of this cycle
+  function automatic void queue_answer(bit write, bit [31:0] rdata, bit hit);
+    read_t r;
+    r.write = write;
+    r.addr  = rb_addr;
+    r.rdata = rdata;
+    r.hit   = hit;
+    read_q.push_back(r);
+  endfunction
 
   // State on the reset pin net, cleared at the fall
   function automatic void model_reset();
@@ -444,22 +439,11 @@ module tb_stop_network;
 
     // Register read of this cycle sees the state of this cycle. The answer is on the pin net.
     if (dbg_rst_n && rb_valid && rb_addr[15:8] == 8'h01) begin
-      read_t r;
-      r.write = rb_write;
-      r.addr  = rb_addr;
-      r.rdata = rb_write ? 0 : model_read(rb_addr, k);
-      r.hit   = 1;
-      read_q.push_back(r);
+      queue_answer(rb_write, rb_write ? 0 : model_read(rb_addr, k), 1);
       if (!rb_write && rb_addr == ND_REG_TIME_LO) m_time_hi = ts_time[47:32];
     end
-    if (dbg_rst_n && rb_valid && rb_addr[15:8] == ND_REGION_SEQ[15:8] && !rb_write) begin
-      read_t r;
-      r.write = 0;
-      r.addr  = rb_addr;
-      r.rdata = model_seq_read(rb_addr);
-      r.hit   = 1;
-      read_q.push_back(r);
-    end
+    if (dbg_rst_n && rb_valid && rb_addr[15:8] == ND_REGION_SEQ[15:8] && !rb_write)
+      queue_answer(0, model_seq_read(rb_addr), 1);
     time_of[k] = ts_time;
 
     // Stop time is the first cycle the shells see the stop
@@ -540,7 +524,7 @@ module tb_stop_network;
     // Register access of this cycle
     if (dbg_rst_n && rb_valid && rb_addr[15:8] == 8'h01) begin
       bit [31:0] lanes, wbits;
-      lanes = {{8{rb_wstrb[3]}}, {8{rb_wstrb[2]}}, {8{rb_wstrb[1]}}, {8{rb_wstrb[0]}}};
+      lanes = lanes_of(rb_wstrb);
       wbits = rb_wdata & lanes;
       if (rb_write) begin
         case (rb_addr)
@@ -571,14 +555,9 @@ module tb_stop_network;
       end
     end
     if (dbg_rst_n && rb_valid && rb_addr[15:8] == ND_REGION_SEQ[15:8] && rb_write) begin
-      read_t r;
       bit [31:0] lanes;
-      lanes = {{8{rb_wstrb[3]}}, {8{rb_wstrb[2]}}, {8{rb_wstrb[1]}}, {8{rb_wstrb[0]}}};
-      r.write = 1;
-      r.addr  = rb_addr;
-      r.rdata = 0;
-      r.hit   = model_seq_write(k, rb_addr, lanes, rb_wdata & lanes);
-      read_q.push_back(r);
+      lanes = lanes_of(rb_wstrb);
+      queue_answer(1, 0, model_seq_write(k, rb_addr, lanes, rb_wdata & lanes));
     end
 
     // Logic that samples the clocked net clears at edges 2 to L+2
@@ -691,6 +670,36 @@ module tb_stop_network;
     repeat (n) @(posedge clk);
   endtask
 
+  function automatic void clear_triggers();
+    ev_trig_stop  = '0;
+    ev_trig_halt  = '0;
+    ev_trig_irq   = '0;
+    ev_trig_trace = '0;
+  endfunction
+
+  // Random ports with a chance of below in range + 1, else none
+  function automatic bit [NP-1:0] random_pulse(int range, int below = 1);
+    return ($urandom_range(0, range) < below) ? 16'($urandom) : '0;
+  endfunction
+
+  // Cluster halt input c, or dbg_req for c = NC
+  function automatic void raise_pin(int c);
+    if (c == NC) dbg_req = 1'b1;
+    else halt_in[c] = 1'b1;
+  endfunction
+
+  function automatic void drop_pins();
+    dbg_req = 1'b0;
+    halt_in = '0;
+  endfunction
+
+  function automatic void randomize_shells();
+    sh_stopped = $urandom;
+    sh_settled = $urandom;
+    sh_quiescent = $urandom;
+    sh_step_pending = $urandom;
+  endfunction
+
   // Trigger flops of the event units, one-cycle pulses
   task automatic pulse_triggers(bit [NP-1:0] stop_mask, bit [NP-1:0] halt_mask = '0,
                                 bit [NP-1:0] irq_mask = '0, bit [NP-1:0] trace_mask = '0,
@@ -703,11 +712,8 @@ module tb_stop_network;
     ev_seq_event  = seq_lines;
     @(posedge clk);
     #1ps;
-    ev_trig_stop  = '0;
-    ev_trig_halt  = '0;
-    ev_trig_irq   = '0;
-    ev_trig_trace = '0;
-    ev_seq_event  = '0;
+    clear_triggers();
+    ev_seq_event = '0;
   endtask
 
   // ---------------------------------------------------------------------
@@ -811,12 +817,10 @@ module tb_stop_network;
       if (i % 10 == 5) rb_write_reg(ND_REG_RC_SRC_EN, $urandom);
       if (i % 10 == 9) rb_write_reg(ND_REG_RC_SRC_EN, 32'h3F);
       #($urandom_range(1, 10400) * 1ps);
-      if (which == NC) dbg_req = 1'b1;
-      else halt_in[which] = 1'b1;
+      raise_pin(which);
       wait_cycles($urandom_range(5, 8));
       #($urandom_range(1, 10400) * 1ps);
-      dbg_req = 1'b0;
-      halt_in = '0;
+      drop_pins();
       wait_cycles(4);
       if (i % 4 == 0) pulse_triggers('0, 16'h1 << $urandom_range(0, NP - 1));
       wait_cycles(3);
@@ -935,17 +939,11 @@ module tb_stop_network;
           ev_trig_irq   = (r == 2) ? 16'($urandom) : '0;
           ev_trig_trace = (r == 3) ? 16'($urandom) : '0;
           if (r == 4) dbg_en = $urandom_range(0, 7) != 0;
-          sh_stopped = $urandom;
-          sh_settled = $urandom;
-          sh_quiescent = $urandom;
-          sh_step_pending = $urandom;
+          randomize_shells();
           @(posedge clk);
         end
         #1ps;
-        ev_trig_stop = '0;
-        ev_trig_halt = '0;
-        ev_trig_irq = '0;
-        ev_trig_trace = '0;
+        clear_triggers();
         dbg_en = 1;
       end
       begin
@@ -978,6 +976,22 @@ module tb_stop_network;
     wait_cycles(3);
   endtask
 
+  // Stop, continue or step command, driven on the bus without the bus master
+  function automatic void drive_random_command(bit valid);
+    rb_valid = valid;
+    rb_write = 1;
+    rb_addr  = ND_REG_RC_CMD;
+    rb_wdata = 32'h1 << $urandom_range(0, 2);
+    rb_wstrb = 4'hF;
+  endfunction
+
+  // Debug reset fall, with the trigger flops of the event units cleared
+  function automatic void reset_fall(bit late);
+    dbg_rst_late = late;
+    dbg_rst_raw_n = 0;
+    clear_triggers();
+  endfunction
+
   // Debug resets that fall and rise just before or just after a clock edge while triggers and
   // commands are on their way to the shells. At the fall the bench clears the trigger flops,
   // which belong to the event units. dbg_en falls with the clocked net.
@@ -1006,21 +1020,17 @@ module tb_stop_network;
 
       // a command write and random triggers up to the fall
       #1ps;
-      rb_valid = 1;
-      rb_write = 1;
-      rb_addr = ND_REG_RC_CMD;
-      rb_wdata = 32'h1 << $urandom_range(0, 2);
-      rb_wstrb = 4'hF;
+      drive_random_command(1);
       fork
         begin
           @(posedge clk);
           #1ps;
           rb_valid = 0;
           while (!stop_drive) begin
-            ev_trig_stop  = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
-            ev_trig_halt  = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
-            ev_trig_irq   = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
-            ev_trig_trace = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
+            ev_trig_stop  = random_pulse(3);
+            ev_trig_halt  = random_pulse(3);
+            ev_trig_irq   = random_pulse(3);
+            ev_trig_trace = random_pulse(3);
             @(posedge clk);
             #1ps;
           end
@@ -1030,12 +1040,7 @@ module tb_stop_network;
       if (fall_late) #(PERIOD - fall_offset);
       else #(fall_offset);
       stop_drive = 1;
-      dbg_rst_late = late;
-      dbg_rst_raw_n = 0;
-      ev_trig_stop = '0;
-      ev_trig_halt = '0;
-      ev_trig_irq = '0;
-      ev_trig_trace = '0;
+      reset_fall(late);
       late_count += late;
 
       fork
@@ -1099,35 +1104,23 @@ module tb_stop_network;
         begin
           for (int c = -4; c <= -2; c++) begin
             #1ps;
-            ev_trig_stop  = ($urandom_range(0, 2) == 0) ? 16'($urandom) : '0;
-            ev_trig_halt  = ($urandom_range(0, 2) == 0) ? 16'($urandom) : '0;
-            ev_trig_irq   = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
-            ev_trig_trace = ($urandom_range(0, 3) == 0) ? 16'($urandom) : '0;
-            rb_valid = c == command_cycle;
-            rb_write = 1;
-            rb_addr  = ND_REG_RC_CMD;
-            rb_wdata = 32'h1 << $urandom_range(0, 2);
-            rb_wstrb = 4'hF;
+            ev_trig_stop  = random_pulse(2);
+            ev_trig_halt  = random_pulse(2);
+            ev_trig_irq   = random_pulse(3);
+            ev_trig_trace = random_pulse(3);
+            drive_random_command(c == command_cycle);
             @(posedge clk);
           end
           #1ps;
           rb_valid = 0;
-          ev_trig_stop = '0;
-          ev_trig_halt = '0;
-          ev_trig_irq = '0;
-          ev_trig_trace = '0;
+          clear_triggers();
         end
         begin
           repeat (3) @(posedge clk);
           #(fall_offset * 1ns);
           before_fall = {rc_stop | rc_continue | rc_step, trace_trigger, rc_port_en, halt_req, irq};
           fall_cycle = cycle;
-          dbg_rst_late = late;
-          dbg_rst_raw_n = 0;
-          ev_trig_stop = '0;
-          ev_trig_halt = '0;
-          ev_trig_irq = '0;
-          ev_trig_trace = '0;
+          reset_fall(late);
           #1ps;
           after_fall = {rc_stop | rc_continue | rc_step, trace_trigger, rc_port_en, halt_req, irq};
           if (after_fall !== before_fall)
@@ -1213,10 +1206,6 @@ module tb_stop_network;
     return ND_SEQ_LINES'(1) << line;
   endfunction
 
-  function automatic bit [15:0] seq_reg(int stage, bit [15:0] offset);
-    return ND_REG_SEQ_STAGE_BASE + 16'(stage) * ND_REG_SEQ_STAGE_STRIDE + offset;
-  endfunction
-
   task automatic seq_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
                            bit expect_hit = 1);
     bit [31:0] d;
@@ -1234,15 +1223,7 @@ module tb_stop_network;
 
   task automatic seq_program(int stage, bit [ND_SEQ_LINES-1:0] mask, int count = 1,
                              int timeout = 0, bit [ND_ACT_W-1:0] action = '0, bit restart = 0);
-    bit [15:0] offset[6] = '{
-        ND_REG_SEQ_MASK_LO,
-        ND_REG_SEQ_MASK_HI,
-        ND_REG_SEQ_MASK_EXT,
-        ND_REG_SEQ_COUNT,
-        ND_REG_SEQ_TIMEOUT,
-        ND_REG_SEQ_ACTION
-    };
-    bit [31:0] value[6] = '{
+    bit [31:0] value[SEQ_FIELDS] = '{
         mask[31:0],
         mask[63:32],
         32'(mask[ND_SEQ_LINES-1:ND_SEQ_PORT_LINES]),
@@ -1250,12 +1231,9 @@ module tb_stop_network;
         32'(timeout),
         32'(action) | (32'(restart) << ND_SEQ_ACTION_RESTART)
     };
-    for (int i = 0; i < 6; i++) seq_write(seq_reg(stage, offset[i]), value[i]);
+    for (int i = 0; i < SEQ_FIELDS; i++)
+      seq_write(seq_reg(stage, SEQ_FIELD_OFFSET[i]), value[i]);
   endtask
-
-  function automatic bit [31:0] ctrl_word(bit en, bit arm, int last);
-    return (32'(last) << ND_SEQ_CTRL_LAST_LSB) | (32'(arm) << ND_SEQ_CTRL_ARM) | 32'(en);
-  endfunction
 
   // Enable and let the arming cycle pass, so stage 0 counts from the next cycle
   task automatic seq_enable(int last);
@@ -1266,11 +1244,6 @@ module tb_stop_network;
   task automatic seq_disable();
     seq_write(ND_REG_SEQ_CTRL, 32'h0, 4'h1);
   endtask
-
-  function automatic bit [31:0] status_word(int stage, int count, bit done);
-    return (32'(count) << ND_SEQ_STATUS_COUNT_LSB) | (32'(done) << ND_SEQ_STATUS_DONE) |
-        32'(stage);
-  endfunction
 
   task automatic check_status(int stage, int count, bit done);
     seq_read(ND_REG_SEQ_STATUS, status_word(stage, count, done));
@@ -1608,31 +1581,32 @@ module tb_stop_network;
       fail($sformatf("only %0d cycles with the timer held", seq_frozen_cycles));
   endtask
 
+  // Stages 0 to 2 of the sequence of test_seq_regs, so stage 3 is current
+  task automatic pulse_to_last_stage();
+    pulse_lines(port_line(LINE_A));
+    repeat (3) pulse_lines(port_line(LINE_B));
+    pulse_lines(port_line(LINE_C));
+  endtask
+
   // Refused and accepted writes, the arming cycle, ARM and disable
   task automatic test_seq_regs();
-    bit [15:0] offsets[6] = '{
-        ND_REG_SEQ_MASK_LO,
-        ND_REG_SEQ_MASK_HI,
-        ND_REG_SEQ_MASK_EXT,
-        ND_REG_SEQ_COUNT,
-        ND_REG_SEQ_TIMEOUT,
-        ND_REG_SEQ_ACTION
+    bit [31:0] widths[SEQ_FIELDS] = '{
+        32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h1F, 32'hFFFF, 32'hFFFF_FFFF, 32'h10F
     };
-    bit [31:0] widths[6] = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h1F, 32'hFFFF, 32'hFFFF_FFFF, 32'h10F};
     bit [15:0] unused[6] = '{16'h0510, 16'h053C, 16'h0558, 16'h05BC, 16'h05C0, 16'h05FC};
-    bit [31:0] value[NS][6];
+    bit [31:0] value[NS][SEQ_FIELDS];
     bit [31:0] done_time_lo;
     int w;
 
     // Stage registers with EN clear, by byte lanes and whole, read back
     for (int s = 0; s < NS; s++)
-      for (int i = 0; i < 6; i++) begin
+      for (int i = 0; i < SEQ_FIELDS; i++) begin
         bit [3:0] strb = 4'($urandom);
         bit [31:0] first = $urandom, second = $urandom;
-        seq_write(seq_reg(s, offsets[i]), first);
-        seq_write(seq_reg(s, offsets[i]), second, strb);
+        seq_write(seq_reg(s, SEQ_FIELD_OFFSET[i]), first);
+        seq_write(seq_reg(s, SEQ_FIELD_OFFSET[i]), second, strb);
         for (int b = 0; b < 4; b++) if (strb[b]) first[8*b+:8] = second[8*b+:8];
-        seq_read(seq_reg(s, offsets[i]), first & widths[i]);
+        seq_read(seq_reg(s, SEQ_FIELD_OFFSET[i]), first & widths[i]);
       end
     foreach (unused[i]) begin
       seq_write(unused[i], 32'hFFFF_FFFF);
@@ -1649,9 +1623,9 @@ module tb_stop_network;
     seq_program(2, line_mask(LINE_C), 1, 0, ACT_IRQ);
     seq_program(3, line_mask(LINE_D), 1, 0, ACT_STOP);
     for (int s = 0; s < NS; s++)
-      for (int i = 0; i < 6; i++) begin
+      for (int i = 0; i < SEQ_FIELDS; i++) begin
         bit [31:0] d;
-        rb_read_reg(seq_reg(s, offsets[i]), d);
+        rb_read_reg(seq_reg(s, SEQ_FIELD_OFFSET[i]), d);
         value[s][i] = d;
       end
     seq_write(ND_REG_SEQ_CTRL, ctrl_word(1, 0, 3) | 32'hFFFF_FCFC);
@@ -1662,10 +1636,11 @@ module tb_stop_network;
 
     // Every offset of the stage block refused while EN is set, also with no byte strobe
     for (bit [15:0] a = 16'h0540; a < 16'h05C0; a += 4) seq_write(a, $urandom, 4'hF, 0);
-    for (int i = 0; i < 6; i++) seq_write(seq_reg(0, offsets[i]), $urandom, 4'h0, 0);
+    for (int i = 0; i < SEQ_FIELDS; i++)
+      seq_write(seq_reg(0, SEQ_FIELD_OFFSET[i]), $urandom, 4'h0, 0);
     seq_write(seq_reg(2, ND_REG_SEQ_ACTION), 32'h0, 4'h1, 0);
     for (int s = 0; s < NS; s++)
-      for (int i = 0; i < 6; i++) seq_read(seq_reg(s, offsets[i]), value[s][i]);
+      for (int i = 0; i < SEQ_FIELDS; i++) seq_read(seq_reg(s, SEQ_FIELD_OFFSET[i]), value[s][i]);
     check_status(1, 1, 0);
 
     // A LAST change is refused with everything else in the word
@@ -1742,9 +1717,7 @@ module tb_stop_network;
 
     // ARM while done: DONE clears, SEQ_DONE_TIME keeps its value
     seq_enable(3);
-    pulse_lines(port_line(LINE_A));
-    repeat (3) pulse_lines(port_line(LINE_B));
-    pulse_lines(port_line(LINE_C));
+    pulse_to_last_stage();
     pulse_lines(port_line(LINE_D));
     wait_cycles(1);
     check_status(3, 0, 1);
@@ -1761,9 +1734,7 @@ module tb_stop_network;
     seq_write(ND_REG_SEQ_CTRL, ctrl_word(1, 0, 3));
     check_status(0, 0, 0);
     seq_read(ND_REG_SEQ_DONE_TIME_LO, done_time_lo);
-    pulse_lines(port_line(LINE_A));
-    repeat (3) pulse_lines(port_line(LINE_B));
-    pulse_lines(port_line(LINE_C));
+    pulse_to_last_stage();
     pulse_lines(port_line(LINE_D));
     wait_cycles(1);
     check_status(3, 0, 1);
@@ -1774,9 +1745,7 @@ module tb_stop_network;
     // and interrupt are recorded
     do_continue();
     rb_write_reg(ND_REG_RC_IRQ_STATUS, 32'h7);
-    pulse_lines(port_line(LINE_A));
-    repeat (3) pulse_lines(port_line(LINE_B));
-    pulse_lines(port_line(LINE_C));
+    pulse_to_last_stage();
     w = next_k();
     fork
       seq_write(ND_REG_SEQ_CTRL, ctrl_word(1, 1, 3));
@@ -1796,6 +1765,18 @@ module tb_stop_network;
     check_status(0, 0, 1);
     seq_end_round();
     if (seq_refused < 40) fail($sformatf("only %0d writes refused", seq_refused));
+  endtask
+
+  // Sequenced stop of stage 0 on the ports of RC_PORT_EN, and its recorded source
+  task automatic check_scoped_stop(bit [NP-1:0] port_en, bit [ND_STOP_SRC_W-1:0] stop_src);
+    int k;
+    seq_enable(0);
+    k = next_k();
+    pulse_lines(port_line(LINE_A));
+    wait_cycles(3);
+    if (seen_stop[k+2] !== port_en)
+      fail($sformatf("sequenced stop reached %h with RC_PORT_EN %h", seen_stop[k+2], port_en));
+    check_src(stop_src);
   endtask
 
   // Sequenced actions meeting other sources in one merge cycle
@@ -1820,15 +1801,13 @@ module tb_stop_network;
       seq_enable(0);
       k = next_k();
       #1ps;
-      if (c == NC) dbg_req = 1'b1;
-      else halt_in[c] = 1'b1;
+      raise_pin(c);
       pulse_lines_at(k + 2, port_line(LINE_A));
       wait_cycles(3);
       check_src((ND_STOP_SRC_W'(1) << ND_STOP_SRC_SEQ) |
                 (ND_STOP_SRC_W'(1) << (ND_STOP_SRC_HALT_LSB + c)));
       #1ps;
-      dbg_req = 1'b0;
-      halt_in = '0;
+      drop_pins();
       wait_cycles(4);
       seq_end_round();
     end
@@ -1889,24 +1868,12 @@ module tb_stop_network;
     rb_write_reg(ND_REG_RC_CMD, 32'h1);
     wait_cycles(3);
     rb_write_reg(ND_REG_RC_IRQ_STATUS, 32'h7);
-    seq_enable(0);
-    k = next_k();
-    pulse_lines(port_line(LINE_A));
-    wait_cycles(3);
-    if (seen_stop[k+2] !== 16'h0020)
-      fail($sformatf("sequenced stop reached %h with RC_PORT_EN 0020", seen_stop[k+2]));
-    check_src(ND_STOP_SRC_W'(1) << ND_STOP_SRC_CMD);
+    check_scoped_stop(16'h0020, ND_STOP_SRC_W'(1) << ND_STOP_SRC_CMD);
     seq_read(ND_REG_RC_IRQ_STATUS, 32'h4);
     check_status(0, 0, 1);
     seq_end_round();
     rb_write_reg(ND_REG_RC_PORT_EN, 32'h00FF);
-    seq_enable(0);
-    k = next_k();
-    pulse_lines(port_line(LINE_A));
-    wait_cycles(3);
-    if (seen_stop[k+2] !== 16'h00FF)
-      fail($sformatf("sequenced stop reached %h with RC_PORT_EN 00FF", seen_stop[k+2]));
-    check_src(ND_STOP_SRC_W'(1) << ND_STOP_SRC_SEQ);
+    check_scoped_stop(16'h00FF, ND_STOP_SRC_W'(1) << ND_STOP_SRC_SEQ);
     seq_end_round();
     rb_write_reg(ND_REG_RC_PORT_EN, 32'hFFFF);
 
@@ -1972,15 +1939,13 @@ module tb_stop_network;
       seq_program(0, line_mask(ND_SEQ_LINE_HALT + c), 1, 0, ACT_STOP);
       seq_enable(0);
       #($urandom_range(1, 10400) * 1ps);
-      if (c == NC) dbg_req = 1'b1;
-      else halt_in[c] = 1'b1;
+      raise_pin(c);
       wait_cycles(6);
       check_src((ND_STOP_SRC_W'(1) << ND_STOP_SRC_SEQ) |
                 (ND_STOP_SRC_W'(1) << (ND_STOP_SRC_HALT_LSB + c)));
       check_status(0, 0, 1);
       #($urandom_range(1, 10400) * 1ps);
-      dbg_req = 1'b0;
-      halt_in = '0;
+      drop_pins();
       wait_cycles(4);
       seq_end_round();
     end
@@ -2156,8 +2121,7 @@ module tb_stop_network;
       default: data = $urandom;
     endcase
     if ($urandom_range(0, 9) == 0) data |= $urandom & 32'hFFFF_FE00;
-    rb_write_reg(ND_REG_SEQ_STAGE_BASE + 16'(stage) * ND_REG_SEQ_STAGE_STRIDE + 16'(which * 4), data,
-                 strb);
+    rb_write_reg(seq_reg(stage, 16'(which * 4)), data, strb);
   endtask
 
   task automatic seq_random_ctrl_write();
@@ -2222,25 +2186,19 @@ module tb_stop_network;
             foreach (active_line[i]) lines[active_line[i]] = $urandom_range(0, 1);
           if ($urandom_range(0, 199) == 0) lines = {$urandom, $urandom};
           ev_seq_event  = lines;
-          ev_trig_stop  = ($urandom_range(0, 99) < 2) ? 16'($urandom) : '0;
-          ev_trig_halt  = ($urandom_range(0, 99) < 1) ? 16'($urandom) : '0;
-          ev_trig_irq   = ($urandom_range(0, 99) < 1) ? 16'($urandom) : '0;
-          ev_trig_trace = ($urandom_range(0, 99) < 1) ? 16'($urandom) : '0;
+          ev_trig_stop  = random_pulse(99, 2);
+          ev_trig_halt  = random_pulse(99);
+          ev_trig_irq   = random_pulse(99);
+          ev_trig_trace = random_pulse(99);
           if (low_left > 0) low_left--;
           else if ($urandom_range(0, 399) == 0) low_left = $urandom_range(1, 30);
           dbg_en = low_left == 0;
-          sh_stopped = $urandom;
-          sh_settled = $urandom;
-          sh_quiescent = $urandom;
-          sh_step_pending = $urandom;
+          randomize_shells();
           @(posedge clk);
         end
         #1ps;
         ev_seq_event = '0;
-        ev_trig_stop = '0;
-        ev_trig_halt = '0;
-        ev_trig_irq = '0;
-        ev_trig_trace = '0;
+        clear_triggers();
         dbg_en = 1;
       end
       begin
@@ -2267,10 +2225,7 @@ module tb_stop_network;
     process::self().srandom(seed);
     void'($urandom(seed));
     dbg_rst_raw_n = 0;
-    ev_trig_stop = '0;
-    ev_trig_halt = '0;
-    ev_trig_irq = '0;
-    ev_trig_trace = '0;
+    clear_triggers();
     halt_in = '0;
     dbg_req = 0;
     dbg_en = 0;
@@ -2278,11 +2233,7 @@ module tb_stop_network;
     sh_settled = '0;
     sh_quiescent = '0;
     sh_step_pending = '0;
-    rb_valid = 0;
-    rb_write = 0;
-    rb_addr = 0;
-    rb_wdata = 0;
-    rb_wstrb = 0;
+    bus_idle();
     repeat (3) @(posedge clk);
     #1ps dbg_rst_raw_n = 1;
     time_zero_cycle = edge_now() + 3;

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb
 rtl/nd_sync.v
 rtl/nd_rst_sync.v
 dv/tb/nd_tb_dbg_reset.sv

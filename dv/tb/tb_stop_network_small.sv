@@ -30,8 +30,7 @@ module tb_stop_network_small;
   wire [NP-1:0] rc_stop[2], rc_continue[2], rc_step[2], rc_port_en[2];
   wire irq[2], trace_trigger[2], rb_hit[2];
   wire [31:0] rb_rdata[2];
-  wire [NC_FULL-1:0] halt_req_full;
-  wire [NC_HALF-1:0] halt_req_half;
+  wire [NC_FULL-1:0] halt_req[2];
 
   nd_tb_dbg_reset u_dbg_reset (
       .clk           (clk),
@@ -43,97 +42,52 @@ module tb_stop_network_small;
       .mismatch      (dbg_rst_mismatch)
   );
 
-  nd_stop_network #(
-      .NUM_PORTS   (NP),
-      .NUM_CLUSTERS(NC_FULL)
-  ) u_dut_full (
-      .clk            (clk),
-      .dbg_rst_n      (dbg_rst_n),
-      .dbg_rst_n_clk  (dbg_rst_n_clk),
-      .ev_trig_stop   ('0),
-      .ev_trig_halt   ('0),
-      .ev_trig_irq    ('0),
-      .ev_trig_trace  ('0),
-      .ev_seq_event   (ev_seq_event),
-      .halt_in        (halt_in),
-      .dbg_req        (1'b0),
-      .dbg_en         (dbg_en),
-      .ts_time        (ts_time),
-      .sh_stopped     ('0),
-      .sh_settled     ('0),
-      .sh_quiescent   ('0),
-      .sh_step_pending('0),
-      .rc_stop        (rc_stop[0]),
-      .rc_continue    (rc_continue[0]),
-      .rc_step        (rc_step[0]),
-      .rc_port_en     (rc_port_en[0]),
-      .halt_req       (halt_req_full),
-      .irq            (irq[0]),
-      .trace_trigger  (trace_trigger[0]),
-      .rb_valid       (rb_valid),
-      .rb_write       (rb_write),
-      .rb_addr        (rb_addr),
-      .rb_wdata       (rb_wdata),
-      .rb_wstrb       (rb_wstrb),
-      .rb_secure      (1'b0),
-      .rb_hit         (rb_hit[0]),
-      .rb_rdata       (rb_rdata[0])
-  );
+  // Network 0 with four clusters, network 1 with two
+  for (genvar d = 0; d < 2; d++) begin : g_network
+    localparam int CLUSTERS = d == 0 ? NC_FULL : NC_HALF;
+    wire [CLUSTERS-1:0] cluster_halt_req;
 
-  nd_stop_network #(
-      .NUM_PORTS   (NP),
-      .NUM_CLUSTERS(NC_HALF)
-  ) u_dut_half (
-      .clk            (clk),
-      .dbg_rst_n      (dbg_rst_n),
-      .dbg_rst_n_clk  (dbg_rst_n_clk),
-      .ev_trig_stop   ('0),
-      .ev_trig_halt   ('0),
-      .ev_trig_irq    ('0),
-      .ev_trig_trace  ('0),
-      .ev_seq_event   (ev_seq_event),
-      .halt_in        (halt_in[NC_HALF-1:0]),
-      .dbg_req        (1'b0),
-      .dbg_en         (dbg_en),
-      .ts_time        (ts_time),
-      .sh_stopped     ('0),
-      .sh_settled     ('0),
-      .sh_quiescent   ('0),
-      .sh_step_pending('0),
-      .rc_stop        (rc_stop[1]),
-      .rc_continue    (rc_continue[1]),
-      .rc_step        (rc_step[1]),
-      .rc_port_en     (rc_port_en[1]),
-      .halt_req       (halt_req_half),
-      .irq            (irq[1]),
-      .trace_trigger  (trace_trigger[1]),
-      .rb_valid       (rb_valid),
-      .rb_write       (rb_write),
-      .rb_addr        (rb_addr),
-      .rb_wdata       (rb_wdata),
-      .rb_wstrb       (rb_wstrb),
-      .rb_secure      (1'b0),
-      .rb_hit         (rb_hit[1]),
-      .rb_rdata       (rb_rdata[1])
-  );
+    assign halt_req[d] = NC_FULL'(cluster_halt_req);
 
-  string test_name;
-  int unsigned seed;
-  int cycle;
-
-  task automatic fail(string msg);
-    $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cycle, msg);
-    $fatal(1);
-  endtask
-
-  // Time base as nd_timestamp makes it, on the clocked reset net
-  always @(posedge clk or negedge dbg_rst_n_clk) begin
-    if (!dbg_rst_n_clk) ts_time <= '0;
-    else ts_time <= ts_time + 1;
+    nd_stop_network #(
+        .NUM_PORTS   (NP),
+        .NUM_CLUSTERS(CLUSTERS)
+    ) u_dut (
+        .clk            (clk),
+        .dbg_rst_n      (dbg_rst_n),
+        .dbg_rst_n_clk  (dbg_rst_n_clk),
+        .ev_trig_stop   ('0),
+        .ev_trig_halt   ('0),
+        .ev_trig_irq    ('0),
+        .ev_trig_trace  ('0),
+        .ev_seq_event   (ev_seq_event),
+        .halt_in        (halt_in[CLUSTERS-1:0]),
+        .dbg_req        (1'b0),
+        .dbg_en         (dbg_en),
+        .ts_time        (ts_time),
+        .sh_stopped     ('0),
+        .sh_settled     ('0),
+        .sh_quiescent   ('0),
+        .sh_step_pending('0),
+        .rc_stop        (rc_stop[d]),
+        .rc_continue    (rc_continue[d]),
+        .rc_step        (rc_step[d]),
+        .rc_port_en     (rc_port_en[d]),
+        .halt_req       (cluster_halt_req),
+        .irq            (irq[d]),
+        .trace_trigger  (trace_trigger[d]),
+        .rb_valid       (rb_valid),
+        .rb_write       (rb_write),
+        .rb_addr        (rb_addr),
+        .rb_wdata       (rb_wdata),
+        .rb_wstrb       (rb_wstrb),
+        .rb_secure      (1'b0),
+        .rb_hit         (rb_hit[d]),
+        .rb_rdata       (rb_rdata[d])
+    );
   end
 
-  // dbg_en from nd_config_regs is low from the cycle in which the clocked net falls
-  always @(negedge dbg_rst_n_clk) dbg_en = 1'b0;
+`include "nd_tb_stop_common.svh"
 
   // ---------------------------------------------------------------------
   // Output log. Index k is the cycle that ends at rising edge k, and stimulus driven just after
@@ -160,7 +114,7 @@ module tb_stop_network_small;
       if (rc_step[d] != '0) steps_seen++;
       if (irq[d]) irq_cycles++;
     end
-    if (halt_req_full != '0 || halt_req_half != '0) halt_cycles++;
+    if (halt_req[0] != '0 || halt_req[1] != '0) halt_cycles++;
   end
 
   // ---------------------------------------------------------------------
@@ -225,32 +179,27 @@ module tb_stop_network_small;
     reg_read_each(addr, '{expect_value, expect_value});
   endtask
 
-  task automatic debug_reset();
-    #1ps dbg_rst_raw_n = 0;
-    repeat (4) @(posedge clk);
+  task automatic release_debug_reset();
     #1ps dbg_rst_raw_n = 1;
     wait (dbg_rst_n_clk);
     repeat (2) @(posedge clk);
     #1ps dbg_en = 1;
   endtask
 
+  task automatic debug_reset();
+    #1ps dbg_rst_raw_n = 0;
+    repeat (4) @(posedge clk);
+    release_debug_reset();
+  endtask
+
   // ---------------------------------------------------------------------
   // Sequencer registers as the specification gives them
-  localparam int FIELDS = 6;
   localparam int MASK_LO = 0;
   localparam int MASK_HI = 1;
   localparam int MASK_EXT = 2;
   localparam int COUNT = 3;
   localparam int TIMEOUT = 4;
   localparam int ACTION = 5;
-  localparam bit [15:0] FIELD_OFFSET[FIELDS] = '{
-      ND_REG_SEQ_MASK_LO,
-      ND_REG_SEQ_MASK_HI,
-      ND_REG_SEQ_MASK_EXT,
-      ND_REG_SEQ_COUNT,
-      ND_REG_SEQ_TIMEOUT,
-      ND_REG_SEQ_ACTION
-  };
 
   // Offsets that hold nothing, inside and outside the stage block
   localparam bit [15:0] UNUSED_OFFSET[8] = '{
@@ -278,14 +227,10 @@ module tb_stop_network_small;
   endfunction
 
   function automatic bit [15:0] stage_reg(int stage, int field);
-    return ND_REG_SEQ_STAGE_BASE + 16'(stage) * ND_REG_SEQ_STAGE_STRIDE + FIELD_OFFSET[field];
+    return seq_reg(stage, SEQ_FIELD_OFFSET[field]);
   endfunction
 
-  function automatic bit [31:0] lanes_of(bit [3:0] strb);
-    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-  endfunction
-
-  bit [31:0] m_stage[2][NS][FIELDS];
+  bit [31:0] m_stage[2][NS][SEQ_FIELDS];
 
   function automatic void model_clear();
     m_stage = '{default: '0};
@@ -300,9 +245,13 @@ module tb_stop_network_small;
           field_bits(d, field);
   endtask
 
+  task automatic write_all_stages(bit [31:0] data);
+    for (int s = 0; s < NS; s++) for (int f = 0; f < SEQ_FIELDS; f++) stage_write(s, f, data);
+  endtask
+
   task automatic check_stages();
     for (int s = 0; s < NS; s++)
-      for (int f = 0; f < FIELDS; f++)
+      for (int f = 0; f < SEQ_FIELDS; f++)
         reg_read_each(stage_reg(s, f), '{m_stage[0][s][f], m_stage[1][s][f]});
   endtask
 
@@ -310,14 +259,8 @@ module tb_stop_network_small;
     foreach (UNUSED_OFFSET[i]) reg_read(UNUSED_OFFSET[i], 32'h0);
   endtask
 
-  function automatic bit [31:0] ctrl_word(bit en, bit arm, int last);
-    return (32'(last) << ND_SEQ_CTRL_LAST_LSB) | (32'(arm) << ND_SEQ_CTRL_ARM) | 32'(en);
-  endfunction
-
   task automatic check_status(int stage, int count, bit done);
-    reg_read(
-        ND_REG_SEQ_STATUS,
-        (32'(count) << ND_SEQ_STATUS_COUNT_LSB) | (32'(done) << ND_SEQ_STATUS_DONE) | 32'(stage));
+    reg_read(ND_REG_SEQ_STATUS, status_word(stage, count, done));
   endtask
 
   task automatic check_cleared();
@@ -357,7 +300,7 @@ module tb_stop_network_small;
     model_clear();
     check_cleared();
 
-    for (int s = 0; s < NS; s++) for (int f = 0; f < FIELDS; f++) stage_write(s, f, 32'hFFFF_FFFF);
+    write_all_stages(32'hFFFF_FFFF);
     foreach (UNUSED_OFFSET[i]) reg_write(UNUSED_OFFSET[i], 32'hFFFF_FFFF);
     reg_write(ND_REG_SEQ_STATUS, 32'hFFFF_FFFF);
     reg_write(ND_REG_SEQ_DONE_TIME_LO, 32'hFFFF_FFFF);
@@ -368,15 +311,16 @@ module tb_stop_network_small;
     reg_read(ND_REG_SEQ_DONE_TIME_LO, 32'h0);
     reg_read(ND_REG_SEQ_DONE_TIME_HI, 32'h0);
 
-    for (int s = 0; s < NS; s++) for (int f = 0; f < FIELDS; f++) stage_write(s, f, 32'h0);
+    write_all_stages(32'h0);
     check_stages();
 
     for (int i = 0; i < 60; i++)
-      stage_write($urandom_range(0, NS - 1), $urandom_range(0, FIELDS - 1), $urandom, 4'($urandom));
+      stage_write($urandom_range(0, NS - 1), $urandom_range(0, SEQ_FIELDS - 1), $urandom,
+                  4'($urandom));
     check_stages();
 
     // Everything set, EN with LAST 3 and the sequencer armed, then the debug reset
-    for (int s = 0; s < NS; s++) for (int f = 0; f < FIELDS; f++) stage_write(s, f, 32'hFFFF_FFFF);
+    write_all_stages(32'hFFFF_FFFF);
     reg_write(ND_REG_SEQ_CTRL, 32'hFFFF_FFFF);
     reg_read(ND_REG_SEQ_CTRL, ctrl_word(1, 0, 3));
     check_status(0, 0, 0);
@@ -392,7 +336,7 @@ module tb_stop_network_small;
     int line = $urandom_range(0, LINES - 1);
 
     model_clear();
-    for (int s = 0; s < NS; s++) for (int f = 0; f < FIELDS; f++) stage_write(s, f, $urandom);
+    for (int s = 0; s < NS; s++) for (int f = 0; f < SEQ_FIELDS; f++) stage_write(s, f, $urandom);
     stage_write(0, MASK_LO, 32'h1 << line);
     stage_write(0, MASK_EXT, 32'h0);
     stage_write(0, COUNT, 32'd3);
@@ -565,16 +509,9 @@ module tb_stop_network_small;
     ev_seq_event = '0;
     halt_in = '0;
     dbg_en = 0;
-    rb_valid = 0;
-    rb_write = 0;
-    rb_addr = 0;
-    rb_wdata = 0;
-    rb_wstrb = 0;
+    bus_idle();
     repeat (3) @(posedge clk);
-    #1ps dbg_rst_raw_n = 1;
-    wait (dbg_rst_n_clk);
-    repeat (2) @(posedge clk);
-    #1ps dbg_en = 1;
+    release_debug_reset();
     case (test_name)
       "regs": test_regs();
       "refused": test_refused();
