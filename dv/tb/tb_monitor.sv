@@ -583,6 +583,28 @@ module tb_monitor #(
     end
   endfunction
 
+  // table entry, then the filters on the command
+  function automatic void model_command(Txn t, int c, bit entry_ok);
+    t.tracked = entry_ok && (held_count(c) < ENTRIES);
+    if (t.tracked) held.push_back(t);
+    else begin
+      model_untracked++;
+      touch(c);
+      expect_q[c].untr++;
+    end
+    command_matches(t, c);
+  endfunction
+
+  // filters on a data beat
+  function automatic void model_beat(Txn t, int n, int c);
+    if (t.tracked && !is_old(t, c)) begin
+      for (int f = 0; f < F; f++)
+      if (f_data_en[f] && attrs_ok(f, t, c) && beat_ok(f, t, n)) note_match(t, f, c);
+    end else if (t.tracked) begin
+      count_old_beat(t, n, c);
+    end
+  endfunction
+
   // one cycle of handshakes, in the order the rules give: AW before AR for
   // entries, AW before a W beat of the same cycle
   function automatic void model_cycle(int c, Txn aw_t, Txn ar_t, Txn w_t, int w_n, Txn b_t, Txn r_t,
@@ -612,12 +634,7 @@ module tb_monitor #(
 
     // responses
     if (r_t != null) begin
-      if (r_t.tracked && !is_old(r_t, c)) begin
-        for (int f = 0; f < F; f++)
-        if (f_data_en[f] && attrs_ok(f, r_t, c) && beat_ok(f, r_t, r_n)) note_match(r_t, f, c);
-      end else if (r_t.tracked) begin
-        count_old_beat(r_t, r_n, c);
-      end
+      model_beat(r_t, r_n, c);
       if (r_n == r_t.len) complete(r_t, c);
     end
     if (b_t != null) complete(b_t, c);
@@ -635,14 +652,7 @@ module tb_monitor #(
         ok = aw_t.e_stored && !aw_t.e_dropped;
         model_open--;  // counted open since its first early beat
       end
-      aw_t.tracked = ok && (held_count(c) < ENTRIES);
-      if (aw_t.tracked) held.push_back(aw_t);
-      else begin
-        model_untracked++;
-        touch(c);
-        expect_q[c].untr++;
-      end
-      command_matches(aw_t, c);
+      model_command(aw_t, c, ok);
       if (aw_t.tracked && claimed && !is_old(aw_t, c))
         for (int f = 0; f < F; f++) begin
           bit hit = 0;
@@ -655,14 +665,7 @@ module tb_monitor #(
     // AR
     if (ar_t != null) begin
       model_open++;
-      ar_t.tracked = (held_count(c) < ENTRIES);
-      if (ar_t.tracked) held.push_back(ar_t);
-      else begin
-        model_untracked++;
-        touch(c);
-        expect_q[c].untr++;
-      end
-      command_matches(ar_t, c);
+      model_command(ar_t, c, 1'b1);
     end
 
     // W beat
@@ -686,12 +689,7 @@ module tb_monitor #(
           if (used < WAHEAD) w_t.e_count++;
           else w_t.e_dropped = 1;
         end
-      end else if (w_t.tracked && !is_old(w_t, c)) begin
-        for (int f = 0; f < F; f++)
-        if (f_data_en[f] && attrs_ok(f, w_t, c) && beat_ok(f, w_t, w_n)) note_match(w_t, f, c);
-      end else if (w_t.tracked) begin
-        count_old_beat(w_t, w_n, c);
-      end
+      end else model_beat(w_t, w_n, c);
     end
   endfunction
 
@@ -805,6 +803,36 @@ module tb_monitor #(
 
   int traced_done_cycle = -1;  // last cycle with a traced completion
 
+  // next command of one channel, taken in cycle c when it is due and the master has room
+  function automatic Txn take_command(bit write, int c);
+    Txn t;
+    if (write ? aw_q.size() == 0 : ar_q.size() == 0) return null;
+    t = write ? aw_q[0] : ar_q[0];
+    if (t.issue_at > c || outstanding >= out_limit || !chance(p_cmd)) return null;
+    if (write) void'(aw_q.pop_front());
+    else void'(ar_q.pop_front());
+    t.cmd_cycle = c;
+    t.issue_time = time_hist[c];
+    outstanding++;
+    if (write) wr_open[t.id].push_back(t);
+    else rd_open[t.id].push_back(t);
+    return t;
+  endfunction
+
+  // pins of one command channel
+  task automatic drive_command(Txn t, output logic valid, output logic ready, output logic [5:0] id,
+                               output logic [31:0] addr, output logic [7:0] len,
+                               output logic [2:0] size, output logic [1:0] burst,
+                               output logic [2:0] prot);
+    {valid, ready} = (t != null) ? 2'b11 : 2'($urandom_range(0, 2));
+    id = (t != null) ? t.id : 6'($urandom);
+    addr = (t != null) ? t.addr : $urandom;
+    len = (t != null) ? t.len : 8'($urandom);
+    size = (t != null) ? t.size : 3'($urandom);
+    burst = (t != null) ? t.burst : 2'($urandom);
+    prot = (t != null) ? t.prot : 3'($urandom);
+  endtask
+
   task automatic drive_cycle(int c);
     Txn aw_t = null, ar_t = null, w_t = null, b_t = null, r_t = null;
     int w_n = 0, r_n = 0;
@@ -812,20 +840,8 @@ module tb_monitor #(
     int early_beats = 0, early_bursts = 0;
 
     // commands use the count from before this cycle's responses
-    if (aw_q.size() != 0 && aw_q[0].issue_at <= c && outstanding < out_limit && chance(p_cmd)) begin
-      aw_t = aw_q.pop_front();
-      aw_t.cmd_cycle = c;
-      aw_t.issue_time = time_hist[c];
-      outstanding++;
-      wr_open[aw_t.id].push_back(aw_t);
-    end
-    if (ar_q.size() != 0 && ar_q[0].issue_at <= c && outstanding < out_limit && chance(p_cmd)) begin
-      ar_t = ar_q.pop_front();
-      ar_t.cmd_cycle = c;
-      ar_t.issue_time = time_hist[c];
-      outstanding++;
-      rd_open[ar_t.id].push_back(ar_t);
-    end
+    aw_t = take_command(1'b1, c);
+    ar_t = take_command(1'b0, c);
 
     // W follows AW order and may lead it within the allowed window
     foreach (w_q[i]) begin
@@ -873,20 +889,8 @@ module tb_monitor #(
     if (r_t != null && r_n == r_t.len) outstanding--;
 
     // pins: a handshake, or VALID and READY not both high
-    {aw_valid, aw_ready} = (aw_t != null) ? 2'b11 : 2'($urandom_range(0, 2));
-    aw_id = (aw_t != null) ? aw_t.id : 6'($urandom);
-    aw_addr = (aw_t != null) ? aw_t.addr : $urandom;
-    aw_len = (aw_t != null) ? aw_t.len : 8'($urandom);
-    aw_size = (aw_t != null) ? aw_t.size : 3'($urandom);
-    aw_burst = (aw_t != null) ? aw_t.burst : 2'($urandom);
-    aw_prot = (aw_t != null) ? aw_t.prot : 3'($urandom);
-    {ar_valid, ar_ready} = (ar_t != null) ? 2'b11 : 2'($urandom_range(0, 2));
-    ar_id = (ar_t != null) ? ar_t.id : 6'($urandom);
-    ar_addr = (ar_t != null) ? ar_t.addr : $urandom;
-    ar_len = (ar_t != null) ? ar_t.len : 8'($urandom);
-    ar_size = (ar_t != null) ? ar_t.size : 3'($urandom);
-    ar_burst = (ar_t != null) ? ar_t.burst : 2'($urandom);
-    ar_prot = (ar_t != null) ? ar_t.prot : 3'($urandom);
+    drive_command(aw_t, aw_valid, aw_ready, aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_prot);
+    drive_command(ar_t, ar_valid, ar_ready, ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_prot);
     {w_valid, w_ready} = (w_t != null) ? 2'b11 : 2'($urandom_range(0, 2));
     w_data = (w_t != null) ? w_t.data[w_n] : {$urandom, $urandom};
     w_last = (w_t != null) ? (w_n == w_t.len) : 1'($urandom);
@@ -983,17 +987,21 @@ module tb_monitor #(
     pack_filters();
   endtask
 
-  // run until the generator stops and everything has drained
-  task automatic run_until_drained(int traffic_cycles);
-    gen_on = 1;
-    gen_until = cyc + traffic_cycles;
-    while (cyc < gen_until) @(posedge clk);
+  task automatic wait_drained();
     while (model_open != 0 || aw_q.size() != 0 || ar_q.size() != 0 || w_q.size() != 0) begin
       @(posedge clk);
       if (cyc > WATCHDOG) fail("watchdog: traffic did not drain");
     end
     repeat (12) @(posedge clk);
     if (!mon_idle) fail("monitor not idle after the port drained");
+  endtask
+
+  // run until the generator stops and everything has drained
+  task automatic run_until_drained(int traffic_cycles);
+    gen_on = 1;
+    gen_until = cyc + traffic_cycles;
+    while (cyc < gen_until) @(posedge clk);
+    wait_drained();
   endtask
 
   task automatic wait_cycles(int n);
@@ -1069,15 +1077,6 @@ module tb_monitor #(
 
   task automatic expect_true(bit cond, string msg);
     if (!cond) fail(msg);
-  endtask
-
-  task automatic wait_drained();
-    while (model_open != 0 || aw_q.size() != 0 || ar_q.size() != 0 || w_q.size() != 0) begin
-      @(posedge clk);
-      if (cyc > WATCHDOG) fail("watchdog: traffic did not drain");
-    end
-    repeat (12) @(posedge clk);
-    if (!mon_idle) fail("monitor not idle after the port drained");
   endtask
 
   // --------------------------------------------------------------------------
@@ -1169,9 +1168,16 @@ module tb_monitor #(
     expect_true(model_tracked_done > 200, "tracking did not resume");
   endtask
 
+  // reads on IDs 10 and up that fill all but one table entry, the first answered early
+  task automatic queue_fillers(int issue_at, int first_resp_at, int resp_at);
+    for (int k = 0; k < ENTRIES - 1; k++) begin
+      queue_txn(make(0, 6'(10 + k), 32'h1000_1000 + 64 * k, 0, 3, ND_BURST_INCR, issue_at,
+                     (k == 0) ? first_resp_at : resp_at));
+    end
+  endtask
+
   task automatic test_id_reuse();
     Txn a, b, cc, aw, bw, cw;
-    Txn fill[$];
     clear_filters();
     f_en[0] = 1;
     f_trace[0] = 1;
@@ -1185,13 +1191,7 @@ module tb_monitor #(
     // frees an entry, C tracked; A, B and C answer in order
     a = make(0, 6'd5, 32'h1000_0000, 1, 3, ND_BURST_INCR, 10, 200);
     queue_txn(a);
-    for (int k = 0; k < ENTRIES - 1; k++) begin
-      Txn t = make(
-          0, 6'(10 + k), 32'h1000_1000 + 64 * k, 0, 3, ND_BURST_INCR, 11, (k == 0) ? 120 : 400
-      );
-      fill.push_back(t);
-      queue_txn(t);
-    end
+    queue_fillers(11, 120, 400);
     b = make(0, 6'd5, 32'h1000_2000, 2, 3, ND_BURST_INCR, 100, 200);
     queue_txn(b);
     cc = make(0, 6'd5, 32'h1000_3000, 0, 3, ND_BURST_INCR, 140, 200);
@@ -1201,19 +1201,7 @@ module tb_monitor #(
     p_w = 0;
     aw  = make(1, 6'd5, 32'h1000_0400, 1, 3, ND_BURST_INCR, 0, cyc + 200);
     queue_txn(aw);
-    for (int k = 0; k < ENTRIES - 1; k++) begin
-      Txn t = make(
-          0,
-          6'(10 + k),
-          32'h1000_1000 + 64 * k,
-          0,
-          3,
-          ND_BURST_INCR,
-          0,
-          (k == 0) ? cyc + 80 : cyc + 300
-      );
-      queue_txn(t);
-    end
+    queue_fillers(0, cyc + 80, cyc + 300);
     bw = make(1, 6'd5, 32'h1000_2400, 2, 3, ND_BURST_INCR, cyc + 60, cyc + 200);
     cw = make(1, 6'd5, 32'h1000_3400, 0, 3, ND_BURST_INCR, cyc + 120, cyc + 200);
     queue_txn(bw);
@@ -1561,6 +1549,12 @@ module tb_monitor #(
     return keep;
   endfunction
 
+  // completion of the command taken in reset cycle k
+  function automatic void dr_note_seen(Txn t, int k);
+    dr_seen[t.uid] = dr_seen.exists(t.uid) ? dr_seen[t.uid] + 1 : 1;
+    if (k >= DR_FIRST && k <= DR_LAST) dr_checked[t.write][k-DR_FIRST]++;
+  endfunction
+
   task automatic watch_completion(bit write, bit [ND_CPL_W-1:0] cpl, int h);
     bit [T-1:0] issue = cpl[ND_CPL_ISSUE_LSB+:T];
     bit [T-1:0] done = cpl[ND_CPL_DONE_LSB+:T];
@@ -1578,8 +1572,7 @@ module tb_monitor #(
                dr_round(),
                cpl
                ));
-        dr_seen[t.uid] = dr_seen.exists(t.uid) ? dr_seen[t.uid] + 1 : 1;
-        if (k >= DR_FIRST && k <= DR_LAST) dr_checked[write][k-DR_FIRST]++;
+        dr_note_seen(t, k);
         return;
       end
 
@@ -1614,8 +1607,7 @@ module tb_monitor #(
              dr_time(h),
              done
              ));
-      dr_seen[t.uid] = dr_seen.exists(t.uid) ? dr_seen[t.uid] + 1 : 1;
-      if (k >= DR_FIRST && k <= DR_LAST) dr_checked[write][k-DR_FIRST]++;
+      dr_note_seen(t, k);
       return;
     end
   endtask
@@ -1649,18 +1641,54 @@ module tb_monitor #(
   endtask
 
 
-  // A debug reset that falls in cycle -1 (fall_cyc) and whose input is high
-  // again at edge L, then debug enabled again in cycle dr_enable.
-  task automatic dr_reset_and_enable(input int fall_cyc, input int hold, input bit late);
-    do @(negedge clk); while (cyc != fall_cyc);
+  // reset and enable cycles, and the running time before the reset
+  task automatic dr_plan(int hold, bit late);
+    dr_edge0 = cyc + $urandom_range(20, 40) + 1;
+    dr_hold = hold;
+    dr_late = late;
+    dr_origin = cyc - int'(time_hist[cyc]);
+    dr_enable = dr_edge0 + 1 + hold + 3 + $urandom_range(0, 12);
+    dr_from = cyc;
+    dr_seen.delete();
+    dr_txns = {};
+    dr_on = 1;
+  endtask
+
+  // One command per slot and direction, writes on IDs from 0 and reads from 32.
+  // A mark other than 0 draws the data beats again with the mark's bits set.
+  task automatic dr_command(bit write, int slot, int len, int at, int resp_at, bit [63:0] mark);
+    Txn t = make(write, 6'(write ? slot : 32 + slot), 32'h1000_0000 + 64 * (2 * slot + write), len,
+                 3, ND_BURST_INCR, at, resp_at);
+    if (mark != 0) foreach (t.data[n]) t.data[n] = mark | 64'($urandom);
+    if (chance(30)) t.prot[1] = 1'b0;
+    queue_txn(t);
+    dr_txns.push_back(t);
+  endtask
+
+  // planned command taken on time and given a table entry
+  task automatic dr_check_command(Txn t, output int k, output int seen);
+    k = dr_cycle(t.issue_at);
+    seen = dr_seen.exists(t.uid) ? dr_seen[t.uid] : 0;
+    if (t.cmd_cycle != t.issue_at)
+      fail($sformatf("%s planned for cycle %0d of a debug reset (%s) came in cycle %0d",
+                     t.write ? "AW" : "AR", k, dr_round(), dr_cycle(t.cmd_cycle)));
+    if (!t.tracked)
+      fail($sformatf("%s in cycle %0d of a debug reset (%s) found no table entry",
+                     t.write ? "AW" : "AR", k, dr_round()));
+  endtask
+
+  // A debug reset that falls in cycle -1 and whose input is high again at
+  // edge L, then debug enabled again in cycle dr_enable.
+  task automatic dr_reset_and_enable();
+    do @(negedge clk); while (cyc != dr_edge0 - 1);
     #1;
-    dbg_sync_late = late;
+    dbg_sync_late = dr_late;
     dbg_rst_n = 0;
-    note_dbg_fall(late);
+    note_dbg_fall(dr_late);
     @(posedge clk);
     #1;
     dbg_sync_late = 0;
-    do @(negedge clk); while (cyc != dr_edge0 + hold - 1);
+    do @(negedge clk); while (cyc != dr_edge0 + dr_hold - 1);
     #1;
     dbg_rst_n = 1;
     note_dbg_release();
@@ -1672,21 +1700,30 @@ module tb_monitor #(
     sec_dbg_en = 1;
   endtask
 
+  // half of the resets with the clocked net late, in random order
+  task automatic half_late(int resets, output int late_order[$]);
+    for (int i = 0; i < resets; i++) late_order.push_back(i % 2);
+    late_order.shuffle();
+  endtask
+
+  // one round per entry of late_order, L of at least 3 for dbg_reset_open
+  task automatic dbg_reset_rounds(int late_order[$], bit open_rounds);
+    handshake_rates(100, 100, 100, 100);
+    out_limit = 64;
+    enables_follow_reset = 1;
+    issue_watch = 1;
+    foreach (late_order[i]) begin
+      wait_cycles($urandom_range(5, 30));
+      if (open_rounds) dbg_reset_open_round($urandom_range(3, 6), late_order[i]);
+      else dbgrst_issue_round($urandom_range(1, 6), late_order[i]);
+    end
+  endtask
+
   task automatic dbgrst_issue_round(int hold, bit late);
-    int fall_cyc = cyc + $urandom_range(20, 40);
     int slot = 0;
     Txn t;
 
-    // plan the reset and the running time before it
-    dr_edge0 = fall_cyc + 1;
-    dr_hold = hold;
-    dr_late = late;
-    dr_origin = cyc - int'(time_hist[cyc]);
-    dr_enable = dr_edge0 + 1 + hold + 3 + $urandom_range(0, 12);
-    dr_from = cyc;
-    dr_seen.delete();
-    dr_txns = {};
-    dr_on = 1;
+    dr_plan(hold, late);
 
     // one AW and one AR in every cycle from -4 to L+4
     for (int k = DR_FIRST; k <= hold + 4; k++) begin
@@ -1695,31 +1732,20 @@ module tb_monitor #(
         int resp = dr_enable + $urandom_range(1, 24);
         if (k > DR_LAST && at + 1 < dr_enable && chance(40))
           resp = $urandom_range(at + 1, dr_enable - 1);
-        t = make(write, 6'(write ? slot : 32 + slot), 32'h1000_0000 + 64 * (2 * slot + write),
-                 $urandom_range(0, 3), 3, ND_BURST_INCR, at, resp);
-        if (chance(30)) t.prot[1] = 1'b0;
-        queue_txn(t);
-        dr_txns.push_back(t);
+        dr_command(write, slot, $urandom_range(0, 3), at, resp, 64'd0);
       end
       slot++;
     end
 
     // fall in cycle -1, input high again at edge L, DBG_CTRL written again
-    dr_reset_and_enable(fall_cyc, hold, late);
+    dr_reset_and_enable();
     wait_drained();
 
     foreach (dr_txns[i]) begin
       int k;
       int seen;
       t = dr_txns[i];
-      k = dr_cycle(t.issue_at);
-      seen = dr_seen.exists(t.uid) ? dr_seen[t.uid] : 0;
-      if (t.cmd_cycle != t.issue_at)
-        fail($sformatf("%s planned for cycle %0d of a debug reset (%s) came in cycle %0d",
-                       t.write ? "AW" : "AR", k, dr_round(), dr_cycle(t.cmd_cycle)));
-      if (!t.tracked)
-        fail($sformatf("%s in cycle %0d of a debug reset (%s) was not tracked",
-                       t.write ? "AW" : "AR", k, dr_round()));
+      dr_check_command(t, k, seen);
       if (seen != int'(dbg_hist[t.done_cycle]))
         fail($sformatf(
              "%s from cycle %0d of a debug reset (%s) done in cycle %0d with dbg_en %0d: %0d completions seen",
@@ -1736,8 +1762,7 @@ module tb_monitor #(
 
   task automatic test_dbgrst_issue();
     int late_order[$];
-    for (int i = 0; i < DR_RESETS; i++) late_order.push_back(i % 2);
-    late_order.shuffle();
+    half_late(DR_RESETS, late_order);
 
     // every command, part of the addresses, some data beats, a quarter of the IDs
     clear_filters();
@@ -1751,15 +1776,7 @@ module tb_monitor #(
     f_id_val[3] = 6'($urandom);
     f_id_mask[3] = 6'h03;
     pack_filters();
-    handshake_rates(100, 100, 100, 100);
-    out_limit = 64;
-    enables_follow_reset = 1;
-    issue_watch = 1;
-
-    foreach (late_order[i]) begin
-      wait_cycles($urandom_range(5, 30));
-      dbgrst_issue_round($urandom_range(1, 6), late_order[i]);
-    end
+    dbg_reset_rounds(late_order, 1'b0);
 
     // every offset seen once per reset in both directions
     for (int write = 0; write < 2; write++)
@@ -1793,20 +1810,11 @@ module tb_monitor #(
   int do_new = 0;
 
   task automatic dbg_reset_open_round(int hold, bit late);
-    int fall_cyc = cyc + $urandom_range(20, 40);
     int offsets[$];
     int hits_before = old_beat_hits;
     Txn t;
 
-    dr_edge0 = fall_cyc + 1;
-    dr_hold = hold;
-    dr_late = late;
-    dr_origin = cyc - int'(time_hist[cyc]);
-    dr_enable = dr_edge0 + 1 + hold + 3 + $urandom_range(0, 12);
-    dr_from = cyc;
-    dr_seen.delete();
-    dr_txns = {};
-    dr_on = 1;
+    dr_plan(hold, late);
 
     // one AW and one AR in each chosen cycle, answered after the enable
     for (int k = DO_FIRST; k <= DO_LAST; k++) offsets.push_back(k);
@@ -1815,18 +1823,14 @@ module tb_monitor #(
     foreach (offsets[slot]) begin
       int at = dr_edge0 + 1 + offsets[slot];
       for (int write = 1; write >= 0; write--) begin
-        t = make(write, 6'(write ? slot : 32 + slot), 32'h1000_0000 + 64 * (2 * slot + write),
-                 $urandom_range(1, 3), 3, ND_BURST_INCR, at, dr_enable + $urandom_range(1, 24));
-        foreach (t.data[n]) t.data[n] = DO_MARK | 64'($urandom);
-        if (chance(30)) t.prot[1] = 1'b0;
-        queue_txn(t);
-        dr_txns.push_back(t);
+        dr_command(write, slot, $urandom_range(1, 3), at, dr_enable + $urandom_range(1, 24),
+                   DO_MARK);
       end
     end
     p_w = 0;
 
     // fall in cycle -1, input high again at edge L, debug enabled again before the data and the responses
-    dr_reset_and_enable(fall_cyc, hold, late);
+    dr_reset_and_enable();
     p_w = 100;
     wait_drained();
 
@@ -1835,15 +1839,8 @@ module tb_monitor #(
       int index;
       int seen;
       t = dr_txns[i];
-      k = dr_cycle(t.issue_at);
+      dr_check_command(t, k, seen);
       index = (k > DO_LAST) ? DO_OFFSETS - 2 + k - hold - 1 : k - DO_FIRST;
-      seen = dr_seen.exists(t.uid) ? dr_seen[t.uid] : 0;
-      if (t.cmd_cycle != t.issue_at)
-        fail($sformatf("%s planned for cycle %0d of a debug reset (%s) came in cycle %0d",
-                       t.write ? "AW" : "AR", k, dr_round(), dr_cycle(t.cmd_cycle)));
-      if (!t.tracked)
-        fail($sformatf("%s in cycle %0d of a debug reset (%s) found no table entry",
-                       t.write ? "AW" : "AR", k, dr_round()));
       if (seen != 1)
         fail($sformatf("%s from cycle %0d of a debug reset (%s) done in cycle %0d: %0d completions seen, expected 1",
                        t.write ? "AW" : "AR", k, dr_round(), dr_cycle(t.done_cycle), seen));
@@ -1858,8 +1855,7 @@ module tb_monitor #(
 
   task automatic test_dbg_reset_open();
     int late_order[$];
-    for (int i = 0; i < DO_RESETS; i++) late_order.push_back(i % 2);
-    late_order.shuffle();
+    half_late(DO_RESETS, late_order);
 
     // every command, and the marked data in three ways
     clear_filters();
@@ -1874,15 +1870,7 @@ module tb_monitor #(
     f_dir[3] = 1;
     f_trace[3] = 1;
     pack_filters();
-    handshake_rates(100, 100, 100, 100);
-    out_limit = 64;
-    enables_follow_reset = 1;
-    issue_watch = 1;
-
-    foreach (late_order[i]) begin
-      wait_cycles($urandom_range(5, 30));
-      dbg_reset_open_round($urandom_range(3, 6), late_order[i]);
-    end
+    dbg_reset_rounds(late_order, 1'b1);
 
     for (int write = 0; write < 2; write++)
     for (int index = 0; index < DO_OFFSETS; index++)
