@@ -4,6 +4,7 @@ import io
 import os
 import sys
 import tempfile
+import types
 import unittest
 import zlib
 from contextlib import redirect_stdout
@@ -2011,6 +2012,33 @@ class TracePortChecker(unittest.TestCase):
         status, out = self.run_checker(Checker.TRACE, final=False)
         self.assertNotEqual(status, 0, out)
         self.assertIn("SNK_PORT_HELD", out)
+
+
+class PortSessions(unittest.TestCase):
+    """Sessions of the trace port review built from the command and staging logs."""
+
+    @staticmethod
+    def sessions(cmds, stage):
+        chk = types.SimpleNamespace(cmd_lines=[line.split() for line in cmds])
+        review = c.PortReview(chk)
+        review.build_sessions([line.split() for line in stage])
+        return review.sessions
+
+    def test_memory_session_padded_after_its_last_record(self):
+        # The CLEAR opens a memory-mode session and ENABLE falls (acting in cycle 198) while the
+        # sixth record is staged. No record follows, so the open burst must still be padded.
+        cmds = ["100 APBW 0400 0000000a f 3 0", "110 APBW 0400 00000003 f 3 0", "200 APBW 0400 00000002 f 3 0"]
+        stage = []
+        for k in range(6):
+            first = 150 + 10 * k if k < 5 else 197
+            stage += ["%d 1 0000000000000201" % first, "%d 0 0000000000001111" % (first + 1),
+                      "%d 0 0000000000002222" % (first + 2)]
+        session = self.sessions(cmds, stage)[-1]
+        self.assertEqual((session.opened_by, session.mode, session.start), ("CLEAR", c.MODE_MEMORY, 98))
+        self.assertEqual(len(session.words), 2 * c.BURST_WORDS)
+        self.assertEqual(session.words[18:], [0] * 14)
+        self.assertEqual(session.written, sorted(session.written))
+        self.assertEqual(session.written[-1], 199)
 
 
 if __name__ == "__main__":
