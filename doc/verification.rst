@@ -2080,8 +2080,14 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. The list holds ``fairness_stream`` seeds 1 and 3 and
-``stale_memory`` seed 1 (see the rows below). ``fairness_weights`` seed 12
+fail on them. The list holds ``fairness_stream`` seeds 1 and 3 (see the
+rows below). ``stale_memory`` seed 1, which failed once in an earlier CI
+run because the model expected RAM word 0xfde among the stale words, was a
+model fault: in memory mode the model dropped the pad words that a fall of
+ENABLE adds after a session's last record, so its count of written words
+came out two short. The model's session padding fixed it, and the model of
+that earlier tree fails the same seed on the current logs with the same
+word. ``fairness_weights`` seed 12
 passes on the current design (see the fairness rows above), and the three
 top-level sink-port seeds that the model first rejected were model faults:
 a full record took losses from outside its window, and the model did not
@@ -2293,13 +2299,6 @@ base). These are the open points, each with its reason.
        ``dv/tests/known_failures.txt``, and this is the known issue on
        standalone loss records, with less margin because the port delivers
        fewer records per window than the buffer.
-   * - ``stale_memory`` seed 1 fails in the coverage build
-     - In the eight-core CI run the model expected RAM word 0xfde among the
-       stale words that the test reads after the CLEAR at cycle 6153, and
-       the test did not read it. The test and the model count one stale word
-       differently. It passed on the test writer's build without coverage
-       and was not analyzed further, so it is listed in
-       ``dv/tests/known_failures.txt``.
    * - Trace port checks that rest on thresholds
      - The system bench's throughput check reads "RAM not empty" only at the
        two ends of each window, and its IDLE check allows 16 cycles after the
