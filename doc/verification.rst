@@ -713,9 +713,9 @@ FN_LOSS.
        later secure and non-secure compact records of the same port, with
        a redacted full record in between (R60, R66, R67)
    * - ``top/stale_buffer``, ``stale_memory``, ``stale_stream``
-     - secure records written, secure debug withdrawn, a non-secure CLEAR
-       and separately a debug reset, then non-secure reads of the stale
-       words (R61, R69)
+     - secure records written and drained from the funnel, secure debug
+       withdrawn, a non-secure CLEAR and separately a debug reset, then
+       non-secure reads of the stale words with LOCKED clear (R61, R69)
    * - ``top/stream_fn_reset``
      - functional resets in mid-stream with fetches in cycles 0, 1 and 2 on
        both banks (R62)

@@ -270,8 +270,41 @@
   // ------------------------------------------------------------------
   // stale_buffer, stale_memory, stale_stream: words left in the RAM by a CLEAR or a debug reset
 
-  // Writes every RAM word with records of secure transactions and stops the sink. In stream mode
-  // the staged words stay, because the CLEAR that follows discards them anyway.
+  // The funnel holds no record of the fill once every port shows its monitor, event unit and
+  // encoder idle and the funnel counts stand still between two polls with ENABLE set. A record
+  // left in the funnel would reach the RAM after the CLEAR, and a secure one would set LOCKED
+  // there, so that the stale reads return zero for the lock.
+  task automatic stale_drain();
+    logic [31:0] value;
+    longint unsigned counted;
+    longint unsigned counted_before;
+    bit quiet;
+    traffic_drain(REVIEW_DRAIN);
+    counted_before = '1;
+    for (int poll = 0; ; poll++) begin
+      if (poll == 100) begin
+        fail($sformatf("the funnel did not drain after the fill (%0d records delivered and lost)", counted));
+        return;
+      end
+      wait_cycles(200);
+      quiet = 1'b1;
+      counted = 0;
+      for (int p = 0; p < P; p++) begin
+        reg_read(port_reg(p, ND_REG_PORT_STATUS), value);
+        if (value[15:13] != 3'b111) quiet = 1'b0;
+        reg_read(ND_REG_FN_RECORDS + 16'(4 * p), value);
+        counted += value;
+        reg_read(ND_REG_FN_LOSS + 16'(4 * p), value);
+        counted += value;
+      end
+      if (quiet && counted == counted_before) break;
+      counted_before = counted;
+    end
+  endtask
+
+  // Writes every RAM word with records of secure transactions, drains the funnel into the sink
+  // and stops the sink. In stream mode the staged words stay, because the CLEAR that follows
+  // discards them anyway.
   task automatic stale_fill(input logic [31:0] mode);
     logic [31:0] value;
     int guard;
@@ -285,8 +318,8 @@
       else reg_read(ND_REG_SNK_STATUS, value);
     end while ((mode == SNK_MEMORY ? value < REVIEW_FILL_WORDS : !value[4]) && ++guard < 400);
     if (guard >= 400) fail($sformatf("the sink never wrote the whole RAM (%08h)", value));
+    stale_drain();
     reg_write(ND_REG_SNK_CTRL, mode);
-    traffic_enable(1'b0);
     if (mode != SNK_STREAM) wait_sink_idle(40000);
     reg_read(ND_REG_SNK_STATUS, value);
     if (!value[5]) fail($sformatf("SNK_STATUS %08h after secure records, expected SECURE", value));
@@ -320,6 +353,7 @@
   // through the TAP.
   task automatic stale_read(input string phase, input int unsigned written);
     int unsigned nonzero;
+    logic [31:0] status;
     logic [15:0] tap_addrs[$];
     logic [31:0] tap_values[$];
     bit tap_err;
@@ -333,6 +367,13 @@
       reg_read(ND_REG_SNK_BUF_DATA_HI, hi_half);
       if ({hi_half, lo_half} != 64'h0) nonzero++;
     end
+
+    // LOCKED is sticky, so clear here means clear for every read above
+    reg_read(ND_REG_SNK_STATUS, status);
+    if (status[6])
+      fail($sformatf("SNK_STATUS %08h with LOCKED set while the stale words after the %s were read, so they read zero for the lock",
+                     status, phase));
+
     for (int unsigned k = $urandom_range(63); k < written; k += BLOCK_WORDS) begin
       logic [31:0] unused;
       reg_write(ND_REG_SNK_BUF_ADDR, 32'(k));

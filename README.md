@@ -120,7 +120,7 @@ one seed of every test name, and a few more where a seed once failed or
 came closest to a limit (for example `fairness_weights` 12 and
 `fairness_mem` 5), 74 top-level runs in all. The other seeds that the
 tables quote are lines of `dv/tests/cases/top.tests` that end in `regress`
-and run in `make regress` (147 lines). Apart from the trace port's rows,
+and run in `make regress` (161 lines). Apart from the trace port's rows,
 they were run on the design of release 1.1, and `make regress` was not run
 on the current design.
 
