@@ -871,6 +871,15 @@ a record or an encoder loss, and every tracked transaction still open with a
 traced match is a lost record. No port may hand shake up to cycle L+1, and
 the sink port not up to cycle L+2.
 
+While a port is stopped with no step, the model allows one AR and, at beat
+granularity, one AW (the one that may have been waiting at the stop).
+Further AWs may pass only up to the own AW of a W beat left waiting at the
+stop, because such a beat keeps AW open when write data runs ahead of its
+address, and the model takes that beat to be the first W handshake from the
+block cycle on unless a BLOCK W comes before it. The logs do not show when a
+VALID was raised, so an AW raised after the stop that fits this pattern
+without a waiting beat is not caught here.
+
 In memory mode the model also replays the sink port
 (``dv/model/nd_ring.py``). Every burst must start where the acknowledged
 data of the ring ends, plus the bursts already outstanding, so after a

@@ -1458,30 +1458,86 @@ def check_stops(chk, failures):
     steps = [c for c, b, k, s in requests if k == "step"]
     by_port = [[] for _ in range(NUM_PORTS)]
     for fields in lines:
-        by_port[int(fields[1], 16)].append((int(fields[0]), fields[2]))
+        by_port[int(fields[1], 16)].append((int(fields[0]), fields[2], fields[3] if fields[2] == "BLOCK" else
+                                            fields[5] if fields[2] == "W" else None))
     for port in range(NUM_PORTS):
         events = sorted(by_port[port], key=lambda e: e[0])
         cycles = [e[0] for e in events]
+        pairing = WritePairing(events, chk.fn_resets)
         for start, end in chk.port_stop_intervals[port]:
             if any(start <= c < end for c in steps):
                 chk.notes.append("stop of port %d at %d has steps, handshake counts not checked" % (port, start))
                 continue
             seen = {"AW": 0, "AR": 0}
+            coupled = 0
             first_block = None
+            limit = pairing.waiting_burst(start)
             # the continue point rests on an assumed command latency, so keep clear of it
-            for cycle, op in events[bisect.bisect_left(cycles, start):bisect.bisect_left(cycles, end - 3)]:
+            for index in range(bisect.bisect_left(cycles, start), bisect.bisect_left(cycles, end - 3)):
+                cycle, op, _ = events[index]
+                # the first AW may be the one that was waiting at the stop
+                if op == "AW" and seen["AW"] and limit is not None and pairing.within(index, limit):
+                    coupled += 1
                 if op in seen:
                     seen[op] += 1
                 if op == "BLOCK" and first_block is None:
                     first_block = cycle
             chk.count("stopped ports")
             gran = value_at(chk.gran_changes[port], start - 1)
-            if seen["AR"] > 1 or (gran == 0 and seen["AW"] > 1):
-                failures.append((start, "port %d at most one pending AW and AR after stop at %d" % (port, start),
-                                 "AW %d AR %d" % (seen["AW"], seen["AR"])))
+            if gran == 0 and coupled:
+                chk.count("AWs let through by a W beat waiting at a stop", coupled)
+                chk.notes.append("port %d stop at %d: %d AW passed for the W beat waiting at the stop" % (
+                    port, start, coupled))
+            if seen["AR"] > 1 or (gran == 0 and seen["AW"] - coupled > 1):
+                failures.append((start, "port %d at most one AR, and one AW not coupled to a waiting W beat, "
+                                        "after stop at %d" % (port, start),
+                                 "AW %d (%d coupled) AR %d" % (seen["AW"], coupled, seen["AR"])))
                 return
             if first_block is not None and first_block < start:
                 failures.append((first_block, "port %d first BLOCK >= %d" % (port, start), "%d" % first_block))
+
+
+class WritePairing:
+    """AW commands and W bursts of one port, numbered in AW order from the last functional reset."""
+
+    def __init__(self, events, fn_resets):
+        self.events = events
+        self.cycles = [e[0] for e in events]
+        self.falls = sorted(fn_resets)
+        self.segment = []
+        self.number = []
+        commands = bursts = 0
+        for cycle, op, detail in events:
+            segment = bisect.bisect_right(self.falls, cycle)
+            if self.segment and segment != self.segment[-1]:
+                commands = bursts = 0
+            self.segment.append(segment)
+            self.number.append(commands if op == "AW" else bursts if op == "W" else None)
+            if op == "AW":
+                commands += 1
+            elif op == "W" and detail == "1":
+                bursts += 1
+
+    def waiting_burst(self, start):
+        """Segment and burst number of a W beat that can be waiting at a stop, or None.
+
+        Only a beat raised before the stop can be waiting after it, and it is the next W
+        handshake. A BLOCK W or a functional reset before that handshake means that nothing
+        was waiting.
+        """
+        for index in range(bisect.bisect_left(self.cycles, start), len(self.events)):
+            cycle, op, detail = self.events[index]
+            if op == "BLOCK" and detail == "W":
+                return None
+            if op == "W":
+                if bisect.bisect_right(self.falls, cycle) != bisect.bisect_right(self.falls, start - 1):
+                    return None
+                return self.segment[index], self.number[index]
+        return None
+
+    def within(self, index, limit):
+        """True when the AW at index is at most the own AW of the waiting burst."""
+        return self.segment[index] == limit[0] and self.number[index] <= limit[1]
 
 
 # Stop network registers and the trigger sequencer

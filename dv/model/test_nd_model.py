@@ -1164,7 +1164,7 @@ class PortEnable(unittest.TestCase):
         ports = self.RUNNING + ["85 0 AR 04 000010c0 00 3 1 2", "90 0 AR 05 00001100 00 3 1 2"]
         status, out = run_logs(self.CMDS, by_cycle(ports))
         self.assertNotEqual(status, 0, out)
-        self.assertIn("port 0 at most one pending AW and AR after stop at 80", out)
+        self.assertIn("port 0 at most one AR, and one AW not coupled to a waiting W beat, after stop at 80", out)
         status, out = run_logs(self.CMDS, by_cycle(self.RUNNING + ["37 0 BLOCK AR"]))
         self.assertNotEqual(status, 0, out)
 
@@ -1177,6 +1177,60 @@ class PortEnable(unittest.TestCase):
         status, out = run_logs(cmds, by_cycle(ports + ["106 0 BLOCK AW"]))
         self.assertNotEqual(status, 0, out)
         self.assertIn("port 0 no BLOCK outside a stop", out)
+
+
+class StopHandshakes(unittest.TestCase):
+    """Port 0 stopped at beat granularity from 80 to 120 with two W bursts ahead of their AWs."""
+
+    CMDS = [
+        "0 TEST hand 1",
+        "1 DBGEN 1",
+        "1 SPIDEN 0",
+        "3 RST DBG 1",
+        "16 APBW 0008 00000001 f 2 0",
+        "80 APBW 0100 00000001 f 2 0",
+        "120 APBW 0100 00000002 f 2 0",
+        "300 END",
+    ]
+    # the burst of AW 02 is complete and the last beat of AW 03 waits downstream at the stop
+    AHEAD = [
+        "40 0 AW 01 00001000 00 3 1 2", "41 0 W 0000000000000001 ff 1", "45 0 B 01 0",
+        "60 0 W 0000000000000002 ff 0", "61 0 W 0000000000000003 ff 1",
+        "70 0 W 0000000000000004 ff 0",
+        "80 0 AW 02 00002000 01 3 1 2",
+        "81 0 AW 03 00003000 01 3 1 2",
+        "83 0 W 0000000000000005 ff 1",
+        "90 0 B 02 0", "95 0 B 03 0",
+    ]
+    NEXT_WRITE = ["100 0 AW 04 00004000 00 3 1 2", "125 0 W 0000000000000006 ff 1", "130 0 B 04 0"]
+    MESSAGE = "port 0 at most one AR, and one AW not coupled to a waiting W beat, after stop at 80"
+
+    def test_aw_of_waiting_beat_passes(self):
+        status, out = run_logs(self.CMDS, by_cycle(self.AHEAD + ["84 0 BLOCK W"]))
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked AWs let through by a W beat waiting at a stop: 1", out)
+
+    def test_second_uncoupled_aw_fails(self):
+        status, out = run_logs(self.CMDS, by_cycle(self.AHEAD + self.NEXT_WRITE))
+        self.assertNotEqual(status, 0, out)
+        self.assertIn(self.MESSAGE, out)
+        self.assertIn("AW 3 (1 coupled) AR 0", out)
+
+    def test_withheld_beat_was_not_waiting(self):
+        # W was withheld before the last beat passed, so that beat lets no AW through
+        status, out = run_logs(self.CMDS, by_cycle(self.AHEAD + ["82 0 BLOCK W"]))
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("AW 2 (0 coupled) AR 0", out)
+
+    def test_second_ar_fails(self):
+        reads = ["85 0 AR 05 00005000 00 3 1 2", "88 0 R 05 0000000000000007 0 1",
+                 "95 0 AR 06 00006000 00 3 1 2", "98 0 R 06 0000000000000008 0 1"]
+        status, out = run_logs(self.CMDS, by_cycle(self.AHEAD + reads[:2]))
+        self.assertEqual(status, 0, out)
+        status, out = run_logs(self.CMDS, by_cycle(self.AHEAD + reads))
+        self.assertNotEqual(status, 0, out)
+        self.assertIn(self.MESSAGE, out)
+        self.assertIn("AW 2 (1 coupled) AR 2", out)
 
 
 class ResetQuiet(unittest.TestCase):
