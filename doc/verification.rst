@@ -546,11 +546,19 @@ Unit testbenches
 Top-level targets over seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The targets in the README are measured by eleven top-level tests. We ran
-every test once on each seed of its row, each run with the model check.
-Every one of those seeds has its line in ``top.tests``. ``make test`` runs
-the seeds in the third column, and the other lines end in ``regress``, so
-``make regress`` repeats the whole measurement. The table gives the worst
+The targets in the README are measured by eleven top-level tests. Every
+seed of a row has its line in ``top.tests``. ``make test`` runs the seeds
+in the third column, and the other lines end in ``regress``, so
+``make regress`` repeats the whole measurement. The figures below come from
+one ``make regress`` run on the current design, each run with the model
+check: 3,743 s on four cores (``JOBS=4``), 548 runs passed, the two known
+``fairness_stream`` failures, and ``stop_latency`` seeds 7 and 10 failed the
+model's handshake count after a stop. Those two were a fault of the model,
+which allowed one AW after a stop at beat granularity where the
+specification also lets through the AWs up to the own command of a W beat
+left waiting at the stop. With the corrected model (see "System bench
+and logs") both seeds pass on the same logs, and every
+other run's verdict is unchanged. The table gives the worst
 figure over those seeds, as printed by the bench (stop latency,
 passthrough, stream throughput) or by ``nd_check.py`` (sequenced stops,
 fairness and share).
@@ -578,14 +586,15 @@ fairness and share).
    * - ``seq_random``
      - 1 to 12
      - 1
-     - 6 cycles on every enabled port for every stop whose last stage a
-       port's match completed, and 4 cycles from the logged change for
-       those a halt input or the pin completed, over 114 sequenced stops
+     - 4 to 6 cycles over the 113 sequenced stops that withheld a
+       handshake. A stop whose last stage a port's match completed takes
+       6 cycles, and one that a halt input or the pin completed takes 4
+       from the logged change, as their own stops do
      - as a filter stop
    * - ``passthrough``
      - 1 to 3
      - 1
-     - identical in every cycle, at least 98,186 handshakes on one port
+     - identical in every cycle, at least 97,735 handshakes on one port
      - identical
    * - ``fairness_equal``
      - 1 to 12
@@ -611,7 +620,7 @@ fairness and share).
    * - ``sink_share_other``
      - 1 to 12
      - 1, 2
-     - 499 at share 500 (odd seeds), 100 at share 100 (even seeds)
+     - 500 at share 500 (seed 9, 499 on the other odd seeds), 100 at share 100 (even seeds)
      - the share
    * - ``stream_throughput``
      - 1
@@ -627,14 +636,12 @@ fairness and share).
        seeds 1 and 3 are over 5 % (see the known issues).
      - 5 %
 
-The ``fairness_equal``, ``fairness_weights`` and ``fairness_mem`` rows were
-measured again with all twelve seeds on the current design (the sink and
-monitor changes of the memory port and the debug-reset flag; the funnel and
-encoders are unchanged).
-
 CI runs one seed of every top-level test, because the system bench takes
 10 to 220 s per run on one core, and two cores must finish the whole of
-``.ci/run`` within the hour. That is seed 1, except that
+``.ci/run`` within the hour. On a fresh clone with an empty HOME under
+``taskset -c 0,1`` and ``JOBS=2`` it took 3,033 s: ``make test`` 2,301 s,
+``make coverage`` 4 s, ``make mutants`` 725 s, and beside them
+``make formal`` 731 s, lint 103 s and elab 160 s. That is seed 1, except that
 ``fairness_weights`` runs seed 12, which failed on an earlier design, and
 ``fairness_mem`` seed 5, the pass closest to the limit. Where the seed
 picks the case, every case runs: ``sink_share_other`` 1 and 2 (share 500
@@ -2308,6 +2315,19 @@ base). These are the open points, each with its reason.
        ``dv/tests/known_failures.txt``, and this is the known issue on
        standalone loss records, with less margin because the port delivers
        fewer records per window than the buffer.
+
+       The two measures pull against each other. When a source sends L
+       standalone loss records in a window where the others deliver about
+       N records, its transaction-record deficit and its all-record excess
+       add up to L/N whatever the arbiter charges for a loss record, and
+       the sliding window adds up to one record on top. At N = 36 no
+       policy can keep both within 5 % for every window. We tried charging
+       a standalone loss record half a turn in the funnel, on a copy of
+       the RTL: seeds 1 and 3 then passed at 4.23 % and 3.36 % on
+       transaction records, but six other seeds failed on all records (up
+       to 7.42 %) and seed 10 on transaction records (5.54 %), so the
+       funnel was left unchanged. Only fewer standalone loss records (an
+       encoder change) or more records per window would meet both.
    * - Trace port checks that rest on thresholds
      - The system bench's throughput check reads "RAM not empty" only at the
        two ends of each window, and its IDLE check allows 16 cycles after the
@@ -2330,13 +2350,6 @@ base). These are the open points, each with its reason.
        between them and every crossing of the port is named with its
        exception. A new crossing that is not named would be timed as a
        path of one clock, which is pessimistic but not flagged.
-   * - ``.ci/run`` takes about 69 minutes on two cores
-     - Measured on a fresh clone with an empty HOME under ``taskset -c 0,1``
-       and ``JOBS=2`` before the last trace port tests were added, while
-       other jobs ran on the other cores: 4,141 s, of which ``make test``
-       2,977 s (the system bench builds in 643 s and the sink bench in
-       575 s), ``make mutants`` 1,152 s, ``make formal`` 892 s beside them,
-       lint 158 s and elab 195 s. The aim is 60 minutes.
    * - One proof of the trace port FIFO failed in one CI run
      - An earlier eight-core ``.ci/run`` printed 22 proofs passed and 1
        failed, and the part of its log that was kept shows only the passing

@@ -120,25 +120,27 @@ one seed of every test name, and a few more where a seed once failed or
 came closest to a limit (for example `fairness_weights` 12 and
 `fairness_mem` 5), 74 top-level runs in all. The other seeds that the
 tables quote are lines of `dv/tests/cases/top.tests` that end in `regress`
-and run in `make regress` (161 lines). Apart from the trace port's rows,
-they were run on the design of release 1.1, and `make regress` was not run
-on the current design.
+and run in `make regress` (161 lines). Every figure in the table below
+comes from one `make regress` run on the current design, with 147 regress
+lines then: 3,743 s on four cores, 548 passed, 2 known failures
+(`fairness_stream` seeds 1 and 3) and 2 failed. The two failures,
+`stop_latency` seeds 7 and 10, were a fault of the model's handshake count
+after a stop, which missed the AWs that a W beat waiting at the stop lets
+through; the corrected model passes both on the same logs and gives every
+other run the same verdict. The 14 further seeds of the stale-word tests
+were added after that run and pass on their own (18 of 18 runs).
 
 | Figure | Target | Measured, worst over all seeds | Make target (test) |
 |---|---|---|---|
 | Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (12 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled (2 seeds) | `make test` (`top/stop_latency` seed 1, `top/stop_funnel_full` seed 1), `make regress` (the other seeds) |
-| Sequenced stop, from the match that completes the last stage | as a filter stop: 6 cycles, same cycle on all 16 ports | 6 cycles on every enabled port for every stop whose last stage a port's match completed, and 4 cycles from the logged change for those a halt input or the pin completed, the same as those inputs' own stops (12 seeds, 114 sequenced stops, each checked by the model on every port; seeds 4 to 12, now `regress` lines, were run once on the same bench) | `make test` (`top/seq_random` seed 1), `make regress` (seeds 2 to 12) |
-| Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,098 cycles and at least 1,915,335 handshakes each) | `make test` (`top/passthrough` seed 1), `make regress` (seeds 2 and 3) |
+| Sequenced stop, from the match that completes the last stage | as a filter stop: 6 cycles, same cycle on all 16 ports | 6 cycles on every enabled port for every stop whose last stage a port's match completed, and 4 cycles from the logged change for those a halt input or the pin completed, the same as those inputs' own stops (12 seeds, 113 sequenced stops that withheld a handshake, 4 to 6 cycles, each checked by the model on every port) | `make test` (`top/seq_random` seed 1), `make regress` (seeds 2 to 12) |
+| Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,064 cycles and at least 1,921,663 handshakes each) | `make test` (`top/passthrough` seed 1), `make regress` (seeds 2 and 3) |
 | Funnel fairness, 16 saturated sources | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 1.77 % over all records. The tests also hold transaction records alone to 5 %, because a saturated source must still deliver them, and there the worst is 2.12 % with equal weights, 3.50 % with weights 1 to 4 and 4.55 % in memory mode at equal weights (at least 53 records per source and window) | `make test` (`top/fairness_equal` seed 1, `top/fairness_weights` seed 12, `top/fairness_mem` seed 5), `make regress` (the other seeds) |
-| Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 499 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default` seed 1, `top/sink_share_other` seeds 1 and 2), `make regress` (the other seeds) |
+| Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 500 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default` seed 1, `top/sink_share_other` seeds 1 and 2), `make regress` (the other seeds) |
 | Trace port throughput, every width | one word every 64/W `trc_clk` cycles, no idle transfer while words are staged | 64.00, 32.00, 16.00, 8.00 and 4.00 `trc_clk` cycles per word at W = 1, 2, 4, 8 and 16, each over 2,560 cycles with the RAM holding at least 35 staged words at both ends of the window, and 0 idle transfers (seed 1) | `make test` (`top/stream_throughput`) |
 | Stream fairness, 16 saturated sources, W = 16, `trc_clk` equal to `clk`, equal weights | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 2.76 % over all records (at least 33 records per source and window). In the tests' stricter check of transaction records alone the seeds range from 2.60 % to 7.21 %, and seeds 1 (7.21 %) and 3 (6.20 %) miss 5 % because a source sent two standalone loss records in a window of about 36 records (known issue) | `make test` (`top/fairness_stream` seed 1), `make regress` (seeds 2 to 12) |
 
-The fairness rows were measured again with all twelve seeds on the
-current design. The other rows come from twelve-seed runs on the design
-before this release's sink and monitor changes, and the seeds of them that
-`make test` runs pass on the current design. On an
-earlier design `fairness_weights` seed 12 failed at 5.97 % and
+On an earlier design `fairness_weights` seed 12 failed at 5.97 % and
 `fairness_mem` seed 5 passed at 5.00 %: in the worst window a source with
 weight 1 sent three standalone loss records, each of which took one of its
 turns. That weakness can recur under other traffic and stays in the known
@@ -154,7 +156,7 @@ Closure checks:
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Mutants | every mutant killed, at most two waived | M59 to M84 are 26 new deliberate test bugs drawn over the lines changed for stream mode (`draw.py --add 13 13 --since 78280d1 --round 7`, 183 candidate lines): 24 killed by sink bench tests, M67 only after `sink/stream_buf_reads` was added (its first version let the reads lock to the port's fetch period, so random gaps were added), and M65 and M84 proven equivalent by a miter of the port's pin side with abc pdr (`python3 dv/mutants/run.py --ids M65 M84 --prove`); M66 is killed by the sink bench's cycle watchdog after 600,000 cycles (152 s on an idle core). The older rows are as in release 1.1 (M27, M43, M50 and M55 proven, M24 and M34 waived, M16, M23, M29 and M38 line-gone); M05, M09, M14, M17 and M39 now point at their lines after the framer moved to its own module | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | eight cores: 1,065 s (18 minutes) on a fresh clone with an empty HOME of the current tree, while `make gates` ran on two of the cores: `make test` 777 s (404 passed, 0 failed, 1 known: `fairness_stream` seed 1), `make coverage` 2 s, `make mutants` 282 s, and beside them `make formal` 258 s (23 proofs), lint 36 s and elab 70 s; 575 passed, 0 failed. two cores: not measured on the current tree; the last measurement, 4,141 s (69 minutes) on an older tree before the bench build change of `dv/run_tests.py`, is over the 60-minute aim | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | two cores: 3,033 s (51 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`: `make test` 2,301 s (404 passed, 0 failed, 1 known), `make coverage` 4 s, `make mutants` 725 s, and beside them `make formal` 731 s, lint 103 s and elab 160 s; 575 passed, 0 failed. eight cores: 1,065 s (18 minutes) on a fresh clone with an empty HOME of an earlier tree with the same RTL, while `make gates` ran on two of the cores: `make test` 777 s, `make coverage` 2 s, `make mutants` 282 s, and beside them `make formal` 258 s, lint 36 s and elab 70 s; 575 passed, 0 failed | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
@@ -193,18 +195,21 @@ sink layout).
 
 The released version is 1.1, with the trigger sequencer. Stream mode and
 the trace port are in the RTL, specified, tested and proven as the tables
-above say, but they are not released as 1.2 yet, because these do not pass:
-`fairness_stream` misses 5 % on transaction records on seeds 1 and 3 (all
-records stay within 2.76 %), `.ci/run` has not been measured on two cores
-on the current tree (the last two-core figure, on an older tree, is over an
-hour), and `make regress` has not been run on the current design.
-`make gates` passes on the current RTL, and `top/stale_memory` seed 1,
-which failed in one earlier CI run, passes in the current one. The
-units that did not change keep their layouts and figures of release 1.1.
+above say, `make gates` passes on the current RTL, `make regress` passes on
+the current design apart from the two known failures below (with the
+corrected stop count of the model, see above), and `.ci/run`
+finishes within the hour on two cores. They are not released as 1.2,
+because `fairness_stream` seeds 1 and 3 fail the tests' stricter check of
+transaction records alone (7.21 % and 6.20 %), although all delivered
+records, as the target counts them, stay within 2.76 % on every seed. A
+funnel that charges standalone loss records less was tried and rejected
+(see the known issues). The units that did not change keep their layouts
+and figures of release 1.1.
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
 The main ones: `fairness_stream` misses 5 % on transaction records on two
-of twelve seeds, through standalone loss records; `.ci/run` takes about 69
-minutes on two cores; a sequenced stop, like every stop, reaches only the ports that RC_PORT_EN enables, and the sequencer's timeout stands still in every network stop, scoped or not; the memory side of the sink's port must take `snk_rst_n` (the block cannot see another reset of it); APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; a debug reset with L = 1 and a late fall can send one extra sync record and let one completion of the old session into the new statistics; standalone loss records take turns from transaction records, which put one fairness seed of an earlier design over 5 %; and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
+of twelve seeds, through standalone loss records, and no funnel policy can
+hold both that check and the share of all records for every window at the
+36 records a source delivers per window in stream mode; a sequenced stop, like every stop, reaches only the ports that RC_PORT_EN enables, and the sequencer's timeout stands still in every network stop, scoped or not; the memory side of the sink's port must take `snk_rst_n` (the block cannot see another reset of it); APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; a debug reset with L = 1 and a late fall can send one extra sync record and let one completion of the old session into the new statistics; standalone loss records take turns from transaction records, which put one fairness seed of an earlier design over 5 %; and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
