@@ -2328,6 +2328,15 @@ base). These are the open points, each with its reason.
        to 7.42 %) and seed 10 on transaction records (5.54 %), so the
        funnel was left unchanged. Only fewer standalone loss records (an
        encoder change) or more records per window would meet both.
+   * - A command raised downstream while stopped is not caught
+     - ``ap_stop_only_closes`` and the model's handshake count after a stop
+       look at handshakes only. A shell that raised AWVALID or ARVALID
+       downstream while stopped, against the "Stopping" table, would make
+       that channel waiting, and its handshake a cycle later would pass
+       both. The model also cannot see when a VALID was raised, so an AW
+       that fits the pattern of a W beat waiting at the stop is accepted.
+       This was found by reading the checks, and no planted fault has
+       tried it.
    * - Trace port checks that rest on thresholds
      - The system bench's throughput check reads "RAM not empty" only at the
        two ends of each window, and its IDLE check allows 16 cycles after the

@@ -1470,18 +1470,15 @@ def check_stops(chk, failures):
                 continue
             seen = {"AW": 0, "AR": 0}
             coupled = 0
-            first_block = None
             limit = pairing.waiting_burst(start)
             # the continue point rests on an assumed command latency, so keep clear of it
             for index in range(bisect.bisect_left(cycles, start), bisect.bisect_left(cycles, end - 3)):
-                cycle, op, _ = events[index]
+                op = events[index][1]
                 # the first AW may be the one that was waiting at the stop
                 if op == "AW" and seen["AW"] and limit is not None and pairing.within(index, limit):
                     coupled += 1
                 if op in seen:
                     seen[op] += 1
-                if op == "BLOCK" and first_block is None:
-                    first_block = cycle
             chk.count("stopped ports")
             gran = value_at(chk.gran_changes[port], start - 1)
             if gran == 0 and coupled:
@@ -1493,8 +1490,6 @@ def check_stops(chk, failures):
                                         "after stop at %d" % (port, start),
                                  "AW %d (%d coupled) AR %d" % (seen["AW"], coupled, seen["AR"])))
                 return
-            if first_block is not None and first_block < start:
-                failures.append((first_block, "port %d first BLOCK >= %d" % (port, start), "%d" % first_block))
 
 
 class WritePairing:
