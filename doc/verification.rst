@@ -1345,7 +1345,7 @@ Proof results
 ~~~~~~~~~~~~~
 
 In the eight-core CI run of the current tree all 23 tasks passed, and
-``make formal`` took 258 s. The table lists the tasks in the order in which
+``make formal`` took 225 s (731 s in the two-core run). The table lists the tasks in the order in which
 ``run.sh`` prints them. The FIFO tasks ``depth1``, ``depth2`` and ``depth3``
 prove the FIFO at 2, 4 and 8 entries, ``depth1_pdr`` at 2 entries with the
 second engine, and ``cover`` runs at 4 entries.
@@ -1762,7 +1762,7 @@ M01 to M84.
    * - line-gone
      - 4 (M16, M23, M29, M38)
 
-In the eight-core CI run of the current tree ``make mutants`` took 282 s
+In the eight-core CI run of the current tree ``make mutants`` took 251 s (725 s in the two-core run)
 and reported no failure.
 
 The rows up to M58 were first measured with ``make mutants`` on the RTL in
