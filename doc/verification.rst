@@ -639,9 +639,9 @@ fairness and share).
 CI runs one seed of every top-level test, because the system bench takes
 10 to 220 s per run on one core, and two cores must finish the whole of
 ``.ci/run`` within the hour. On a fresh clone with an empty HOME under
-``taskset -c 0,1`` and ``JOBS=2`` it took 3,033 s: ``make test`` 2,301 s,
-``make coverage`` 4 s, ``make mutants`` 725 s, and beside them
-``make formal`` 731 s, lint 103 s and elab 160 s. That is seed 1, except that
+``taskset -c 0,1`` and ``JOBS=2`` it took 2,798 s: ``make test`` 2,139 s,
+``make coverage`` 2 s, ``make mutants`` 655 s, and beside them
+``make formal`` 499 s, lint 84 s and elab 138 s. That is seed 1, except that
 ``fairness_weights`` runs seed 12, which failed on an earlier design, and
 ``fairness_mem`` seed 5, the pass closest to the limit. Where the seed
 picks the case, every case runs: ``sink_share_other`` 1 and 2 (share 500
@@ -1345,7 +1345,7 @@ Proof results
 ~~~~~~~~~~~~~
 
 In the eight-core CI run of the current tree all 23 tasks passed, and
-``make formal`` took 225 s (731 s in the two-core run). The table lists the tasks in the order in which
+``make formal`` took 225 s (499 s in the two-core run). The table lists the tasks in the order in which
 ``run.sh`` prints them. The FIFO tasks ``depth1``, ``depth2`` and ``depth3``
 prove the FIFO at 2, 4 and 8 entries, ``depth1_pdr`` at 2 entries with the
 second engine, and ``cover`` runs at 4 entries.
@@ -1762,7 +1762,7 @@ M01 to M84.
    * - line-gone
      - 4 (M16, M23, M29, M38)
 
-In the eight-core CI run of the current tree ``make mutants`` took 251 s (725 s in the two-core run)
+In the eight-core CI run of the current tree ``make mutants`` took 251 s (655 s in the two-core run)
 and reported no failure.
 
 The rows up to M58 were first measured with ``make mutants`` on the RTL in

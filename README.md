@@ -156,7 +156,7 @@ Closure checks:
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Mutants | every mutant killed, at most two waived | M59 to M84 are 26 new deliberate test bugs drawn over the lines changed for stream mode (`draw.py --add 13 13 --since 78280d1 --round 7`, 183 candidate lines): 24 killed by sink bench tests, M67 only after `sink/stream_buf_reads` was added (its first version let the reads lock to the port's fetch period, so random gaps were added), and M65 and M84 proven equivalent by a miter of the port's pin side with abc pdr (`python3 dv/mutants/run.py --ids M65 M84 --prove`); M66 is killed by the sink bench's cycle watchdog after 600,000 cycles (152 s on an idle core). The older rows are as in release 1.1 (M27, M43, M50 and M55 proven, M24 and M34 waived, M16, M23, M29 and M38 line-gone); M05, M09, M14, M17 and M39 now point at their lines after the framer moved to its own module | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | two cores: 3,033 s (51 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`: `make test` 2,301 s (404 passed, 0 failed, 1 known), `make coverage` 4 s, `make mutants` 725 s, and beside them `make formal` 731 s, lint 103 s and elab 160 s; 575 passed, 0 failed. eight cores: 984 s (16 minutes) on a fresh clone with an empty HOME: `make test` 729 s (404 passed, 0 failed, 1 known), `make coverage` 2 s, `make mutants` 251 s, and beside them `make formal` 225 s (23 proofs), lint 27 s and elab 53 s; 575 passed, 0 failed. Both runs are of the tree before the last change of the model, which only removed a check that could not fail | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | two cores: 2,798 s (47 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`: `make test` 2,139 s (404 passed, 0 failed, 1 known), `make coverage` 2 s, `make mutants` 655 s, and beside them `make formal` 499 s, lint 84 s and elab 138 s; 575 passed, 0 failed. eight cores: 984 s (16 minutes) on a fresh clone with an empty HOME: `make test` 729 s (404 passed, 0 failed, 1 known), `make coverage` 2 s, `make mutants` 251 s, and beside them `make formal` 225 s (23 proofs), lint 27 s and elab 53 s; 575 passed, 0 failed. Both runs are of the tree before the last change of the model, which only removed a check that could not fail | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
