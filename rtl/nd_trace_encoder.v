@@ -2,7 +2,7 @@
 // cycle the oldest one becomes a compact or a full record that either fits the funnel's free space
 // whole or is dropped and counted. Time and address bases move only with records that enter, and
 // after any loss every record is full until one enters carrying the loss count. A standalone loss
-// record carries a pending count when the queue is empty.
+// record carries a pending count only when nothing of this source is queued, here or in the funnel.
 module nd_trace_encoder (
     clk,
     dbg_rst_n,
@@ -42,6 +42,7 @@ module nd_trace_encoder (
   localparam integer WORD_W = ND_REC_WORD_W;
   localparam integer FREE_W = ND_FIFO_FREE_W;
   localparam integer LOSS_W = ND_LOSS_INC_W;
+  localparam [FREE_W-1:0] FIFO_WORDS = ND_FIFO_WORDS[FREE_W-1:0];
   localparam integer REPORT_W = 9;
   localparam integer RUN_W = 8;
   localparam integer QUIET_W = 5;
@@ -247,11 +248,13 @@ module nd_trace_encoder (
   wire enc_push_txn = enc_build & ({{(FREE_W - 3) {1'b0}}, enc_words} <= enc_avail);
   wire enc_drop = enc_build & ~enc_push_txn;
 
-  // A standalone loss record waits for a quiet stretch of QUIET_HOLD cycles. Under a steady
-  // stream the count rides on the next full record instead, because loss records taking every
-  // freed slot would starve the transaction records.
+  // A standalone loss record needs the whole source idle: a quiet stretch of QUIET_HOLD cycles,
+  // an empty queue and an empty funnel FIFO with no record on its way. While any record of the
+  // source is still queued, a transaction record will follow it and carries the count, so a
+  // saturated source never gives a turn to a loss record.
+  wire enc_fifo_empty = (fn_free == FIFO_WORDS) & ~enc_rec_valid_q;
   wire enc_push_loss = ~enc_build & enc_queue_empty & (enc_quiet_q == QUIET_HOLD) &
-      (enc_loss_q != {TAIL_W{1'b0}}) & (enc_avail >= {{(FREE_W - 2) {1'b0}}, 2'd2});
+      (enc_loss_q != {TAIL_W{1'b0}}) & enc_fifo_empty;
   wire enc_push_full = enc_push_txn & enc_full;
   assign enc_pop = enc_build;
 
