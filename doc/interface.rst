@@ -1433,11 +1433,36 @@ its TAIL or is dropped and counted in turn. The loss count includes records lost
 commands and functional-reset losses from the monitor, and records dropped in the funnel
 (``fn_drop``). It saturates at 2\ :sup:`29` - 1 in the TAIL field.
 
-When no traced completion has been queued or presented for 16 cycles and a count is pending, the
-encoder sends a standalone loss record (2 words) as soon as it fits. Under a steady stream the
-count rides on the next full record instead, because loss records taking every freed slot would
-starve the transaction records. The loss record's time is the time of the cycle in which the
-encoder builds it, one cycle before ``enc_rec_valid``.
+A pending count normally rides on the next transaction record of the port, which is full. The
+encoder sends it in a standalone loss record (2 words) only when the source is idle. It builds one
+in the first cycle in which all of these hold:
+
+* a count is pending;
+* no traced completion has been queued or presented in the 16 cycles before;
+* its queue is empty;
+* ``fn_free`` reads 16 (``ND_FIFO_WORDS``, the source's funnel FIFO is empty) and no record is on
+  ``enc_rec_valid``.
+
+So while any record of the source waits, here or in its funnel FIFO, the count waits for the next
+transaction record, and a saturated source delivers only transaction records. A loss record never
+takes a turn of the arbitration from a busy source. The loss record's time is the time of the
+cycle in which the encoder builds it, one cycle before ``enc_rec_valid``.
+
+A count that is still pending when the source goes idle is therefore reported once the FIFO has
+drained. If the last traced completion of the source is presented or queued in cycle *c*, and the
+FIFO reads empty from cycle *e* on, the loss record is built in cycle max(*c* + 17, *e*). The FIFO
+holds at most eight records, and with every source busy each of them leaves within one round of the
+arbitration (below), which sends at most 4 words for each unit of weight. The drain therefore takes
+at most 32 × (sum of the weights) words of the sink. For example, with 16 busy sources at equal
+weights that is 512 words: 512 cycles in buffer mode, about 2,048 cycles in memory mode at the
+default 25 % share, and 2,048 ``trc_clk`` cycles in stream mode at W = 16 (32,768 at W = 1). The
+bound runs at the sink's rate, so while the sink takes no words (after a trigger's post-trigger
+count, stopped on full, with the memory port stalled or ``trc_clk`` stopped) the count waits, and
+the record follows within the bound once the sink moves again. FN_LOSS counts every loss when it
+happens, whatever the record does.
+
+A debug reset clears a pending count together with FN_LOSS. A functional reset keeps it, and adds
+the losses of the flushed queue and of the monitor's ended transactions to it.
 
 ``enc_loss_inc`` reports the records lost at this encoder (queue overflow, dropped for space,
 queue flush, untracked and functional-reset losses) to the funnel's per-source counter, at most
