@@ -116,9 +116,25 @@ The encoder turns completions into records. It sees how many words are free
 in its own funnel FIFO and decides itself whether a record enters, so it can
 update its time and address bases only for records that really went in.
 After a loss it keeps dropping until a full record fits, and that record
-carries the loss count. This matters under saturation: if loss and sync
-records could jump the queue, they would take every freed slot and no
-transaction record would ever get through.
+carries the loss count.
+
+A count is sent on its own, in a two-word loss record, only when the source
+is idle. No traced completion may have been presented or queued for 16
+cycles, the queue must be empty, and the funnel FIFO must read empty with no
+record on the port. As long as any record of the source still waits, a
+transaction record will follow it and can carry the count, and a loss
+record would only take a turn of the arbitration that a transaction record
+could have used. The interface description gives the cycle in which the
+loss record is built once the source goes quiet.
+
+Take a port that completes two transactions a cycle in bursts, while the
+sink takes a word of its FIFO every fourth cycle. The queue overflows, most
+records are dropped for space, and each full record that still gets in
+carries the count of the drops before it. In a pause of 40 cycles between
+bursts the FIFO still holds records, so no loss record is sent, and the
+count rides on the first full record of the next burst. Only when the
+traffic stops and the FIFO has drained does the last count go out as a loss
+record.
 
 Everything in the encoder is on the debug reset. It sees the functional
 reset only through one flop loaded from ``fn_rst_n_clk``, which flushes the

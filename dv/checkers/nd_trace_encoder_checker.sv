@@ -19,10 +19,23 @@ module nd_trace_encoder_checker (
     input logic sync_req,
     input logic first_q
 );
+  localparam logic [4:0] FifoWords = 5'd16;
+  localparam logic [4:0] QuietHold = 5'd16;
+
   logic [63:0] header;
   logic [ 3:0] rtype;
   assign header = enc_rec_data[63:0];
   assign rtype  = header[3:0];
+
+  // Every traced completion outside a flush is taken or dropped by the queue, and one entry leaves
+  // per cycle, so after this quiet time the queue is empty. Completions that arrive during a
+  // functional-reset flush are not seen here, which only makes the check weaker.
+  logic [4:0] quiet_cycles;
+  always_ff @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) quiet_cycles <= 5'd0;
+    else if (queue_takes || queue_drops) quiet_cycles <= 5'd0;
+    else if (quiet_cycles != QuietHold) quiet_cycles <= quiet_cycles + 5'd1;
+  end
 
   // header agrees with the port signals
   a_nwords :
@@ -75,6 +88,17 @@ module nd_trace_encoder_checker (
   a_idle :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) enc_idle |-> !enc_rec_valid);
 
+  // standalone loss record only from an idle source
+  a_loss_idle :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid && rtype == 4'd3 |-> $past(
+      fn_free
+  ) == FifoWords && !$past(
+      enc_rec_valid
+  ) && $past(
+      quiet_cycles
+  ) == QuietHold);
+
   // cover points
   c_full_with_loss :
   cover property (@(posedge clk) disable iff (!dbg_rst_n)
@@ -82,6 +106,17 @@ module nd_trace_encoder_checker (
 
   c_loss_record :
   cover property (@(posedge clk) disable iff (!dbg_rst_n) enc_rec_valid && rtype == 4'd3);
+
+  // quiet time over while the FIFO still drained
+  c_loss_after_drain :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n)
+      enc_rec_valid && rtype == 4'd3 && $past(
+      quiet_cycles, 2
+  ) == QuietHold && ($past(
+      fn_free, 2
+  ) != FifoWords || $past(
+      enc_rec_valid, 2
+  )));
 
   // sync is the reason, not a first record or a loss
   c_sync_full :

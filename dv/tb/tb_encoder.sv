@@ -102,6 +102,9 @@ module tb_encoder;
   bit lossless;
   bit edge_resets;  // functional resets placed just before or after a clock edge, within a burst
   bit strict;  // the funnel always has room, so every completion the queue model builds is a record
+  int pop_period;  // the funnel takes words only in every pop_period-th cycle
+  int fifo_keep;  // and only while its FIFO holds more words than this
+  bit episodes;  // overflowing bursts, each followed by a planned quiet stretch
 
   // traced completions in order, write first within a cycle
   typedef struct {
@@ -230,7 +233,7 @@ module tb_encoder;
     c[ND_CPL_WRITE] = write;
     c[ND_CPL_ID_LSB+:6] = $urandom;
     c[ND_CPL_RESP_LSB+:2] = $urandom;
-    if ($urandom_range(99) < 8) return c;
+    if ($urandom_range(99) < 8 && !episodes) return c;
     c[ND_CPL_TRACKED] = 1'b1;
     c[ND_CPL_SECURE] = ($urandom_range(99) < p_secure);
     c[ND_CPL_DATA_VALID] = ($urandom_range(99) < 85);
@@ -400,8 +403,9 @@ module tb_encoder;
 
       // loss count: all losses so far must be reported once this record is in
       if (full) reported += longint'(h[ND_REC_TAIL_LSB+:ND_REC_TAIL_W]);
-      if (reported != known_losses)
-        fail($sformatf("losses reported %0d, known %0d", reported, known_losses));
+      if (reported + discarded != known_losses)
+        fail($sformatf("losses reported %0d and cleared %0d, known %0d", reported, discarded,
+                       known_losses));
 
       if (test_name == "period" && full != (m_since_full == 0 || m_since_full == 256))
         fail($sformatf("full record after %0d compact ones", m_since_full - 1));
@@ -542,6 +546,302 @@ module tb_encoder;
     join_none
   endtask
 
+  // Idle rule of the standalone loss record. The count pending in cycle t holds every loss of the
+  // cycles before t, with a record dropped for space counted in the cycle after its build, less
+  // the TAIL of every record built before t.
+  localparam int QuietHold = 16;
+  longint eager_lost = 0;
+  longint discarded = 0;  // counts cleared by a debug reset
+  int quiet_run = 0;  // cycles since a traced completion was presented or queued
+  int last_busy = -1000;  // c of the bound
+  int empty_from = -1;  // e of the bound, -1 while the FIFO holds words or a record is on the port
+  int pending_from = -1;
+  bit built_prev = 0;
+  bit built_now = 0;
+  bit busy_now = 0;
+  bit loss_due = 0;  // idle with a count pending in the ending cycle, so a loss record follows
+  longint loss_due_tail = 0;
+  int loss_due_quiet_end = 0;
+  int loss_due_empty_from = 0;
+  bit loss_due_bounded = 0;
+  int bound_quiet_last = 0;
+  int bound_drain_last = 0;
+  int bound_equal = 0;
+  int held_cycles = 0;  // idle but for the FIFO, with a count pending
+  int port_blocked = 0;  // idle but for the record on the port, with a count pending
+
+  // episodes
+  localparam int PhaseBurst = 0;
+  localparam int PhaseHold = 1;
+  localparam int PhaseSecondBurst = 2;
+  localparam int PhaseDrain = 3;
+  int episode_count = 0;
+  int episode_phase = -1;
+  int phase_end = 0;
+  int episode_records = 0;
+  int episode_expected = 0;
+  bit inject_loss = 0;  // an untracked loss in the build cycle of the first loss record
+  bit episode_fn_reset = 0;
+  longint kept_count = 0;
+  longint flush_mark = 0;
+  longint input_mark = 0;
+  bit quiet_noise = 0;  // untraced completions during quiet stretches
+  int dbg_reset_left = 0;
+  bit fifo_filled = 0;
+  int injected = 0;
+  int partial_holds = 0;  // holds that keep only part of the FIFO
+  int fn_kept = 0;  // functional resets with a count pending and flush losses
+  int dbg_cleared = 0;  // debug resets with a count pending
+  int saturated_gaps = 0;
+
+  function automatic int later(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // loss record built in the cycle before, then the idle state of this one
+  task automatic check_idle_rule();
+    bit is_loss = enc_rec_valid && enc_rec_data[3:0] == ND_REC_LOSS;
+    longint tail = longint'(enc_rec_data[ND_REC_TAIL_LSB+:ND_REC_TAIL_W]);
+    bit fifo_empty;
+    bit idle;
+    longint pending;
+
+    if (is_loss && !loss_due)
+      fail($sformatf("loss record built in cycle %0d, when the source was not idle", cyc - 1));
+    if (loss_due && !is_loss)
+      fail($sformatf("no loss record built in cycle %0d, idle with %0d losses pending", cyc - 1,
+                     loss_due_tail));
+    if (is_loss && tail != loss_due_tail)
+      fail($sformatf("loss record carries %0d, %0d were pending", tail, loss_due_tail));
+    if (is_loss && loss_due_bounded) begin
+      if (cyc - 1 != later(loss_due_quiet_end, loss_due_empty_from))
+        fail($sformatf("loss record built in cycle %0d, expected max(c + 17, e) = max(%0d, %0d)",
+                       cyc - 1, loss_due_quiet_end, loss_due_empty_from));
+      if (loss_due_quiet_end > loss_due_empty_from) bound_quiet_last++;
+      else if (loss_due_quiet_end < loss_due_empty_from) bound_drain_last++;
+      else bound_equal++;
+    end
+    if (is_loss) episode_loss_record(tail);
+    if (built_prev && !(enc_rec_valid && !is_loss)) eager_lost++;
+
+    fifo_empty = fn_free == ND_FIFO_FREE_W'(FifoWords) && !enc_rec_valid;
+    if (!fifo_empty) empty_from = -1;
+    else if (empty_from < 0) empty_from = cyc;
+    pending = eager_lost - reported - discarded;
+    if (pending == 0) pending_from = -1;
+    else if (pending_from < 0) pending_from = cyc;
+    idle = dbg_rst_n && pending > 0 && quiet_run >= QuietHold && mq.size() == 0;
+    loss_due = idle && fifo_empty;
+    loss_due_tail = pending;
+    loss_due_quiet_end = last_busy + QuietHold + 1;
+    loss_due_empty_from = empty_from;
+    loss_due_bounded = pending_from >= 0 && pending_from <= later(loss_due_quiet_end, empty_from);
+    if (idle && !fifo_empty) begin
+      held_cycles++;
+      if (fn_free == ND_FIFO_FREE_W'(FifoWords)) port_blocked++;
+    end
+    if (test_name == "saturate_loss" && !draining) begin
+      if (fifo_count >= 8) fifo_filled = 1;
+      if (fifo_filled && fifo_empty) fail("the FIFO ran empty, so the source was not saturated");
+    end
+  endtask
+
+  task automatic episode_loss_record(longint tail);
+    if (!episodes) return;
+    if (test_name == "saturate_loss" && !draining) fail("loss record from a saturated source");
+    episode_records++;
+    if (episode_fn_reset && episode_records == 1) begin
+      longint added = lost_flush - flush_mark + input_lost_total - input_mark;
+      if (tail < kept_count + added)
+        fail($sformatf("loss record carries %0d after a functional reset, kept %0d and added %0d",
+                       tail, kept_count, added));
+      if (kept_count > 0 && lost_flush > flush_mark) fn_kept++;
+    end
+  endtask
+
+  // A debug reset clears the count, the queue and the funnel.
+  task automatic debug_reset_model();
+    discarded = eager_lost - reported;
+    mq.delete();
+    fifo.delete();
+    fifo_count = 0;
+    fifo_whole = 0;
+    m_time_base = 0;
+    m_addr_base = 0;
+    m_base_secure = 0;
+    m_addr_known = 0;
+    m_first = 1;
+    m_need_full = 0;
+    m_sync = 0;
+    m_run = 0;
+    m_since_full = 0;
+    d_time_base = 0;
+    d_addr_base = 0;
+  endtask
+
+  function automatic logic [ND_CPL_W-1:0] make_untraced(bit write);
+    logic [ND_CPL_W-1:0] c = make_cpl(write);
+    c[ND_CPL_MATCH_LSB+:2] = 2'b00;
+    return c;
+  endfunction
+
+  task automatic drain_at_random();
+    fifo_keep = 0;
+    p_pop = 100;
+    if ($urandom_range(1)) begin
+      pop_words = 4;
+      pop_period = 1;
+    end else begin
+      pop_words = 1;
+      pop_period = $urandom_range(8, 1);
+    end
+    episode_phase = PhaseDrain;
+    phase_end = cyc + 16 * pop_period + 100;
+  endtask
+
+  task automatic start_burst();
+    if (episode_phase >= 0 && episode_records != episode_expected)
+      fail($sformatf("episode %0d ended with %0d loss records, expected %0d", episode_count,
+                     episode_records, episode_expected));
+    episode_count++;
+    episode_phase = PhaseBurst;
+    phase_end = cyc + $urandom_range(40, 12);
+    episode_records = 0;
+    episode_expected = 1;
+    inject_loss = 0;
+    episode_fn_reset = 0;
+    p_cpl = 100;
+    quiet_noise = 0;
+    pop_period = 1;
+    pop_words = 1;
+    p_pop = 50;
+    fifo_keep = 0;
+    if (test_name inside {"idle_drain_last", "idle_fnreset", "idle_dbgreset"}) fifo_keep = FifoWords;
+  endtask
+
+  // Called once a cycle with the next inputs, after the random ones are drawn.
+  task automatic episode_step();
+    if (dbg_reset_left > 0) begin
+      dbg_reset_left--;
+      if (dbg_reset_left == 0) dbg_rst_n <= 1'b1;
+    end
+    if (draining) return;
+
+    // saturated source: bursts, and gaps that end before the FIFO runs dry
+    if (test_name == "saturate_loss") begin
+      if (episode_phase != PhaseBurst && (cyc >= phase_end || fifo_count <= 4)) begin
+        if (episode_phase == PhaseHold && quiet_run > QuietHold) saturated_gaps++;
+        episode_phase = PhaseBurst;
+        phase_end = cyc + $urandom_range(40, 10);
+        p_cpl = 100;
+      end else if (episode_phase == PhaseBurst && cyc >= phase_end) begin
+        episode_phase = PhaseHold;
+        phase_end = cyc + $urandom_range(80, 17);
+        p_cpl = 0;
+      end
+      return;
+    end
+
+    case (episode_phase)
+      PhaseBurst:
+      if (cyc >= phase_end) begin
+        p_cpl = 0;
+        case (test_name)
+          "idle_quiet_last": begin
+            quiet_noise = 1;
+            fifo_keep = 0;
+            pop_words = 4;
+            p_pop = 100;
+            episode_phase = PhaseDrain;
+            phase_end = cyc + 120;
+          end
+          "idle_drain_last": begin
+            quiet_noise = 1;
+            episode_phase = PhaseHold;
+            phase_end = cyc + $urandom_range(200);
+          end
+          "idle_held": begin
+            case ($urandom_range(2))
+              0: fifo_keep = FifoWords;
+              1: fifo_keep = 1;
+              default: fifo_keep = $urandom_range(4, 2);
+            endcase
+            if (fifo_keep < FifoWords) partial_holds++;
+            episode_phase = PhaseHold;
+            phase_end = cyc + $urandom_range(1500, 100);
+          end
+          default: begin
+            episode_phase = PhaseHold;
+            phase_end = cyc + $urandom_range(200, 64);
+          end
+        endcase
+      end
+      PhaseHold:
+      if (cyc >= phase_end) begin
+        case (test_name)
+          "idle_drain_last": begin
+            fifo_keep = 0;
+            pop_words = 1;
+            p_pop = 100;
+            pop_period = $urandom_range(8, 1);
+            episode_phase = PhaseDrain;
+            phase_end = cyc + 16 * pop_period + 60;
+          end
+          "idle_held": begin
+            inject_loss = $urandom_range(1);
+            episode_expected = 1 + int'(inject_loss);
+            drain_at_random();
+          end
+          "idle_fnreset":
+          if (!episode_fn_reset) begin
+            episode_phase = PhaseSecondBurst;
+            phase_end = cyc + $urandom_range(12, 6);
+            p_cpl = 100;
+          end else begin
+            drain_at_random();
+          end
+          "idle_dbgreset": begin
+            if (episode_count % 2 == 1 && fifo_count > 0 && !loss_due) begin
+              if (eager_lost - reported - discarded > 0) dbg_cleared++;
+              dbg_rst_n <= 1'b0;
+              dbg_reset_left = $urandom_range(4, 2);
+              episode_expected = 0;
+            end
+            drain_at_random();
+            phase_end = cyc + 400;
+          end
+          default: drain_at_random();
+        endcase
+      end
+      PhaseSecondBurst:
+      if (cyc >= phase_end) begin
+        // The reset falls in the next cycle, which is its cycle 0, with the monitor's count.
+        p_cpl = 0;
+        episode_fn_reset = 1;
+        kept_count = eager_lost - reported - discarded;
+        flush_mark = lost_flush;
+        input_mark = input_lost_total;
+        fn_reset_left = $urandom_range(6, 1);
+        quiet = fn_reset_left + 2;
+        mon_fnrst_lost_valid <= 1'b1;
+        mon_fnrst_lost_count <= 7'($urandom_range(100, 1));
+        episode_phase = PhaseHold;
+        phase_end = cyc + $urandom_range(80, 30);
+      end
+      PhaseDrain: if (cyc >= phase_end) start_burst();
+      default: start_burst();
+    endcase
+
+    // an untracked loss in the cycle the first loss record is built
+    if (inject_loss && episode_records == 0 && episode_phase == PhaseDrain && !loss_due &&
+        dbg_rst_n && quiet_run >= QuietHold && mq.size() == 0 && fifo_count == 0 &&
+        eager_lost - reported - discarded > 0) begin
+      mon_untracked_lost <= 2'd1;
+      inject_loss = 0;
+      injected++;
+    end
+  endtask
+
   // main cycle process
   bit seeded = 0;
   always @(posedge clk) begin
@@ -569,6 +869,7 @@ module tb_encoder;
         check_record();
         pushed_full = (enc_rec_data[3:0] == ND_REC_FULL);
       end
+      check_idle_rule();
 
       // events of the build cycle, after its record
       if (!prev_dbg_en) begin
@@ -584,12 +885,18 @@ module tb_encoder;
       if (prev_sync || (prev2_sec && !prev_sec)) m_sync = !pushed_full || m_sync;
       known_losses += prev_input_lost + prev_fn_drop;
       fn_drop_total += prev_fn_drop;
+      if (!dbg_rst_n) debug_reset_model();
 
       // traced completions of the ending cycle, through the queue model
       begin
         bit flush;
         cpl_t e;
+        longint lost_before;
+        lost_before = lost_entry + lost_flush;
         flush = low_hist[3];
+        busy_now = mq.size() != 0 || is_traced(mon_cplw_valid, mon_cplw) ||
+            is_traced(mon_cplr_valid, mon_cplr);
+        built_now = 0;
         if (flush) begin
           flush_cycles++;
           if (!prev_flush && mq.size() == QueueDepth) flush_full++;
@@ -598,6 +905,7 @@ module tb_encoder;
           mq.delete();
         end else if (mq.size() != 0) begin
           void'(mq.pop_front());
+          built_now = 1;
         end
         if (is_traced(mon_cplw_valid, mon_cplw)) begin
           e = to_cpl(mon_cplw);
@@ -628,11 +936,24 @@ module tb_encoder;
           end
         end
         prev_flush = flush;
+        eager_lost += lost_entry + lost_flush - lost_before;
       end
+
+      // quiet time as the encoder counts it
+      if (!dbg_rst_n) begin
+        quiet_run = 0;
+      end else if (busy_now) begin
+        quiet_run = 0;
+        last_busy = cyc;
+      end else if (quiet_run < Watchdog) begin
+        quiet_run++;
+      end
+      built_prev = built_now && dbg_rst_n;
 
       // remember this cycle's inputs for the record built in it
       input_lost = int'(mon_untracked_lost) + (mon_fnrst_lost_valid ? int'(mon_fnrst_lost_count) : 0);
       input_lost_total += input_lost;
+      eager_lost += input_lost + drop_now;
       prev_input_lost = input_lost;
       prev_fn_drop = drop_now;
       prev_dbg_en = dbg_en;
@@ -644,8 +965,10 @@ module tb_encoder;
 
       // funnel for the ending cycle, then its state for the next one
       late_drop = flush_now ? fifo_whole + int'(enc_rec_valid) : 0;
-      for (int i = 0; i < pop_words; i++) funnel_edge(!flush_now && (draining || $urandom_range(99) < p_pop));
-      if (test_name == "saturate" && cyc % 2000 == 1999) begin
+      for (int i = 0; i < pop_words; i++)
+        funnel_edge(!flush_now && (draining || ($urandom_range(99) < p_pop && fifo_count > fifo_keep &&
+                                                 cyc % pop_period == 0)));
+      if ((test_name == "saturate" || test_name == "saturate_loss") && cyc % 2000 == 1999) begin
         if (window_txn == 0) fail("no transaction record entered in 2000 cycles");
         window_txn = 0;
       end
@@ -680,6 +1003,7 @@ module tb_encoder;
         mon_fnrst_lost_valid <= 1'b0;
         mon_fnrst_lost_count <= $urandom;
       end
+      if (episodes) episode_step();
       if (!draining && quiet == 0 && fn_reset_left == 0 && $urandom_range(99) < (in_burst ? 100 : p_cpl)) begin
         mon_cplw_valid <= 1'b1;
         mon_cplw <= make_cpl(1'b1);
@@ -694,6 +1018,10 @@ module tb_encoder;
         mon_cplr_valid <= 1'b0;
         mon_cplr <= '0;
       end
+      if (quiet_noise && !draining && $urandom_range(99) < 10) begin
+        mon_cplr_valid <= 1'b1;
+        mon_cplr <= make_untraced(1'b0);
+      end
       fifo_whole = whole_records();
       // the funnel flushes in the first cycle without secure debug
       flush_now = !draining && (($urandom_range(999) < p_flush) || (sec_dbg_en && !next_sec));
@@ -701,6 +1029,8 @@ module tb_encoder;
       flush_r <= flush_now;
       whole_r <= fifo_whole;
       late_drop_r <= late_drop;
+    end else begin
+      quiet_run = dbg_rst_n ? quiet_run + 1 : 0;
     end
     cyc++;
   end
@@ -748,6 +1078,9 @@ module tb_encoder;
     lossless = 0;
     edge_resets = 0;
     strict = 0;
+    pop_period = 1;
+    fifo_keep = 0;
+    episodes = 0;
     case (test_name)
       "random": ;
       "basic": lossless_setup();
@@ -811,6 +1144,26 @@ module tb_encoder;
         p_dbg_off = 0;
         p_untracked = 10;
       end
+      "idle_quiet_last", "idle_drain_last", "idle_held", "idle_fnreset", "idle_dbgreset": begin
+        episodes = 1;
+        p_traced = 100;
+        p_flush = 0;
+        p_untracked = 0;
+        p_fnrst_lost = 0;
+        p_sync = 0;
+        p_sec_flip = 0;
+        p_dbg_off = 0;
+        p_jump = 0;
+      end
+      "saturate_loss": begin
+        episodes = 1;
+        p_traced = 100;
+        p_flush = 0;
+        p_sec_flip = 0;
+        p_dbg_off = 0;
+        p_pop = 100;
+        pop_period = 4;
+      end
       default: begin
         $display("RESULT FAIL %s seed=%0d cycle=0 unknown test", test_name, seed);
         $fatal(1);
@@ -869,8 +1222,11 @@ module tb_encoder;
     if (loss_inc_total != skips + input_lost_total)
       fail($sformatf("enc_loss_inc total %0d != lost %0d + input losses %0d", loss_inc_total, skips,
                      input_lost_total));
-    if (reported != known_losses)
-      fail($sformatf("TAIL total %0d != losses %0d", reported, known_losses));
+    if (reported + discarded != known_losses)
+      fail($sformatf("TAIL total %0d + cleared %0d != losses %0d", reported, discarded, known_losses));
+    if (eager_lost != known_losses)
+      fail($sformatf("losses counted as they happened %0d, from the records %0d", eager_lost,
+                     known_losses));
     if (lossless && (skips != 0 || records_loss != 0)) fail($sformatf("%0d losses in a lossless run", skips));
     if (records_txn < 100) fail($sformatf("only %0d transaction records", records_txn));
     if (test_name == "period" && records_txn < 600) fail("too few records for the period check");
@@ -882,11 +1238,34 @@ module tb_encoder;
     if (edge_resets && (edge_falls_before < 100 || edge_falls_after < 100 || flush_full < 100))
       fail($sformatf("too few edge resets: %0d before, %0d after an edge, %0d with a full queue",
                      edge_falls_before, edge_falls_after, flush_full));
+
+    // each idle test must have reached its case often enough
+    case (test_name)
+      "idle_quiet_last": if (bound_quiet_last < 50) fail("too few loss records after the quiet time");
+      "idle_drain_last": if (bound_drain_last < 50) fail("too few loss records after a FIFO drain");
+      "idle_held":
+      if (held_cycles < 10000 || partial_holds < 10 || injected < 10 || port_blocked < 10)
+        fail($sformatf("too few held counts: %0d cycles, %0d partial holds, %0d injected, %0d blocked %s",
+                       held_cycles, partial_holds, injected, port_blocked, "by the port"));
+      "idle_fnreset":
+      if (fn_kept < 20) fail($sformatf("only %0d functional resets kept a count", fn_kept));
+      "idle_dbgreset":
+      if (dbg_cleared < 20) fail($sformatf("only %0d debug resets cleared a count", dbg_cleared));
+      "saturate_loss":
+      if (saturated_gaps < 100 || held_cycles < 1000 || records_loss > 1)
+        fail($sformatf("saturation: %0d quiet gaps, %0d held cycles, %0d loss records", saturated_gaps,
+                       held_cycles, records_loss));
+      default: ;
+    endcase
     $display("traced=%0d records=%0d full=%0d loss_records=%0d skipped=%0d input_lost=%0d fn_drop=%0d delivered=%0d",
              traced_total, records_txn, records_full, records_loss, skips, input_lost_total,
              fn_drop_total, delivered);
     $display("fn_resets=%0d flush_cycles=%0d lost_entry=%0d lost_flush=%0d flush_full=%0d",
              fn_resets, flush_cycles, lost_entry, lost_flush, flush_full);
+    $display("episodes=%0d bound_quiet_last=%0d bound_drain_last=%0d bound_equal=%0d held=%0d port_blocked=%0d",
+             episode_count, bound_quiet_last, bound_drain_last, bound_equal, held_cycles, port_blocked);
+    $display("injected=%0d partial_holds=%0d fn_kept=%0d dbg_cleared=%0d saturated_gaps=%0d", injected,
+             partial_holds, fn_kept, dbg_cleared, saturated_gaps);
     $display("RESULT PASS %s seed=%0d", test_name, seed);
     $finish;
   end
