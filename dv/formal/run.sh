@@ -33,17 +33,18 @@ fi
 
 # option of one task, from the configuration sby wrote for it
 task_option() {
-  sed -n "s/^$2 *\([a-z0-9_]*\).*/\1/p" "$1/config.sby" | head -n 1
+  sed -n "s/^$2 *\([a-z0-9_]*\).*/\1/p" "$1/config.sby" 2>/dev/null | head -n 1
 }
 
 # Proves one task and leaves its table line in <name>_<task>.result
 run_task() {
   local name=$1 task=$2
   local log="$build/${name}_$task.log"
-  local work="$build/${name}_$task"
+  local folder="$build/$name/$task"
+  local work="$folder/${name}_$task"
   local start code seconds mode depth engine reason result
   start=$(date +%s)
-  (cd "$build" && timeout "$task_limit" sby -f "$name.sby" "$task" >"$log" 2>&1)
+  (cd "$folder" && timeout "$task_limit" sby -f "$name.sby" "$task" >"$log" 2>&1)
   code=$?
   seconds=$(($(date +%s) - start))
 
@@ -76,7 +77,7 @@ run_task() {
     reason="no result in ${name}_$task.log"
   fi
 
-  printf '%-28s %-6s %-6s %-5s %5d s  %s\n' "$name/$task" "$mode" "$depth" "$result" "$seconds" "$reason" \
+  printf '%-32s %-6s %-6s %-5s %5d s  %s\n' "$name/$task" "$mode" "$depth" "$result" "$seconds" "$reason" \
     >"$build/${name}_$task.result"
 }
 
@@ -85,15 +86,23 @@ failed_items=()
 for sby_file in "$here"/*.sby; do
   name=$(basename "$sby_file" .sby)
 
-  # repository paths become absolute, proof_size/ stays in the build folder
-  sed -e "s#^\.\./\.\./#$root/#" \
-    -e "s#^\([a-z_]*_formal\.sv\)\$#$here/\1#" \
-    -e "s#^\(nd_defs\.vh\) \(proof_size/\)#\1 $build/\2#" \
-    "$sby_file" >"$build/$name.sby"
-
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$build/$name.sby" | grep -v '^\[' | grep -v '^$')
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby_file" | grep -v '^\[' | grep -v '^$')
   for task in $tasks; do
     rm -f "$build/${name}_$task.result"
+
+    # Every task runs in a folder of its own with its own .sby copy. Tasks
+    # started from one .sby file share sby's status.sqlite, and sby -f deletes
+    # that file whenever no WAL file lies beside it, which can be while a
+    # neighbour is still opening it.
+    rm -rf "${build:?}/$name/$task"
+    mkdir -p "$build/$name/$task"
+
+    # repository paths become absolute, proof_size/ stays in the build folder
+    sed -e "s#^\.\./\.\./#$root/#" \
+      -e "s#^\([a-z_]*_formal\.sv\)\$#$here/\1#" \
+      -e "s#^\(nd_defs\.vh\) \(proof_size/\)#\1 $build/\2#" \
+      "$sby_file" >"$build/$name/$task/$name.sby"
+
     while [ "$(jobs -rp | wc -l)" -ge "$task_jobs" ]; do
       wait -n
     done
@@ -108,7 +117,7 @@ for item in "${order[@]}"; do
   if [ -f "$build/$item.result" ]; then
     cat "$build/$item.result"
   else
-    printf '%-28s %-6s %-6s %-5s %5s    %s\n' "$item" "?" "?" "FAIL" "-" "no result"
+    printf '%-32s %-6s %-6s %-5s %5s    %s\n' "$item" "?" "?" "FAIL" "-" "no result"
   fi
   if [ "$(awk '{print $4}' "$build/$item.result" 2>/dev/null)" = PASS ]; then
     passed=$((passed + 1))
