@@ -1490,7 +1490,8 @@ The funnel collects records from the 16 encoders and hands them to the sink
 one 64-bit word per cycle. Every source has its own FIFO of 16 words
 (``ND_FIFO_WORDS``). A record enters whole in the cycle its encoder raises
 ``enc_rec_valid``, and it leaves whole: the funnel never interleaves the words
-of two records, and it never pauses inside a record.
+of two records, and it never pauses inside a record of its own accord. Only the
+sink can hold it there, while it writes block-end pads (see Framing).
 
 ``fn_free`` gives each encoder the free words of its FIFO at the start of the
 cycle. It comes from a flop and only underestimates the space, so a record
@@ -1628,7 +1629,12 @@ Framing
 No record crosses a 64-word block boundary. When the header of a record
 (``fn_sop``, with NWORDS in bits 9:8) does not fit in the rest of the block,
 the sink first writes pad words (all zero) up to the block end. A decoder can
-therefore start at any block boundary, and it skips zero words. Pads are also
+therefore start at any block boundary, and it skips zero words. The pads take
+the RAM's write cycles, so the funnel waits while they are written, and this
+can fall inside the record whose header started them. For example, a 4-word
+record whose header arrives with two words left in the block can be taken in
+cycles t, t + 1, t + 4 and t + 5, and it is written at the start of the next
+block. Pads are also
 written to the end of a 16-word burst when memory mode is flushed, disabled or
 frozen.
 
