@@ -12,9 +12,11 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import nd_model as m  # noqa: E402
 import nd_records as r  # noqa: E402
+import nd_loss  # noqa: E402
 import nd_ring  # noqa: E402
 import nd_sequencer as seq  # noqa: E402
 import nd_share  # noqa: E402
+import nd_stop_raise  # noqa: E402
 import nd_stream  # noqa: E402
 
 NUM_PORTS = 16
@@ -76,10 +78,11 @@ PIN_STOP_DELAY = 4     # halt and pin edges block two or three cycles after the 
 SNAPSHOT_CUT = 6       # a snapshot written in PREADY cycle k holds handshakes up to k - 6
 CLEAR_CUT = 5          # a clear discards handshakes up to k - 5
 MERGE_AFTER = 4        # a handshake's triggers and sequencer lines reach the merge four cycles later
+FN_LOSS_AFTER = 3      # a functional reset's losses ride on records built after log fall + 3 (cycle 2)
 
 # Timing the specification leaves open
 COMMIT_DRAIN = 6       # cycles after a port's last activity before a commit can copy
-LOSS_WINDOW = 4        # cycles of slack when placing untracked and reset losses
+LOSS_WINDOW = 4        # cycles of slack when placing untracked losses
 READ_SETTLE = 8        # live counters are compared only this far from any match
 SETTLE_LAG = 12        # event unit work runs this many cycles behind the replay
 
@@ -970,6 +973,7 @@ class TraceChecker:
         except r.RecordError as error:
             self.fail(0, "well-formed trace stream", str(error))
             return
+        self.stream = stream
         by_port = [[] for _ in range(NUM_PORTS)]
         for record in stream.records:
             by_port[record.port].append(record)
@@ -986,7 +990,8 @@ class TraceChecker:
         synced = self.complete
         addr_known = self.complete
         events = sorted((e for e in chk.loss_events[port] if e[0] > self.session_start()), key=lambda e: e[0])
-        consumed = 0            # loss events already accounted
+        pending = list(events)  # loss events no record has carried yet
+        resets = set(chk.fn_resets)
         cursor = 0
         stream_losses = 0
         model_losses_lo = 0
@@ -996,11 +1001,6 @@ class TraceChecker:
         enables = [c for c, on in chk.dbg_changes if on]
         last_ref = -1
         last_full = -1
-        near_reset = set()
-        for reset in chk.fn_resets:
-            for t in expected:
-                if reset - 2 * LOSS_WINDOW <= t.done <= reset:
-                    near_reset.add(t.seq)
         for record in records:
             if not synced:
                 if record.kind != r.TYPE_FULL:
@@ -1018,16 +1018,16 @@ class TraceChecker:
                 before = [t for t in expected[cursor:] if t.done + LOSS_WINDOW < cycle]
                 near = [t for t in expected[cursor + len(before):] if t.done - LOSS_WINDOW <= cycle]
                 cursor += len(before)
-                model_losses_lo += sum(1 for t in before if t.tracked is True and t.seq not in near_reset)
+                model_losses_lo += sum(1 for t in before if t.tracked is True)
                 model_losses_hi += len(before)
-                lo = model_losses_lo + sum(1 for e in events[consumed:] if e[0] + LOSS_WINDOW < cycle and e[2])
-                hi = model_losses_hi + len(near) + sum(1 for e in events[consumed:] if e[0] - LOSS_WINDOW <= cycle)
+                certain, possible = self._carried(pending, cycle, resets)
+                lo = model_losses_lo + len(certain)
+                hi = model_losses_hi + len(near) + len(possible)
                 stream_losses += record.tail
                 self._settle_losses(port, record, cycle, stream_losses, lo, hi)
                 excess = stream_losses - model_losses_hi
-                window_events = sum(1 for e in events[consumed:] if e[0] - LOSS_WINDOW <= cycle)
-                from_events = min(excess, window_events)
-                consumed = self._consume(events, consumed, from_events)
+                from_events = min(excess, len(possible))
+                self._consume(pending, certain, possible, from_events)
                 cursor += max(0, min(len(near), excess - from_events))
                 model_losses_lo = model_losses_hi = stream_losses
                 if record.time < enc.time_base:
@@ -1047,15 +1047,13 @@ class TraceChecker:
             skipped = expected[cursor:found]
             txn = expected[found]
             cursor = found + 1
-            certain_skips = sum(1 for t in skipped if t.tracked is True and t.seq not in near_reset)
-            model_losses_lo += certain_skips
+            model_losses_lo += sum(1 for t in skipped if t.tracked is True)
             model_losses_hi += len(skipped)
             for _ in skipped:
                 enc.lose()
-            definite = [e for e in events[consumed:] if e[0] + LOSS_WINDOW < txn.done]
-            for e in definite:
-                if e[2]:
-                    enc.lose()
+            certain, possible = self._carried(pending, txn.done, resets)
+            for _ in certain:
+                enc.lose()
             sec_en, trace_data = chk.record_context.get((port, txn.seq), (False, False))
             # Secure debug falling since the last full record asks for a full one. That record is built
             # a few cycles after its DONE, so it may answer a fall that comes just after DONE.
@@ -1075,16 +1073,14 @@ class TraceChecker:
                 sync_extra += 1
                 enc.sync()
             if record.kind == r.TYPE_FULL:
-                lo = model_losses_lo + sum(1 for e in events[consumed:] if e[0] + LOSS_WINDOW < txn.done and e[2])
-                hi = model_losses_hi + sum(1 for e in events[consumed:] if e[0] - LOSS_WINDOW <= txn.done)
+                lo = model_losses_lo + len(certain)
+                hi = model_losses_hi + len(possible)
                 stream_losses += record.tail
                 self._settle_losses(port, record, txn.done, stream_losses, lo, hi)
 
-                # Only events up to the record's window can ride on it. Losses beyond the
-                # certain skips may come from skipped transactions next to a reset, and a later
-                # event is left for the records after this one.
-                window_events = sum(1 for e in events[consumed:] if e[0] - LOSS_WINDOW <= txn.done)
-                consumed = self._consume(events, consumed, min(window_events, stream_losses - model_losses_lo))
+                # Losses above the skipped transactions are events the record carries. A later
+                # event stays for the records after this one.
+                self._consume(pending, certain, possible, stream_losses - model_losses_lo)
                 model_losses_lo = model_losses_hi = stream_losses
             # a redacted record may or may not keep a zeroed data word
             wants = []
@@ -1113,7 +1109,7 @@ class TraceChecker:
         self.records[port] = delivered
         self.all_records[port] = len(records)
         self.loss_total[port] = stream_losses
-        traced_lo = sum(1 for t in expected if t.tracked is True and t.seq not in near_reset)
+        traced_lo = sum(1 for t in expected if t.tracked is True)
         traced_lo += sum(1 for e in events if e[2])
         traced_hi = len(expected) + len(events)
         self.traced[port] = (traced_lo, traced_hi)
@@ -1134,8 +1130,36 @@ class TraceChecker:
             return fired
         return fired or getattr(self, "total_words", 0) >= BUFFER_WORDS
 
-    def _consume(self, events, consumed, amount):
-        return min(len(events), consumed + max(0, amount))
+    def _carried(self, pending, cycle, resets):
+        """Pending loss events a record of this cycle must carry, and those it may carry.
+
+        A functional reset's losses reach the encoder in cycle 2 of the reset, and no
+        record is built from then until the queue takes completions again, so they ride
+        on no record before the reset and on every record after it. An untracked loss is
+        placed within LOSS_WINDOW cycles of its command.
+        """
+        certain = []
+        possible = []
+        for event in pending:
+            if event[0] in resets and event[1].tracked is not False:
+                if cycle > event[0] + FN_LOSS_AFTER:
+                    certain.append(event)
+                    possible.append(event)
+                continue
+            if event[2] and event[0] + LOSS_WINDOW < cycle:
+                certain.append(event)
+            if event[0] - LOSS_WINDOW <= cycle:
+                possible.append(event)
+        return certain, possible
+
+    def _consume(self, pending, certain, possible, amount):
+        """Take amount events off pending, certain ones first."""
+        maybe = [e for e in possible if not any(e is x for x in certain)]
+        for event in (certain + maybe)[:max(0, amount)]:
+            for index, other in enumerate(pending):
+                if other is event:
+                    del pending[index]
+                    break
 
     def _settle_losses(self, port, record, cycle, total, lo, hi):
         self.chk.count("loss counts")
@@ -1284,7 +1308,8 @@ def check_record_accounting(chk, trace, failures):
 # Top-level tests of the trace port whose whole stream is captured on the pins and drained.
 STREAM_TESTS = ("stream_w1", "stream_w2", "stream_w4", "stream_w8", "stream_w16", "stream_clk_drift",
                 "stream_clk_quarter", "stream_clk_ratio", "stream_clk_stop", "stream_throughput", "stream_ram_full",
-                "fairness_stream", "stream_trigger", "stream_enable_drain", "stream_mode_change")
+                "fairness_stream", "fairness_mesh_stream", "stream_trigger", "stream_enable_drain",
+                "stream_mode_change")
 
 
 def value_at(changes, cycle, default=0):
@@ -2614,6 +2639,7 @@ def main():
     parser.add_argument("--logdir", required=True)
     parser.add_argument("--test", required=True)
     parser.add_argument("--verbose", action="store_true")
+    parser.add_argument("--no-valid-log", action="store_true", help="hand-written logs without valid.log")
     args = parser.parse_args()
     chk = Checker(args.logdir, args.test)
     failures = []
@@ -2629,6 +2655,7 @@ def main():
         if args.test == "dbg_reset_open_stats":
             check_snapshots_compared(chk, failures)
         check_stops(chk, failures)
+        nd_stop_raise.check(chk, failures, required=not args.no_valid_log)
         check_outputs(chk, failures)
         nd_ring.check(chk, failures)
         if os.path.exists(os.path.join(args.logdir, "shell.log")):
@@ -2645,6 +2672,7 @@ def main():
             trace = TraceChecker(chk)
             trace.run()
             failures.extend(trace.failures)
+            nd_loss.check(chk, trace, failures, args.test.startswith("loss_"))
             check_funnel_counts(chk, trace, failures)
             if chk.trace_kind == "PORT":
                 nd_stream.check(chk, trace, failures, args.test in STREAM_TESTS)
@@ -2657,7 +2685,7 @@ def main():
             failures.extend(review.failures)
         if args.test.startswith("fn_reset_edge") or args.test == "sink_port_fn_reset":
             check_reset_quiet(chk, failures)
-        if args.test.startswith("sink_port_"):
+        if args.test.startswith(("sink_port_", "loss_")):
             check_record_accounting(chk, trace if chk.trace_present else None, failures)
         if args.test in ("fn_reset_edge", "fn_reset_edge_dir"):
             check_reset_edges(chk, trace if chk.trace_present else None, failures)

@@ -12,6 +12,8 @@ SHARE_WINDOW = 1024
 SHARE_RESET = 256
 REG_FN_WEIGHT = 0x0200
 REG_SNK_SHARE = 0x041C
+# The bench fails these tests when a source's funnel FIFO reads empty while measured.
+HELD_TESTS = ("fairness_mesh", "fairness_mesh_stream")
 
 
 def register_writes(chk, base, count):
@@ -59,9 +61,12 @@ def delivery_cycles(chk):
     return cycles
 
 
-def check_fairness(chk, failures):
+def check_fairness(chk, test, failures):
     if chk.trace_kind not in ("SNK", "MEM", "PORT"):
         failures.append((0, "the whole stream at the sink or in the ring", "trace read only through %s" % chk.trace_kind))
+        return
+    if test.endswith("_stream") and chk.trace_kind != "PORT":
+        failures.append((0, "the stream captured on the trace port", "trace read through %s" % chk.trace_kind))
         return
     words = chk.trace_words
     if chk.trace_kind == "PORT":
@@ -88,9 +93,9 @@ def check_fairness(chk, failures):
             return
         arrivals.append((cycles[record.index], record.port, record.kind))
 
-    # The target counts every delivered record, loss records included. We hold transaction records
-    # alone to the same tolerance as a stricter check, because a saturated source must still
-    # deliver them.
+    # The target counts every delivered record, loss records included. A busy source sends a
+    # standalone loss record only once its FIFO has drained, so under saturation transaction
+    # records alone must meet the same tolerance.
     by = {"MEM": "W handshake of the header in the ring", "PORT": "last transfer of the header on the trace port"}.get(
         chk.trace_kind, "cycle the sink took the header")
     print("fairness: weights %s, windows by %s" % (" ".join(str(w) for w in weight), by))
@@ -101,6 +106,16 @@ def check_fairness(chk, failures):
     print("records: %d compact, %d full, %d loss; %s" % (
         kinds.get(r.TYPE_COMPACT, 0), kinds.get(r.TYPE_FULL, 0), kinds.get(r.TYPE_LOSS, 0),
         ", ".join("%d of %d words" % (lengths[n], n) for n in sorted(lengths))))
+
+    # In the held tests the bench watched every FIFO from some time before the measured records
+    # were granted, and an encoder builds a loss record only when its FIFO is empty.
+    measured = [(cycle, port) for cycle, port, kind in arrivals if kind == r.TYPE_LOSS and 0 <= cycle - start < span]
+    print("loss records delivered while measured: %d%s" % (
+        len(measured), "" if not measured else " (first from source %d in cycle %d)" % (measured[0][1], measured[0][0])))
+    if test in HELD_TESTS:
+        if measured:
+            failures.append((measured[0][0], "no standalone loss record while every funnel FIFO held a record",
+                             "one from source %d, %d in all" % (measured[0][1], len(measured))))
 
 
 def window_share(chk, name, arrivals, start, span, weight, failures):
@@ -117,6 +132,7 @@ def window_share(chk, name, arrivals, start, span, weight, failures):
 
     worst = 0.0
     worst_at = (start, 0)
+    worst_count = (0, 0.0, 0)
     fewest = None
     checked = 0
     first_fail = None
@@ -128,7 +144,7 @@ def window_share(chk, name, arrivals, start, span, weight, failures):
             deviation = abs(got[port] - expected) / expected if expected else 1.0
             checked += 1
             if deviation > worst:
-                worst, worst_at = deviation, (start + t, port)
+                worst, worst_at, worst_count = deviation, (start + t, port), (got[port], expected, total)
             if fewest is None or got[port] < fewest:
                 fewest = got[port]
             if first_fail is None and (deviation > FAIR_TOLERANCE or got[port] < FAIR_MIN_RECORDS):
@@ -137,8 +153,9 @@ def window_share(chk, name, arrivals, start, span, weight, failures):
                                                                  FAIR_MIN_RECORDS, 100 * FAIR_TOLERANCE),
                               "%d" % got[port])
     print("fairness of %s: %d source windows of %d cycles checked, worst deviation %.2f%% of the weight share "
-          "(source %d, window from cycle %d), fewest in a window %d"
-          % (name, checked, FAIR_WINDOW, 100 * worst, worst_at[1], worst_at[0], fewest))
+          "(source %d, window from cycle %d, %d records against %.1f expected of %d), fewest in a window %d"
+          % (name, checked, FAIR_WINDOW, 100 * worst, worst_at[1], worst_at[0], worst_count[0], worst_count[1],
+             worst_count[2], fewest))
     if first_fail:
         failures.append(first_fail)
     chk.count("fairness windows of %s" % name, checked)
@@ -205,7 +222,7 @@ def check(chk, trace, test):
     if trace is None:
         return [(0, "a trace stream", "none in trace.log")]
     if test.startswith("fairness_"):
-        check_fairness(chk, failures)
+        check_fairness(chk, test, failures)
     if chk.trace_kind == "MEM":
         check_share(chk, failures)
     check_accounting(trace, failures)

@@ -12,6 +12,7 @@ from contextlib import redirect_stdout
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import nd_check as c  # noqa: E402
+import nd_loss  # noqa: E402
 import nd_model as m  # noqa: E402
 import nd_records as r  # noqa: E402
 import nd_sequencer as seq  # noqa: E402
@@ -596,6 +597,47 @@ class PortStream(unittest.TestCase):
         trace.check_port(3, self.records(txns, plan) + [self.loss(609, 3)], txns)
         self.assertTrue(any("cumulative losses" in f[1] for f in trace.failures), trace.failures)
 
+    def reset_split(self, before, after):
+        """A full record done in 571 carries before, the first one after a reset at 575 carries after.
+
+        Two completions are lost ahead of 571, the one of 574 goes with the encoder flush, three
+        transactions are open at the fall and two completions after the release are lost too.
+        """
+        txns = self.txns((0x100, 500, 2), (0x140, 566, 2), (0x180, 569, 2), (0x1c0, 571, 2),
+                         (0x200, 574, 2), (0x240, 600, 2), (0x280, 605, 2), (0x2c0, 610, 2))
+        opened = self.txns((0x300, 0, 2), (0x340, 0, 2), (0x380, 0, 2))
+        for seq, t in enumerate(opened):
+            t.seq = 100 + seq
+        plan = [(r.TYPE_FULL, 0), (None, 0), (None, 0), (r.TYPE_FULL, before),
+                (None, 0), (None, 0), (None, 0), (r.TYPE_FULL, after)]
+        trace = self.checker([(575, t, True) for t in opened], [575])
+        trace.chk.events = []
+        trace.chk.seq_trace_fired = False
+        trace.chk.trace_kind = "APB"
+        trace.check_port(3, self.records(txns, plan), txns)
+        return trace
+
+    def test_reset_losses_after_the_release(self):
+        # 2 skips before the reset, then 1 flushed + 3 open + 2 after the release
+        trace = self.reset_split(2, 6)
+        self.assertEqual(trace.failures, [])
+        self.assertEqual(trace.loss_total[3], 8)
+
+    def test_reset_losses_not_before_the_fall(self):
+        # The record of 571 is built by cycle 1 of the reset, before the monitor reports its
+        # count, so it cannot carry one of the open transactions.
+        trace = self.reset_split(3, 5)
+        self.assertTrue(any(f[0] == 571 and "cumulative losses in [2, 2]" in f[1] for f in trace.failures),
+                        trace.failures)
+
+        # the flushed completion of 574 is a loss as well
+        trace = self.reset_split(2, 5)
+        self.assertTrue(any(f[0] == 610 and "cumulative losses in [8, 8]" in f[1] for f in trace.failures),
+                        trace.failures)
+        trace = self.reset_split(2, 7)
+        self.assertTrue(any(f[0] == 610 and "cumulative losses in [8, 8]" in f[1] for f in trace.failures),
+                        trace.failures)
+
     def test_sync_answered_by_redacted_record(self):
         txns = self.txns((0x1000, 10, 2), (0x5000, 20, 0), (0x1040, 30, 2), (0x1080, 40, 2))
         plan = [(r.TYPE_FULL, 0), (r.TYPE_FULL, 0), (r.TYPE_FULL, 0), (r.TYPE_COMPACT, 0)]
@@ -699,7 +741,7 @@ class Checker(unittest.TestCase):
                 handle.write("\n".join(ports) + "\n")
             with open(os.path.join(logdir, "trace.log"), "w") as handle:
                 handle.write("".join("APB %03x %016x\n" % (i, w) for i, w in enumerate(trace)))
-            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand"] + ["--verbose"] * verbose
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand", "--no-valid-log"] + ["--verbose"] * verbose
             out = io.StringIO()
             with redirect_stdout(out):
                 status = c.main()
@@ -1087,7 +1129,7 @@ class ShellStatusCheck(unittest.TestCase):
                 with open(os.path.join(logdir, name), "w") as handle:
                     handle.write("".join(line + "\n" for line in lines))
             open(os.path.join(logdir, "trace.log"), "w").close()
-            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand", "--verbose"]
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand", "--verbose", "--no-valid-log"]
             out = io.StringIO()
             with redirect_stdout(out):
                 status = c.main()
@@ -1125,7 +1167,7 @@ def run_logs(cmds, ports, test="hand"):
         for name, lines in (("cmds.log", cmds), ("ports.log", ports), ("trace.log", [])):
             with open(os.path.join(logdir, name), "w") as handle:
                 handle.write("".join(line + "\n" for line in lines))
-        sys.argv = ["nd_check.py", "--logdir", logdir, "--test", test, "--verbose"]
+        sys.argv = ["nd_check.py", "--logdir", logdir, "--test", test, "--verbose", "--no-valid-log"]
         out = io.StringIO()
         with redirect_stdout(out):
             status = c.main()
@@ -1231,6 +1273,113 @@ class StopHandshakes(unittest.TestCase):
         self.assertNotEqual(status, 0, out)
         self.assertIn(self.MESSAGE, out)
         self.assertIn("AW 2 (1 coupled) AR 2", out)
+
+
+def run_raise_logs(cmds, ports, raises=None):
+    """nd_check on hand-written logs with valid.log (none when raises is None), verbose."""
+    with tempfile.TemporaryDirectory() as logdir:
+        files = [("cmds.log", cmds), ("ports.log", ports), ("trace.log", [])]
+        if raises is not None:
+            files.append(("valid.log", raises))
+        for name, lines in files:
+            with open(os.path.join(logdir, name), "w") as handle:
+                handle.write("".join(line + "\n" for line in lines))
+        sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand", "--verbose"]
+        out = io.StringIO()
+        with redirect_stdout(out):
+            status = c.main()
+    return status, out.getvalue()
+
+
+class StopRaise(unittest.TestCase):
+    """Port 0 stopped from 80 to 120, with the downstream VALID rises of valid.log."""
+
+    CMDS = StopHandshakes.CMDS
+    BURST = by_cycle(StopHandshakes.CMDS + ["20 APBW 1000 00000001 f 2 0"])
+
+    # two W bursts ahead of their AWs, and the last beat of AW 03 waits downstream from 71 to 83
+    AHEAD = [
+        "40 0 AW 01 00001000 00 3 1 2", "41 0 W 0000000000000001 ff 1", "45 0 B 01 0",
+        "60 0 W 0000000000000002 ff 0", "61 0 W 0000000000000003 ff 1",
+        "70 0 W 0000000000000004 ff 0",
+        "80 0 AW 02 00002000 01 3 1 2",
+        "81 0 AW 03 00003000 01 3 1 2",
+        "83 0 W 0000000000000005 ff 1",
+        "90 0 B 02 0", "95 0 B 03 0",
+        "121 0 AW 04 00004000 00 3 1 2", "124 0 W 0000000000000006 ff 1", "130 0 B 04 0",
+    ]
+    AHEAD_RAISES = ["40 0 RAISE AW", "41 0 RAISE W", "60 0 RAISE W", "61 0 RAISE W", "70 0 RAISE W",
+                    "71 0 RAISE W", "80 0 RAISE AW", "81 0 RAISE AW", "121 0 RAISE AW", "122 0 RAISE W"]
+
+    # an AR raised before the stop passes after it, one raised at 90 must not
+    WAITING_AR = ["85 0 AR 05 00005000 00 3 1 2", "88 0 R 05 0000000000000007 0 1"]
+    LATE_AR = ["92 0 AR 06 00006000 00 3 1 2", "95 0 R 06 0000000000000008 0 1"]
+
+    # four beats of a write whose AW passed before the stop, two of them after it
+    OWED = ["74 0 AW 09 00009000 03 3 1 2", "76 0 W 0000000000000011 ff 0", "77 0 W 0000000000000012 ff 0",
+            "85 0 W 0000000000000013 ff 0", "86 0 W 0000000000000014 ff 1", "100 0 B 09 0"]
+    OWED_RAISES = ["74 0 RAISE AW", "76 0 RAISE W", "77 0 RAISE W", "85 0 RAISE W", "86 0 RAISE W"]
+    NEW_WRITE = ["91 0 AW 0a 0000a000 00 3 1 2", "92 0 W 0000000000000015 ff 1", "97 0 B 0a 0"]
+
+    def test_waiting_valids_pass(self):
+        ports = by_cycle(self.AHEAD + self.WAITING_AR)
+        status, out = run_raise_logs(self.CMDS, ports, by_cycle(self.AHEAD_RAISES + ["78 0 RAISE AR"]))
+        self.assertEqual(status, 0, out)
+        # the two AWs raised for the beat waiting at the stop
+        self.assertIn("checked VALID rises while stopped: 2", out)
+        self.assertIn("checked request handshakes paired with their VALID rise: 11", out)
+
+    def test_ar_raised_while_stopped_fails(self):
+        ports = by_cycle(self.AHEAD + self.LATE_AR)
+        raises = by_cycle(self.AHEAD_RAISES + ["90 0 RAISE AR"])
+        status, out = run_raise_logs(self.CMDS, ports, raises)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("RESULT FAIL hand cycle=90 expected port 0 stopped at 80 (beat granularity, no step) raises "
+                      "no new AR VALID downstream", out)
+        # the handshake count after the stop alone lets it through
+        self.assertNotIn("at most one AR", out)
+
+    def test_aw_raised_while_stopped_fails(self):
+        ports = by_cycle(self.AHEAD[:3] + self.NEW_WRITE)
+        raises = ["40 0 RAISE AW", "41 0 RAISE W", "90 0 RAISE AW", "91 0 RAISE W"]
+        status, out = run_raise_logs(self.CMDS, ports, raises)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("cycle=90 expected port 0 stopped at 80 (beat granularity, no step) raises no new AW VALID", out)
+        # raised while AW 0a waited, so the W beat itself is legal
+        status, out = run_raise_logs(self.CMDS, ports, ["40 0 RAISE AW", "41 0 RAISE W", "79 0 RAISE AW",
+                                                        "91 0 RAISE W"])
+        self.assertEqual(status, 0, out)
+
+    def test_owed_beats_by_granularity(self):
+        # burst granularity lets the owed beats through, beat granularity withholds them
+        status, out = run_raise_logs(self.BURST, by_cycle(self.OWED), self.OWED_RAISES)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked VALID rises while stopped: 2", out)
+        status, out = run_raise_logs(self.CMDS, by_cycle(self.OWED), self.OWED_RAISES)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("cycle=85 expected port 0 stopped at 80 (beat granularity, no step) raises no new W VALID", out)
+        # a new command is withheld at burst granularity too
+        status, out = run_raise_logs(self.BURST, by_cycle(self.OWED + self.NEW_WRITE),
+                                     by_cycle(self.OWED_RAISES + ["90 0 RAISE AW", "91 0 RAISE W"]))
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("cycle=90 expected port 0 stopped at 80 (burst granularity, no step) raises no new AW", out)
+
+    def test_log_pairing(self):
+        raises = [line for line in self.AHEAD_RAISES if line != "41 0 RAISE W"]
+        status, out = run_raise_logs(self.CMDS, by_cycle(self.AHEAD), raises)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("cycle=41 expected port 0 W handshake of a VALID in valid.log seen no RAISE W", out)
+        status, out = run_raise_logs(self.CMDS, by_cycle(self.AHEAD), by_cycle(self.AHEAD_RAISES + ["75 0 RAISE W"]))
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("cycle=75 expected port 0 no new W VALID while one waits", out)
+
+    def test_missing_log_fails(self):
+        status, out = run_raise_logs(self.CMDS, by_cycle(self.AHEAD))
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("seen no valid.log", out)
+        status, out = run_raise_logs(self.CMDS, by_cycle(self.AHEAD), self.AHEAD_RAISES + ["125 0 RAISE B"])
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("seen 125 0 RAISE B", out)
 
 
 class ResetQuiet(unittest.TestCase):
@@ -1825,7 +1974,7 @@ class SequencerChecker(unittest.TestCase):
             for name, lines in (("cmds.log", cmds), ("ports.log", self.PORTS)):
                 with open(os.path.join(logdir, name), "w") as handle:
                     handle.write("\n".join(sorted(lines, key=lambda x: int(x.split()[0]))) + "\n")
-            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "seq_hand"]
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "seq_hand", "--no-valid-log"]
             with redirect_stdout(io.StringIO()) as out:
                 status = c.main()
         self.assertNotEqual(status, 0, out.getvalue())
@@ -2038,7 +2187,7 @@ class TracePortChecker(unittest.TestCase):
                 handle.write("\n".join(Checker.PORTS) + "\n")
             with open(os.path.join(logdir, nd_stream.LOG_NAME), "w") as handle:
                 handle.write("".join("%d %d %016x\n" % (60 + 4 * k, int(k == 0), w) for k, w in enumerate(words)))
-            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand"]
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand", "--no-valid-log"]
             out = io.StringIO()
             with redirect_stdout(out):
                 status = c.main()
@@ -2093,6 +2242,134 @@ class PortSessions(unittest.TestCase):
         self.assertEqual(session.words[18:], [0] * 14)
         self.assertEqual(session.written, sorted(session.written))
         self.assertEqual(session.written[-1], 199)
+
+
+class LossRecords(unittest.TestCase):
+    """Standalone loss records against the idle rule and the drain bound, on hand-written records."""
+
+    @staticmethod
+    def place(record, index):
+        record = r.decode_record(r.encode(record))
+        record.index = index
+        return record
+
+    def full(self, time, tail=0, index=0, port=3):
+        return self.place(r.Record(kind=r.TYPE_FULL, port=port, time=time, tail=tail, length=1, latency=5), index)
+
+    def compact(self, delta, index=0, port=3):
+        return self.place(r.Record(kind=r.TYPE_COMPACT, port=port, tail=delta, latency=5), index)
+
+    def loss(self, time, tail, index=0, port=3):
+        return self.place(r.Record(kind=r.TYPE_LOSS, port=port, time=time, tail=tail), index)
+
+    def test_times_follow_the_bases(self):
+        records = [self.compact(4), self.full(100), self.compact(7), self.loss(140, 2), self.full(150, 0)]
+        cycles = [cycle for _, cycle in nd_loss.port_times(records, 2)]
+        self.assertEqual(cycles, [None, 102, 109, 142, 152])
+
+    def test_quiet(self):
+        # The last completion reaches the encoder in cycle 100, so cycle 117 is the first allowed.
+        self.assertIsNone(nd_loss.check_quiet(3, 117, [40, 100]))
+        self.assertIsNone(nd_loss.check_quiet(3, 117, [40, 100, 117]))
+        failure = nd_loss.check_quiet(3, 116, [40, 100])
+        self.assertIsNotNone(failure)
+        self.assertIn("no earlier than cycle 117", failure[1])
+
+    def test_order(self):
+        # A full record done in cycle 127 reaches the encoder in 130, the cycle the loss record is built.
+        timed = nd_loss.port_times([self.full(100), self.loss(130, 2), self.full(127), self.compact(3)], 0)
+        self.assertIsNone(nd_loss.check_order(3, timed))
+        timed = nd_loss.port_times([self.full(100), self.loss(130, 2), self.full(126)], 0)
+        failure = nd_loss.check_order(3, timed)
+        self.assertIsNotNone(failure)
+        self.assertIn("presented in cycle 129", failure[2])
+
+    def test_drained(self):
+        # A three-word full record taken in cycles 110 to 112, then the loss record at index 3.
+        delivered = {0: 110, 1: 111, 2: 112, 3: 116, 4: 117}
+        timed = nd_loss.port_times([self.full(90, index=0), self.loss(112, 1, index=3)], 0)
+        self.assertIsNone(nd_loss.check_drained(3, timed, delivered))
+
+        # built while the second word was still in the FIFO
+        timed = nd_loss.port_times([self.full(90, index=0), self.loss(111, 1, index=3)], 0)
+        failure = nd_loss.check_drained(3, timed, delivered)
+        self.assertIsNotNone(failure)
+        self.assertIn("word 1", failure[1])
+
+        # on fn_data three cycles after its push, which is a cycle after its build
+        timed = nd_loss.port_times([self.full(90, index=0), self.loss(113, 1, index=3)], 0)
+        failure = nd_loss.check_drained(3, timed, delivered)
+        self.assertIsNotNone(failure)
+        self.assertIn("from cycle 117", failure[1])
+
+    def test_bound(self):
+        # The sink takes a word every cycle and all 16 weights are 1, so 512 words are allowed
+        # from cycle 106, the first after the last record's push.
+        taken = list(range(2000))
+        weights = [(0, 16)]
+        failure, checked = nd_loss.check_bound(3, 620, 100, taken, weights, [])
+        self.assertEqual((failure, checked), (None, True))
+        failure, checked = nd_loss.check_bound(3, 621, 100, taken, weights, [])
+        self.assertTrue(checked)
+        self.assertIn("within 512 words", failure[1])
+
+        # a heavier weight sum in force during the drain allows more
+        failure, _ = nd_loss.check_bound(3, 621, 100, taken, [(0, 16), (300, 20)], [])
+        self.assertIsNone(failure)
+
+        # a loss reported later by the monitor starts the count again, so nothing is claimed
+        self.assertEqual(nd_loss.check_bound(3, 900, 100, taken, weights, [400]), (None, False))
+
+    def test_reported(self):
+        self.assertEqual(nd_loss.check_reported(3, 5, 5, 900, (1000, 1200)), (None, True))
+        failure, checked = nd_loss.check_reported(3, 6, 5, 900, (1000, 1200))
+        self.assertTrue(checked)
+        self.assertIn("FN_LOSS 6", failure[1])
+
+        # the sink stopped too soon after its last word, or after the last completion
+        self.assertEqual(nd_loss.check_reported(3, 6, 5, 900, (1180, 1200)), (None, False))
+        self.assertEqual(nd_loss.check_reported(3, 6, 5, 1150, (1000, 1200)), (None, False))
+
+    def inputs(self, fn_loss):
+        records = [self.full(100, 0, index=0), self.loss(140, 2, index=3)]
+        empty = [[] for _ in range(c.NUM_PORTS)]
+        presented = [list(p) for p in empty]
+        presented[3] = [103]
+        losses = [0] * c.NUM_PORTS
+        losses[3] = fn_loss
+        return nd_loss.Inputs(records=records, time_zero=0, presented=presented, possible=presented,
+                              other_losses=empty, delivered={0: 104, 1: 105, 2: 106, 3: 146, 4: 147},
+                              fn_loss=losses, complete=True, drained=(147, 400))
+
+    def test_review(self):
+        failures, counts = nd_loss.review(self.inputs(2), strict=True)
+        self.assertEqual(failures, [])
+        self.assertEqual(counts["standalone loss records"], 1)
+        self.assertEqual(counts["ports with every loss reported"], c.NUM_PORTS)
+
+        failures, _ = nd_loss.review(self.inputs(3), strict=True)
+        self.assertEqual(len(failures), 1, failures)
+        self.assertIn("FN_LOSS 3", failures[0][1])
+
+        # a count still pending where the logs cannot show the sink ready and idle
+        inputs = self.inputs(3)
+        inputs.drained = None
+        failures, _ = nd_loss.review(inputs, strict=True)
+        self.assertTrue(any("ports 3 not shown" in f[2] for f in failures), failures)
+        self.assertEqual(nd_loss.review(inputs)[0], [])
+
+    def test_weights(self):
+        cmds = [line.split() for line in ("10 APBW 0204 00040000 4 2 0", "20 APBW 0200 00000000 f 2 0",
+                                          "30 RST DBG 0")]
+        self.assertEqual(nd_loss.read_weights(cmds), [(0, 16), (8, 19), (18, 19), (30, 16)])
+
+    def test_delivered_from_trace_log(self):
+        words = [(0, 0x123), (1, 0), (2, 0x456)]
+        with tempfile.TemporaryDirectory() as logdir:
+            with open(os.path.join(logdir, "trace.log"), "w") as handle:
+                handle.write("SNK 0 0000000000000123 50\nSNK 1 0000000000000000 0\nSNK 2 0000000000000456 52\n")
+            self.assertEqual(nd_loss.read_delivered(logdir, words), {0: 50, 2: 52})
+            self.assertEqual(nd_loss.read_delivered(logdir, [(0, 0x124)] + words[1:]), {})
 
 
 if __name__ == "__main__":

@@ -103,6 +103,9 @@
   logic [127:0] payload_prev[P][5];
   bit stable_ok_prev = 1'b0;
 
+  // downstream VALID rises for the model (valid.log)
+  int fd_valid = 0;
+
   // statistics
   longint unsigned fn_quiet_checks = 0;
   longint unsigned fn_held_offers = 0;
@@ -130,6 +133,7 @@
     logic [4:0] dr;
     logic [4:0] hs;
     logic [4:0] withhold;
+    logic [4:0] raised;
     bit stable_ok;
     stable_ok = fn_rst_n && model_rst_n && fn_sync3;
 
@@ -161,6 +165,14 @@
       if (withhold[CH_AW] && !withhold_prev[p][CH_AW]) log_port($sformatf("%1h BLOCK AW", p));
       if (withhold[CH_W] && !withhold_prev[p][CH_W]) log_port($sformatf("%1h BLOCK W", p));
       if (withhold[CH_AR] && !withhold_prev[p][CH_AR]) log_port($sformatf("%1h BLOCK AR", p));
+
+      // A VALID still waiting from the last edge is the same offer, so only a new one is logged.
+      raised = dv & ~(dv_prev[p] & ~dr_prev[p]);
+      if (fd_valid != 0) begin
+        if (raised[CH_AW]) $fdisplay(fd_valid, "%0d %1h RAISE AW", now(), p);
+        if (raised[CH_W]) $fdisplay(fd_valid, "%0d %1h RAISE W", now(), p);
+        if (raised[CH_AR]) $fdisplay(fd_valid, "%0d %1h RAISE AR", now(), p);
+      end
 
       if (checks_on) begin
         // one handshake on both sides

@@ -1272,7 +1272,8 @@
     fd_ports = $fopen({log_dir, "/ports.log"}, "w");
     fd_cmds = $fopen({log_dir, "/cmds.log"}, "w");
     fd_trace = $fopen({log_dir, "/trace.log"}, "w");
-    if (fd_ports == 0 || fd_cmds == 0 || fd_trace == 0) begin
+    fd_valid = $fopen({log_dir, "/valid.log"}, "w");
+    if (fd_ports == 0 || fd_cmds == 0 || fd_trace == 0 || fd_valid == 0) begin
       $display("RESULT FAIL %s seed=%0d cycle=0 cannot open logs in %s", test_name, seed, log_dir);
       $fatal(1);
     end
@@ -1300,6 +1301,7 @@
           "fairness_equal": test_fairness_buffer(1'b0);
           "fairness_weights": test_fairness_buffer(1'b1);
           "fairness_mem": test_fairness_mem();
+          "fairness_mesh": test_fairness_buffer(1'b0, 1'b1);
           "sink_share_default": test_sink_share(1'b0);
           "sink_share_other": test_sink_share(1'b1);
           // resets between clock edges
@@ -1338,6 +1340,7 @@
           "stream_throughput": test_stream_throughput();
           "stream_ram_full": test_stream_ram_full();
           "fairness_stream": test_fairness_stream();
+          "fairness_mesh_stream": test_fairness_stream(1'b1);
           "stream_trigger": test_stream_trigger();
           "stream_enable_drain": test_stream_enable_drain();
           "stream_mode_change": test_stream_mode_change();
@@ -1352,6 +1355,12 @@
           "stream_dbg_reset": test_stream_dbg_reset();
           "stream_clear_staged": test_stream_clear_staged();
           "stream_clear_stopped": test_stream_clear_stopped();
+          // standalone loss records
+          "loss_idle": test_loss_idle();
+          "loss_frozen": test_loss_frozen();
+          "loss_mem_stall": test_loss_mem_stall();
+          "loss_fnreset": test_loss_fnreset();
+          "loss_dbgreset": test_loss_dbgreset();
           default: fail($sformatf("unknown test %s", test_name));
         endcase
       end
@@ -1372,9 +1381,11 @@
     $fclose(fd_ports);
     $fclose(fd_cmds);
     $fclose(fd_trace);
+    $fclose(fd_valid);
     fd_ports = 0;
     fd_cmds = 0;
     fd_trace = 0;
+    fd_valid = 0;
     if (fail_seen) begin
       $display("RESULT FAIL %s seed=%0d cycle=%0d %s (%0d errors)", test_name, seed, fail_cycle, fail_text,
                error_count);
