@@ -3,6 +3,7 @@
   localparam int FAIR_WINDOW = 8192;
   localparam int FAIR_WARMUP = 3000;
   localparam int FAIR_WARMUP_MEM = 9000;
+  localparam int FAIR_WATCH_LEAD = 1000;
   localparam int BUFFER_WORDS = 4096;
   localparam int BLOCK_WORDS = 64;
   localparam logic [31:0] RING_BASE = 32'h2000_0000;
@@ -19,9 +20,8 @@
   // ------------------------------------------------------------------
   // shared steps
 
-  // Initiator i talks only to target i with 64 IDs and nothing waits on a READY. We keep the NoC
-  // free of ID ordering stalls because a port with 16 cycles between completions sends a standalone
-  // loss record, which takes a turn that a transaction record would have used.
+  // Initiator i talks only to target i with 64 IDs and nothing waits on a READY, so no port sees
+  // an ID ordering stall. traffic_mesh adds the gaps that this setup avoids.
   task automatic traffic_saturate();
     traffic_default();
     for (int i = 0; i < NUM_INIT; i++) begin
@@ -43,6 +43,32 @@
     end
     noc_ready_pct = 100;
     noc_valid_pct = 100;
+  endtask
+
+  // Every initiator addresses every target and each target raises READY at its own random rate,
+  // so completions at a port come in bursts with gaps. Targets take up to 16 reads and 16 writes
+  // at once, so that a slow target still has completions on the way.
+  //
+  // We keep the fabric below its capacity. A target at 40 % READY takes about one write per ten
+  // cycles. At 50 % generation the writes to such a target backed up into every initiator and
+  // filled its open slots, so for hundreds of cycles a port completed a transaction only every
+  // 100 cycles or so and its FIFO ran empty. At 12 % each target gets about 6 writes per 100
+  // cycles, and each port still completes several times its share of the funnel.
+  task automatic traffic_mesh();
+    string rates;
+    traffic_saturate();
+    rates = "";
+    for (int i = 0; i < NUM_INIT; i++) begin
+      init_cfg[i].target_mask = 8'hFF;
+      init_cfg[i].gen_pct = 12;
+    end
+    for (int t = 0; t < NUM_TARGETS; t++) begin
+      tgt_cfg[t].ready_pct = 40 + $urandom_range(50);
+      tgt_cfg[t].latency = 2 + $urandom_range(6);
+      rates = {rates, $sformatf(" %0d", tgt_cfg[t].ready_pct)};
+    end
+    tgt_max_writes = 16;
+    $display("share: every initiator to every target, target READY at%s %%", rates);
   endtask
 
   // filter 0 of every port matches everything and traces, data capture on a random half
@@ -79,6 +105,57 @@
       if (loss_end[p] == loss_start[p]) fail($sformatf("source %0d lost no record while measured, so it was not saturated", p));
     end
     $display("share: every source dropped records while measured (fewest %0d)", fewest);
+  endtask
+
+  // Watch every source's funnel FIFO from now until free_watch_check.
+  task automatic free_watch_start();
+    for (int p = 0; p < P; p++) begin
+      nd_tb_share_pkg::free_empty[p] = 0;
+      nd_tb_share_pkg::free_first_empty[p] = 0;
+      nd_tb_share_pkg::free_most[p] = 0;
+    end
+    nd_tb_share_pkg::free_cycles = 0;
+    log_cmd("MARK fifo_watch");
+    nd_tb_share_pkg::free_watch = 1'b1;
+  endtask
+
+  // With must_hold every FIFO must have held a record in every watched cycle. The other
+  // fairness tests only report the figure.
+  task automatic free_watch_check(input bit must_hold);
+    int unsigned empty_sources;
+    int unsigned first_port;
+    int unsigned most;
+    int unsigned most_port;
+    nd_tb_share_pkg::free_watch = 1'b0;
+    empty_sources = 0;
+    first_port = 0;
+    most = 0;
+    most_port = 0;
+    for (int p = 0; p < P; p++) begin
+      if (nd_tb_share_pkg::free_most[p] > most) begin
+        most = nd_tb_share_pkg::free_most[p];
+        most_port = p;
+      end
+      if (nd_tb_share_pkg::free_empty[p] == 0) continue;
+      if (empty_sources == 0 || nd_tb_share_pkg::free_first_empty[p] < nd_tb_share_pkg::free_first_empty[first_port])
+        first_port = p;
+      empty_sources++;
+    end
+    $display("%s: funnel FIFOs watched for %0d cycles, largest fn_free %0d (source %0d), %0d sources read empty",
+             test_name, nd_tb_share_pkg::free_cycles, most, most_port, empty_sources);
+    for (int p = 0; p < P; p++) begin
+      if (nd_tb_share_pkg::free_empty[p] != 0)
+        $display("%s: source %0d FIFO empty in %0d cycles, first in cycle %0d", test_name, p,
+                 nd_tb_share_pkg::free_empty[p], nd_tb_share_pkg::free_first_empty[p]);
+    end
+    if (!must_hold) return;
+    if (nd_tb_share_pkg::free_cycles < 3 * FAIR_WINDOW)
+      fail($sformatf("the funnel FIFO probe sampled %0d cycles, expected the whole measured span",
+                     nd_tb_share_pkg::free_cycles));
+    if (empty_sources != 0)
+      fail($sformatf("source %0d FIFO empty in cycle %0d while measured (%0d sources, %0d cycles at source %0d)",
+                     first_port, nd_tb_share_pkg::free_first_empty[first_port], empty_sources,
+                     nd_tb_share_pkg::free_empty[first_port], first_port));
   endtask
 
   task automatic wait_sink_idle(input int timeout);
@@ -142,7 +219,7 @@
     end
   endtask
 
-  task automatic test_fairness_buffer(input bit weighted);
+  task automatic test_fairness_buffer(input bit weighted, input bit mesh = 1'b0);
     logic [31:0] loss_from[P];
     logic [31:0] loss_to[P];
     logic [31:0] delivered[P];
@@ -157,7 +234,8 @@
     int unsigned to_cycle;
     int unsigned idle;
     max_cycles = 160000;
-    traffic_saturate();
+    if (mesh) traffic_mesh();
+    else traffic_saturate();
     start_up(1'b0);
     run_state = RUN_FREE;
 
@@ -166,7 +244,9 @@
     nd_tb_share_pkg::probe_on = 1'b1;
     reg_write(ND_REG_SNK_CTRL, SNK_ENABLE);
     traffic_enable(1'b1);
-    wait_cycles(FAIR_WARMUP);
+    wait_cycles(FAIR_WARMUP - FAIR_WATCH_LEAD);
+    free_watch_start();
+    wait_cycles(FAIR_WATCH_LEAD);
 
     // three windows and a bit under saturation
     read_losses(loss_from);
@@ -175,6 +255,7 @@
     wait_cycles(3 * FAIR_WINDOW + 256);
     log_cmd("MARK fair_to");
     to_cycle = now();
+    free_watch_check(mesh);
     read_losses(loss_to);
     check_dropping(loss_from, loss_to);
     idle = to_cycle - from_cycle;
@@ -272,11 +353,14 @@
     traffic_enable(1'b1);
 
     // The ring lags the funnel by the staged words, so we wait until it carries saturated traffic.
-    wait_cycles(FAIR_WARMUP_MEM);
+    wait_cycles(FAIR_WARMUP_MEM - FAIR_WATCH_LEAD);
+    free_watch_start();
+    wait_cycles(FAIR_WATCH_LEAD);
     read_losses(loss_from);
     log_cmd("MARK fair_from");
     wait_cycles(3 * FAIR_WINDOW + 256);
     log_cmd("MARK fair_to");
+    free_watch_check(1'b0);
     read_losses(loss_to);
     check_dropping(loss_from, loss_to);
     ring_finish(20000);

@@ -411,15 +411,17 @@
   endtask
 
   // ------------------------------------------------------------------
-  // fairness_stream: all 16 sources saturated, W = 16, trc_clk = clk, equal weights
+  // fairness_stream and fairness_mesh_stream: all 16 sources saturated, W = 16, trc_clk = clk,
+  // equal weights
 
   // The sink is enabled only once every source is backed up, so each record on the pins was
   // granted under saturation. Windows are placed by the last transfer of the header word.
-  task automatic test_fairness_stream();
+  task automatic test_fairness_stream(input bit mesh = 1'b0);
     logic [31:0] loss_from[P];
     logic [31:0] loss_to[P];
     max_cycles = 160000;
-    traffic_saturate();
+    if (mesh) traffic_mesh();
+    else traffic_saturate();
     start_up(1'b0);
     run_state = RUN_FREE;
     trace_everything(1'b0);
@@ -427,12 +429,14 @@
     traffic_enable(1'b1);
     wait_cycles(FAIR_WARMUP_STREAM);
     reg_write(ND_REG_SNK_CTRL, SNK_ENABLE | SNK_STREAM);
-    wait_cycles(1000);
+    free_watch_start();
+    wait_cycles(FAIR_WATCH_LEAD);
 
     read_losses(loss_from);
     log_cmd("MARK fair_from");
     wait_cycles(3 * FAIR_WINDOW + 256);
     log_cmd("MARK fair_to");
+    free_watch_check(mesh);
     read_losses(loss_to);
     check_dropping(loss_from, loss_to);
     stream_finish(25000);
