@@ -208,6 +208,15 @@ module nd_shell_checker #(
   cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
       stop_q && gran == GRAN_BURST && w_ahead && m_awvalid);
 
+  // VALID raised while stopped, for a waiting partner or to close a burst
+  c_stop_raises_coupled :
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
+      stop_q && !step_q
+      && ((dn_aw_pend && m_wvalid && !dn_w_pend) || (dn_w_pend && m_awvalid && !dn_aw_pend)));
+  c_stop_raises_closing_w :
+  cover property (@(posedge clk) disable iff (!fn_rst_n_gate)
+      stop_q && !step_q && gran != GRAN_BEAT && burst_open && !dn_aw_pend && m_wvalid && !dn_w_pend);
+
   // unit passed, step still open for the responses
   c_txn_step_waits_idle :
   cover property (@(posedge clk) disable iff (!fn_rst_n_gate)

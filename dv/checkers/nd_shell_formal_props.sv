@@ -173,16 +173,16 @@ module nd_shell_formal_props (
     return none_waiting && dn_pair == 0 && !dn_open && dn_wr == 0 && dn_rd == 0;
   endfunction
 
-  logic stopped_q, pending_q, unsure_q;
+  logic stopped_q, pending_q, unsure_q, gran_unsure_q;
   logic [1:0] cfg_gran_q;
   logic [1:0] gran_q;
-  logic win_close_q, win_check_q, win_aw_lone_q, win_w_lone_q;
-  logic [1:0] win_new_q, win_units_q;
+  logic win_close_q, win_check_q, win_aw_lone_q, win_w_lone_q, win_taken_q, win_mixed_q;
+  logic [1:0] win_new_q, win_max_q, win_units_q;
 
-  logic stop_rise, step_rise, step_end, closing, unsure;
-  logic [1:0] gran_now, gran_wide, gran_cur, gran_rule;
-  logic win_close, win_check, aw_lone, w_lone;
-  logic [1:0] units_before, units_now, win_new;
+  logic stop_rise, step_rise, step_end, step_again, closing, unsure;
+  logic [1:0] gran_now, gran_wide, gran_cur, gran_rule, gran_end;
+  logic win_close, win_check, win_taken, win_mixed, aw_lone, w_lone;
+  logic [1:0] units_before, units_now, win_new, win_max;
   logic pair_unit, aw_unit, wf_unit, wn_unit, wf_hs;
 
   assign stop_rise = sh_stopped && !stopped_q;
@@ -197,12 +197,25 @@ module nd_shell_formal_props (
   // such a window is not judged. Run control sees that reset two edges late
   // and drops a step command while it is low, without taking the new
   // granularity of a closing step, so such a step is not judged either.
-  assign unsure = (unsure_q && sh_step_pending) || (rc_step && pending_q) || !fn_rst_n_gate || !fn_rst_n_clk;
+  assign unsure = (unsure_q && sh_step_pending) || (rc_step && pending_q) || !fn_rst_n_gate || !fn_rst_n_clk
+      || gran_unsure_q || (step_end && win_mixed_q);
   assign win_close = step_rise ? (closing && fn_rst_n_clk) : win_close_q;
-  assign win_check = step_rise ? (!closing && settled_at(gran_q) && fn_rst_n_clk) : (win_check_q && !unsure);
-  assign win_new = step_rise ? gran_now : win_new_q;
+  assign win_check = step_rise ? (!closing && settled_at(gran_q) && fn_rst_n_clk && !gran_unsure_q)
+      : (win_check_q && !unsure);
+
+  // Every step leaves the shell at the granularity it was sent with, closing
+  // or not. A step sent while one is pending may or may not be taken, so if
+  // such a window saw two granularities, the coarser one is kept and the
+  // next steps are not judged until a stop or a step sent on its own.
+  assign step_again = rc_step && pending_q && sh_step_pending && fn_rst_n_clk;
+  assign win_taken = step_rise ? fn_rst_n_clk : (win_taken_q || step_again);
+  assign win_new = step_rise ? gran_now : (step_again && !win_taken_q) ? gran_now : win_new_q;
+  assign win_mixed = !step_rise && (win_mixed_q || (step_again && win_taken_q && gran_now != win_new_q));
+  assign win_max = step_rise ? gran_now
+      : (step_again && (!win_taken_q || gran_now > win_max_q)) ? gran_now : win_max_q;
+  assign gran_end = win_mixed_q ? win_max_q : win_new_q;
   assign gran_wide = (win_new > gran_q) ? win_new : gran_q;
-  assign gran_cur = (step_end && win_close_q) ? win_new_q : gran_q;
+  assign gran_cur = (step_end && win_taken_q) ? gran_end : gran_q;
   assign gran_rule = stop_rise ? gran_now : (sh_step_pending && win_close) ? gran_wide : gran_cur;
 
   assign wf_hs = w_hs_m && !dn_open;
@@ -229,11 +242,15 @@ module nd_shell_formal_props (
       stopped_q <= 1'b0;
       pending_q <= 1'b0;
       unsure_q <= 1'b0;
+      gran_unsure_q <= 1'b0;
       cfg_gran_q <= GRAN_BEAT;
       gran_q <= GRAN_BEAT;
       win_close_q <= 1'b0;
       win_check_q <= 1'b0;
+      win_taken_q <= 1'b0;
+      win_mixed_q <= 1'b0;
       win_new_q <= GRAN_BEAT;
+      win_max_q <= GRAN_BEAT;
       win_units_q <= 2'd0;
       win_aw_lone_q <= 1'b0;
       win_w_lone_q <= 1'b0;
@@ -242,18 +259,30 @@ module nd_shell_formal_props (
       pending_q  <= sh_step_pending;
       unsure_q   <= unsure;
       cfg_gran_q <= cfg_gran;
-      if (stop_rise) gran_q <= gran_now;
-      else if (step_end && win_close_q) gran_q <= win_new_q;
+      if (stop_rise) begin
+        gran_q <= gran_now;
+        gran_unsure_q <= 1'b0;
+      end else if (step_end && win_taken_q) begin
+        gran_q <= gran_end;
+        gran_unsure_q <= win_mixed_q;
+      end
       win_close_q <= win_close;
       win_check_q <= win_check;
+      win_taken_q <= win_taken;
+      win_mixed_q <= win_mixed;
       win_new_q <= win_new;
+      win_max_q <= win_max;
       win_units_q <= units_now;
       win_aw_lone_q <= (aw_hs_m && !pair_unit && dn_pair == 0) || (aw_lone && !(wf_hs && dn_pair == 1));
       win_w_lone_q <= (wf_hs && !pair_unit && dn_pair == 0) || (w_lone && !(aw_hs_m && dn_pair == -1));
     end
   end
 
-  // what a stopped port may still pass
+  // What a stopped port may still pass. At beat granularity that is a
+  // waiting VALID and what it is coupled to: a waiting AW keeps W open up to
+  // its own first beat, and a waiting W beat whose AW has not passed keeps AW
+  // open. Above beat granularity the W beats that close open bursts and the
+  // AW of data that went ahead pass as well.
   logic aw_allowed, w_allowed, in_step;
   assign aw_allowed = dn_aw_wait
       || (dn_w_wait && (dn_open ? dn_pair < 0 : dn_pair <= 0))
@@ -267,6 +296,21 @@ module nd_shell_formal_props (
   assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
       (sh_stopped && !in_step) |->
       (!aw_hs_m || aw_allowed) && (!w_hs_m || w_allowed) && (!ar_hs_m || dn_ar_wait));
+
+  // A VALID raised downstream while stopped is judged by the same rules as a
+  // handshake. Otherwise it turns waiting and its handshake a cycle later
+  // passes ap_stop_only_closes. Raised means high without waiting, so a new
+  // transfer right after a handshake counts too.
+  logic aw_raised, w_raised, ar_raised;
+  assign aw_raised = m_awvalid && !dn_aw_wait;
+  assign w_raised  = m_wvalid && !dn_w_wait;
+  assign ar_raised = m_arvalid && !dn_ar_wait;
+
+  ap_stop_raises_only_allowed :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
+      (sh_stopped && !in_step) |->
+      (!aw_raised || aw_allowed) && (!w_raised || w_allowed) && !ar_raised);
+
   ap_settled_status :
   assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk || unsure)
       sh_settled == (sh_stopped && !sh_step_pending && settled_at(
@@ -279,7 +323,7 @@ module nd_shell_formal_props (
   assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
       (step_end && win_check_q) |-> win_units_q == 2'd1);
   ap_step_done_settled :
-  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk || gran_unsure_q)
       (step_end && !win_close_q) |-> settled_at(
       gran_q
   ));
