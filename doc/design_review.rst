@@ -16,9 +16,14 @@ text, by another who saw no RTL (from R46 on), who also worked the memory
 port's new reset rule. The streaming trace port's plan was read by one
 reviewer with the requirements and the rest of the plan (R60 to R65), and
 its specification by another who saw no RTL (from R66 on).
+The rule that a standalone loss record waits until its source is idle, with
+its funnel FIFO empty, was read by one reviewer with the requirements, the
+plan and the interface specification, who saw no RTL. The reviewer worked
+it through saturation, bursty sources, a stop with the funnel full and the
+memory stalled, stop-on-full, freeze, disable, secure withdrawal, queue
+flushes of a functional reset and a fall of ``dbg_en``, and found no fault.
 Every finding below held for the plan or the RTL, and the design carries the
-fix, except R63, whose test still misses 5 % on two seeds (see the known
-issues of the verification plan). The last column names the test or run that covers it, as ``unit/test``
+fix. The last column names the test or run that covers it, as ``unit/test``
 from ``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
 model and proof runs (``make lint``, ``make elab``, ``make model``,
 ``make formal``).
@@ -634,7 +639,8 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        equal to ``clk`` and equal weights, close to the record rate of
        memory mode at the default share, and the specification states the
        floor for stream mode as it does for memory mode.
-     - ``top/fairness_stream`` (every window checked)
+     - ``top/fairness_stream`` and ``top/fairness_mesh_stream`` (every
+       window checked on all records and on transaction records alone)
    * - R64
      - A CLEAR or a debug reset clears the pin flops asynchronously in
        mid-period. If that lands at the falling edge of ``trc_clk_out`` in
