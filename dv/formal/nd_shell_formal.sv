@@ -373,6 +373,9 @@ module nd_shell_formal (
           || ((!aw_hs_m || aw_allowed) && (!w_hs_m || w_allowed) && (!ar_hs_m || ar_allowed)));
       as_settled_status :
       assert (sh_settled == (sh_stopped && !sh_step_pending && settled_at(gran_rule)));
+      as_stop_raises_only_allowed :
+      assert (!sh_stopped || in_step
+          || ((!m_awvalid || aw_allowed) && (!m_wvalid || w_allowed) && (!m_arvalid || ar_allowed)));
     end
   end
 `endif
