@@ -138,7 +138,9 @@ Unit testbenches
    * - encoder
      - ``basic``, ``enable``, ``period``, ``loss``, ``saturate``,
        ``secure``, ``securelate``, ``sync``, ``timejump``, ``fnreset``,
-       ``fnreset_edge``, ``random``
+       ``fnreset_edge``, ``random``, ``idle_quiet_last``,
+       ``idle_drain_last``, ``idle_held``, ``idle_fnreset``,
+       ``idle_dbgreset``, ``saturate_loss``
      - Every record decoded by an independent decoder: time and address
        reconstruction, a full record every 256, loss records and counts,
        records plus losses equal traced completions, saturated FIFOs that
@@ -150,7 +152,18 @@ Unit testbenches
        to half a period before or after an edge, in a burst that fills the
        queue, with the monitor's lost count in one of the cycles around
        edge 0. Its funnel always has room, so every other completion must
-       come out as a record.
+       come out as a record. In every test the bench keeps the pending loss
+       count as the losses happen and expects a standalone loss record in
+       exactly the cycles in which the source is idle, with that count.
+       The ``idle_*`` tests overflow the queue in bursts and then go quiet.
+       The loss record must be built in cycle max(c + 17, e), after the
+       quiet time (``idle_quiet_last``) or after a FIFO drain at one word
+       every 1 to 8 cycles (``idle_drain_last``). ``idle_held`` holds the
+       FIFO full or with 1 to 4 words for up to 1,500 cycles and adds a
+       loss while a loss record is on the port. ``idle_fnreset`` and
+       ``idle_dbgreset`` reset with a count pending. ``saturate_loss``
+       pauses between bursts for longer than the quiet time but never lets
+       the FIFO run empty, and no loss record may appear before the end.
    * - funnel
      - ``regs``, ``fair_equal``, ``fair_weights``, ``weights_random``,
        ``bursty_stall``, ``one_word``, ``secure_withdraw``
@@ -339,7 +352,9 @@ Unit testbenches
        ``target_255_reads``, ``target_255_writes``,
        ``beat_step_interleaved_r``, ``stop_funnel_full``,
        ``global_stop_settled``, ``fairness_equal``, ``fairness_weights``,
-       ``fairness_mem``, ``sink_share_default``, ``sink_share_other``,
+       ``fairness_mem``, ``fairness_mesh``, ``sink_share_default``,
+       ``sink_share_other``, ``loss_idle``, ``loss_frozen``,
+       ``loss_mem_stall``, ``loss_fnreset``, ``loss_dbgreset``,
        ``fn_reset_edge``, ``fn_reset_edge_dir``, ``fn_reset_edge_clear``,
        ``dbg_reset_edge``, ``port_en_change``, ``dbg_reset_stop_cut``,
        ``dbg_reset_time``, ``dbg_reset_open_stats``, ``sink_port_fn_reset``,
@@ -384,7 +399,26 @@ Unit testbenches
        share, within 5 % and with at least 20 records, once over all
        records and once over transaction records alone. They run buffer mode
        with equal weights and weights 1 to 4, and memory mode with equal
-       weights at a share of 512. The ``sink_share_*`` tests write the ring
+       weights at a share of 512. ``fairness_mesh`` (and
+       ``fairness_mesh_stream`` in stream mode) sends from every initiator
+       to every target, whose READY is random between 40 and 90 %, and a
+       probe bound to the funnel samples ``fn_free`` of every source in
+       every cycle from 1,000 cycles before the measured span to its end.
+       The test fails if any source's FIFO reads empty there, so every
+       source is shown saturated, and the model fails it if a loss record
+       is delivered in the span.
+       The ``loss_*`` tests trace all 16 ports under saturation, with
+       weight 1 on one port and 4 on the others, and then stop the traffic
+       of that port. The bench expects exactly one loss record after the
+       port's last transaction record, carrying the pending count, built
+       at least 20 cycles after the port's last B or last R handshake and
+       after the previous record has left the funnel, and FN_RECORDS plus FN_LOSS equal to
+       EV_MATCH on every port. ``loss_idle`` lets the sink run,
+       ``loss_frozen`` freezes it after a trigger's post-trigger count with
+       the count pending and then restarts it, ``loss_mem_stall`` stalls
+       the memory port in memory mode and then releases it, and
+       ``loss_fnreset`` and ``loss_dbgreset`` apply each reset with a count
+       pending in mid-traffic. The ``sink_share_*`` tests write the ring
        against the DDR model with random AWREADY, WREADY and B delays and
        three stalls of 1,100 to 2,000 cycles with WVALID raised, and count
        the W beats in every sliding 1,024-cycle window at the default share
@@ -546,22 +580,17 @@ Unit testbenches
 Top-level targets over seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The targets in the README are measured by eleven top-level tests. Every
-seed of a row has its line in ``top.tests``. ``make test`` runs the seeds
-in the third column, and the other lines end in ``regress``, so
-``make regress`` repeats the whole measurement. The figures below come from
-one ``make regress`` run on the current design, each run with the model
-check: 3,743 s on four cores (``JOBS=4``), 548 runs passed, the two known
-``fairness_stream`` failures, and ``stop_latency`` seeds 7 and 10 failed the
-model's handshake count after a stop. Those two were a fault of the model,
-which allowed one AW after a stop at beat granularity where the
-specification also lets through the AWs up to the own command of a W beat
-left waiting at the stop. With the corrected model (see "System bench
-and logs") both seeds pass on the same logs, and every
-other run's verdict is unchanged. The table gives the worst
-figure over those seeds, as printed by the bench (stop latency,
-passthrough, stream throughput) or by ``nd_check.py`` (sequenced stops,
-fairness and share).
+The targets in the README are measured by thirteen top-level tests, and
+the five ``loss_*`` tests measure the bound on loss reporting. Every seed
+of a row has its line in ``top.tests``. ``make test`` runs the seeds in the
+third column, and the other lines end in ``regress``, so ``make regress``
+repeats the whole measurement. The figures below come from one
+``make regress`` run on the current design, each run with the model check:
+3,724 s on six cores (``JOBS=6``) while the two-core CI run used the other
+two, 617 runs passed and none failed. The table gives the worst figure
+over those seeds, as printed by the bench (stop latency, passthrough,
+stream throughput) or by ``nd_check.py`` (sequenced stops, fairness and
+share).
 
 .. list-table::
    :header-rows: 1
@@ -599,18 +628,27 @@ fairness and share).
    * - ``fairness_equal``
      - 1 to 12
      - 1
-     - 2.12 % (seed 9)
+     - 0.69 % on both measures (seed 9, at least 135 records per source
+       and window)
      - 5 %
    * - ``fairness_weights``
      - 1 to 12
      - 12
-     - 3.50 % (seed 11). Seed 12, which failed at 5.97 % on an earlier
-       design, is at 1.80 %.
+     - 1.77 % on both measures (seed 12, source 8 with 54 records against
+       55.0). Seed 12 failed at 5.97 % on transaction records on an earlier
+       design.
      - 5 %
    * - ``fairness_mem``
      - 1 to 12
      - 5
-     - 4.55 % (seed 5, 63 records in the worst window)
+     - 1.42 % on both measures (seeds 5, 6, 8 and 12, at least 63 records
+       per source and window)
+     - 5 %
+   * - ``fairness_mesh``
+     - 1 to 12
+     - 1
+     - 0.69 % on both measures (seed 6, at least 135 records), no FIFO
+       empty in any measured cycle
      - 5 %
    * - ``sink_share_default``
      - 1 to 12
@@ -631,17 +669,35 @@ fairness and share).
    * - ``fairness_stream``
      - 1 to 12
      - 1
-     - 2.76 % over all records (at least 33 records per source and
-       window). Transaction records alone range from 2.60 % to 7.21 %, and
-       seeds 1 and 3 are over 5 % (see the known issues).
+     - 2.76 % on both measures (seed 10, 33 records against 33.9).
+       Seeds 1 and 3, which missed 5 % on transaction records before the
+       idle rule (7.21 % and 6.20 %), are at 1.93 % and 2.18 %.
      - 5 %
+   * - ``fairness_mesh_stream``
+     - 1 to 12
+     - 1
+     - 2.76 % on both measures (seed 6, at least 33 records), no FIFO
+       empty in any measured cycle
+     - 5 %
+   * - ``loss_idle``, ``loss_frozen``, ``loss_mem_stall``,
+       ``loss_fnreset``, ``loss_dbgreset``
+     - 1 to 3
+     - 1
+     - 212 standalone loss records within the bound of the specification.
+       The quiet port's record came 651 to 928 cycles after its last
+       completion with the sink running, 3,576 to 3,957 with the sink
+       frozen and restarted, 4,469 to 4,571 with the memory port stalled
+       and released. 4 records after a functional reset are checked for
+       their count only
+     - the bound
 
 CI runs one seed of every top-level test, because the system bench takes
 10 to 220 s per run on one core, and two cores must finish the whole of
 ``.ci/run`` within the hour. On a fresh clone with an empty HOME under
-``taskset -c 0,1`` and ``JOBS=2`` it took 2,798 s: ``make test`` 2,139 s,
-``make coverage`` 2 s, ``make mutants`` 655 s, and beside them
-``make formal`` 499 s, lint 84 s and elab 138 s. That is seed 1, except that
+``taskset -c 0,1`` and ``JOBS=2``, while ``make regress`` ran on the other
+six cores, it took 3,361 s: ``make test`` 2,684 s, ``make coverage`` 5 s,
+``make mutants`` 668 s, and beside them ``make formal`` 728 s, lint 90 s
+and elab 156 s, 600 passed and 0 failed. That is seed 1, except that
 ``fairness_weights`` runs seed 12, which failed on an earlier design, and
 ``fairness_mem`` seed 5, the pass closest to the limit. Where the seed
 picks the case, every case runs: ``sink_share_other`` 1 and 2 (share 500
@@ -653,21 +709,19 @@ the corner, reset, sequencer and trace port tests end in ``regress``.
 Every line of the unit testbenches runs in ``make test``, because their
 runs take seconds.
 
-The fairness target counts every delivered record, loss records included,
-and by that count no seed of ``fairness_equal``, ``fairness_weights`` or
-``fairness_mem`` is worse than 1.77 %. The tests also hold the share of
-transaction records alone to the same 5 % as a stricter check of their own,
-because a saturated source must still deliver transaction records, and the
-figures in those three rows are that share. On the earlier design the worst
-windows of ``fairness_weights`` seed 12 (5.97 %) and ``fairness_mem`` seed
-5 (5.00 %) looked the same. A source with weight 1 sent three standalone
-loss records in the window, after gaps of 16 to 18 cycles between
-completions at its port, and each of them took one of its turns. It therefore delivered three transaction
-records fewer than its neighbours while its share of all records stayed
-within 0.8 %. Three records are 5.4 % of the 55 that a weight-1 source
-expects with weights 1 to 4 and 4.5 % of the 66 it expects in memory
-mode, so the transaction-record check has almost no margin against this
-stimulus (see the known issue on standalone loss records).
+The fairness target counts every delivered record, loss records included.
+The tests also hold the share of transaction records alone to the same 5 %,
+because a saturated source must still deliver transaction records. Since an
+encoder sends a standalone loss record only when its source is idle, with
+its funnel FIFO empty, no loss record was delivered in any measured window
+of the 72 fairness runs above, and the two measures gave the same worst
+figure in every test. Before that rule, a source whose completions paused
+for 16 to 18 cycles sent a loss record while its FIFO was still full, and
+each such record took one of its turns. That put ``fairness_weights`` seed
+12 of an earlier design at 5.97 % and ``fairness_stream`` seeds 1 and 3 at
+7.21 % and 6.20 % on transaction records, and it kept the fairness traffic
+to one target per initiator with no READY delays. The ``fairness_mesh``
+tests now run the traffic that used to cause those gaps.
 
 Trace port
 ~~~~~~~~~~
@@ -708,9 +762,10 @@ FN_LOSS.
    * - ``top/stream_ram_full``
      - ``trc_clk`` stopped until STATUS.FULL and the funnel backs up, then
        the drain, with every loss counted
-   * - ``top/fairness_stream``
+   * - ``top/fairness_stream``, ``fairness_mesh_stream``
      - 16 saturated sources at W = 16, ``trc_clk`` equal to ``clk``, equal
-       weights, every 8,192-cycle window
+       weights, every 8,192-cycle window on both measures, the second with
+       every initiator sending to every target
    * - ``top/stream_trigger``, ``stream_enable_drain``,
        ``stream_mode_change``
      - trigger and post-trigger freeze, ENABLE cleared with words staged,
@@ -842,6 +897,33 @@ side's reset is low, a concurrent assertion checks that AWVALID and WVALID
 are low, as AXI4 asks of a master during reset. At all times it checks that
 no output of the port changes except at a rising clock edge.
 
+``nd_shell_formal_props`` carries the shell's proof properties as
+concurrent assertions over an observer of its own. Two of them judge a
+stopped port outside a step against the "Stopping" table of the interface
+specification. ``ap_stop_only_closes`` checks every handshake, and
+``ap_stop_raises_only_allowed`` checks every VALID the shell raises
+downstream. A VALID counts as raised when it is high and was not waiting at
+the last edge, so a new transfer right after a handshake is raised as well.
+The second check is needed because a VALID raised against the table would
+wait, and its handshake a cycle later would pass the first. At beat
+granularity a stopped port may raise only what a waiting VALID is coupled
+to, that is W beats while an AW waits for its first beat, and the AW of a
+waiting W beat whose AW has not passed. At burst and transaction granularity
+it may also raise the W beats that close open bursts and the AW of write
+data that went ahead of it. The cover points ``c_stop_raises_coupled`` and
+``c_stop_raises_closing_w`` of ``nd_shell_checker`` show that both kinds
+occur. The 74 shell bench runs hit them 6,860 and 21,195 times.
+
+The observer follows the granularity from the register and the shell's
+stopped and step-pending outputs. Every step leaves the shell at the
+granularity it was sent with, closing or not. A step sent in the cycle
+after one ended cannot be told from an ignored one, so when such a window
+saw two granularities, the observer keeps the coarser one and judges no
+step and no settled status until the next stop or the end of a step sent on
+its own. In five shell bench runs this held in 0 to 51 of 2,370 to 15,290
+stopped cycles. An observer that kept the old granularity there judged a
+correct step as a stopped port in ``shell/fn_reset`` seed 2.
+
 The few environment rules in the checkers hold at the top level as well.
 The shell checker's ``assume`` properties (a neighbour keeps a raised VALID
 until its handshake) are checked like assertions in simulation, so in
@@ -851,7 +933,7 @@ The OpenOCD bench lists the same file, so every checker also runs in its
 two-port block, twice for the units of the port slice and once for the
 others. On an earlier tree, whose checkers had 38 cover points, its seven
 runs hit 8 of them, among them a TAP scan that sees busy and a TAP reset
-with a window access in flight. The checkers now have 72.
+with a window access in flight. The checkers now have 75.
 
 System bench and logs
 ---------------------
@@ -865,7 +947,7 @@ issue every burst type, size and alignment with up to 32 outstanding
 transactions, 6-bit IDs and write data ahead of its address, and some
 targets wait for both AWVALID and WVALID. For the no-change test a second
 copy of the system runs from the same seed with plain wires in place of the
-block. The bench writes three logs, which ``dv/model/nd_check.py`` reads to
+block. The bench writes four logs, which ``dv/model/nd_check.py`` reads to
 predict every record, counter and stop point.
 
 The stop points are kept per port. A port takes a stop or a continue when
@@ -883,9 +965,31 @@ granularity, one AW (the one that may have been waiting at the stop).
 Further AWs may pass only up to the own AW of a W beat left waiting at the
 stop, because such a beat keeps AW open when write data runs ahead of its
 address, and the model takes that beat to be the first W handshake from the
-block cycle on unless a BLOCK W comes before it. The logs do not show when a
-VALID was raised, so an AW raised after the stop that fits this pattern
-without a waiting beat is not caught here.
+block cycle on unless a BLOCK W comes before it.
+
+The bench also logs every new downstream VALID on AW, W and AR
+(``valid.log``), so the model (``dv/model/nd_stop_raise.py``) can tell
+when a stopped shell raised one. From the first blocked cycle until the
+continue, or up to the cycle of the first step command, every new VALID
+must be one that the "Stopping" table lets pass:
+
+- an AW while a W beat waits whose own AW has not passed,
+- a W beat while an AW waits whose data has not started,
+- at burst and transaction granularity, an AW while data is ahead and a W
+  beat while W is owed or a burst is open.
+
+A new ARVALID is never allowed. Each rise is judged with the pairing
+counters and the waiting channels as they stood at the start of its cycle.
+A functional reset clears both, because its gates drop every VALID, so a
+command offered again after the release must be withheld. A stop that
+starts in cycles 0 and 1 of a debug reset (or in cycle 2 after a fall on an
+edge) is not checked, because its pulse may not come. After a fall on an
+edge the ports may pass one cycle before the model's release, so that cycle
+is not checked either. Every AW, W and AR handshake must pair with a rise in
+its own or an earlier cycle, and no rise may come while its channel waits,
+so a gap in ``valid.log`` fails the run. A run with a stop and no
+``valid.log`` fails too. The hand-written logs of the self-tests have no
+such file and pass ``--no-valid-log``, which skips the check with a note.
 
 In memory mode the model also replays the sink port
 (``dv/model/nd_ring.py``). Every burst must start where the acknowledged
@@ -1073,6 +1177,20 @@ compares each read of ``RC_STOPPED``, ``RC_SETTLED``, ``RC_STEP_PENDING``, ``RC_
 ``PORT_STATUS`` whose predicted value does not change in the six cycles before PREADY. It also checks
 that an AR passes a stopped port only when it was waiting or a step admits it, that a closing step
 admits no AR, and that a beat step admits one unit.
+
+valid.log
+~~~~~~~~~
+
+One line for every new downstream (``m_*``) VALID on a request channel (chan = AW, W or AR):
+
+::
+
+    <cycle> <port> RAISE <chan>
+
+A VALID is new at edge c when it is high there and the channel was not waiting at edge c-1 (VALID
+high and READY low). Every AW, W and AR handshake of ports.log therefore has exactly one RAISE line
+in its own cycle or before, and a VALID that the gates of a functional reset dropped is logged again
+when it comes back.
 
 trace.log
 ~~~~~~~~~
@@ -1334,6 +1452,17 @@ its mode, depth, result and run time, then the last lines of the log of
 every failed task, and then a line ``N passed, N failed``. A task that
 fails, stays undecided or is still running after 900 s
 (``FORMAL_TASK_TIMEOUT``) counts as failed, and then ``make formal`` fails.
+Every task runs in a folder of its own (``build/formal/nd_shell/stop`` for
+example) with its own copy of the ``.sby`` file, and so with its own sby
+work folder and status database. Tasks started from one copy shared that
+database, which ``sby -f`` deletes when it finds no WAL file beside it, and
+three FIFO tasks of one eight-core CI run ended at their start with a
+``disk I/O error`` from it. With the per-task folders, ``make formal`` was
+run three times with ``FORMAL_JOBS=2`` and four times with
+``FORMAL_JOBS=8``, one of them with an empty ``HOME``, each in a fresh
+build folder on two cores shared with other jobs (``taskset -c 2,3``). All
+23 tasks passed in all seven runs, which took 243, 340 and 257 s with two
+jobs and 269, 424, 301 and 259 s with eight.
 The harnesses read the RTL through ``read_slang`` and use immediate
 assertions over observer registers. The shell's and the funnel's properties
 are also written as concurrent assertions in
@@ -1743,8 +1872,8 @@ are short. Almost all of that time is the C++ build.
 Results
 ~~~~~~~
 
-The status column of ``mutants.tsv`` holds these counts over its 84 rows,
-M01 to M84.
+The status column of ``mutants.tsv`` holds these counts over its 86 rows,
+M01 to M86.
 
 .. list-table::
    :header-rows: 1
@@ -1752,7 +1881,7 @@ M01 to M84.
    * - Status
      - Rows
    * - killed
-     - 72
+     - 74
    * - equivalent
      - 6 (M27 by eqy, M43, M50, M55, M65 and M84 by sby)
    * - waived
@@ -1808,6 +1937,14 @@ added to it. M66 is killed by the sink bench's cycle watchdog after
 600,000 cycles (152 s on an idle core). M65 and M84 are proven equivalent
 (see the table below). When the framer moved to its own module, M05, M09,
 M14, M17 and M39 were moved to their new lines.
+
+The eighth draw (``draw.py --add 2 0 --since 818d68e --round 8``) took the
+only two candidate lines of the encoder change that holds a standalone loss
+record back until the funnel FIFO is empty. Both are control lines, M85 on
+the pending count and M86 on ``fn_free``. They were run with
+``run.py --ids M85,M86`` and are killed by ``encoder/idle_quiet_last`` and
+``encoder/idle_held``. The ``make mutants`` times above were measured
+before this draw.
 
 A row counts as line-gone only when its old text is nowhere in its file.
 M08 and M31 had been marked line-gone while their text was still a few lines
@@ -1954,6 +2091,89 @@ the funnel (M34).
        after four ``trc_clk`` cycles of port reset, the reset stays free
        after that, and abc pdr proves the miter.
 
+Planted faults
+~~~~~~~~~~~~~~
+
+Where reading a check shows a gap, we also plant a fault by hand. These are
+deliberate test bugs like the mutants and are applied the same way, to a
+copy of ``rtl/`` only. They are kept apart in ``dv/mutants/planted.tsv``,
+in the columns of ``mutants.tsv``, so ``make mutants`` does not run them and
+they are not counted above. They are run with::
+
+   python3 dv/mutants/run.py --table dv/mutants/planted.tsv --build build/planted --keep --ids P01,P03
+   build/planted/P01/obj/Vtb_shell +test=stop_beat +seed=1 +no_model
+   python3 dv/mutants/run.py --table dv/mutants/planted.tsv --build build/planted --build-timeout 3600 --ids P02,P04
+
+The shell bench compares every VALID with its own model of the shell and
+fails at the first difference, so the second command runs the kept binary
+without that model and leaves the fault to the checkers. A top-level row
+needs the longer build limit, because ``run.py`` builds ``tb_top`` with
+Verilator's gate pass. On two busy cores the build of P02 ran past the
+default 900 s, and with the longer limit P02 took 1,786 s in all.
+
+Both faults let a stopped shell raise a VALID downstream while READY is
+low, so the VALID waits and its handshake comes later as a waiting one,
+which ``ap_stop_only_closes`` allows. The AW fault also needs WVALID low
+upstream, because a slave whose AWREADY waits for WVALID would otherwise
+close a combinational loop through the fault. Both lines are in
+``rtl/nd_shell.v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Rows
+     - Line
+     - Fault
+     - Caught by
+   * - P01, P02
+     - ``wire sh_ar_pass = sh_ar_pend_q | sh_need_ar_q;``
+     - ``wire sh_ar_pass = sh_ar_pend_q | sh_need_ar_q | ~m_arready;``
+     - ``shell/stop_beat`` seed 1 at cycle 81, by the bench's model
+       (``m_arvalid expected 0 seen 1``) and with ``+no_model`` by
+       ``ap_stop_raises_only_allowed``. ``top/stop_latency`` seed 1 at
+       cycle 2660 on port 4, by ``ap_stop_raises_only_allowed`` and the
+       bench's stop check.
+   * - P03, P04
+     - ``| (~sh_rule_beat & sh_w_ahead);`` (last term of ``sh_aw_pass``)
+     - ``| (~sh_rule_beat & sh_w_ahead) | (~m_awready & ~s_wvalid);``
+     - ``shell/stop_beat`` seed 1 at cycle 73, by the bench's model
+       (``m_awvalid expected 0 seen 1``) and with ``+no_model`` by
+       ``ap_stop_raises_only_allowed``. ``top/stop_latency`` seed 1 at
+       cycle 2665 on port 7, by ``ap_stop_raises_only_allowed`` and the
+       bench's stop check.
+
+With the checkers of the previous revision and ``+no_model``, no bound
+assertion fired on P01 in ``shell/stop_beat`` before the bench failed on
+its own at cycle 142, and on P03 only ``ap_step_done_settled`` fired, at
+cycle 96, because the raised AW left the port unsettled as a step ended.
+In ``tb_top`` with those checkers the bench's own checks still failed P01
+in ``stop_latency`` (cycle 2660), ``burst_stop_early_w`` (2159),
+``global_stop_settled`` (2157) and ``beat_step_interleaved_r`` (2386, where
+the AR withheld for a step did not pass). With the new checkers
+``ap_stop_raises_only_allowed`` fires in the same cycle or earlier, in
+``burst_stop_early_w`` at cycle 2156 on port 14 and in
+``beat_step_interleaved_r`` at cycle 2057 on port 4. P03 is not caught by
+``beat_step_interleaved_r`` seed 1, which passes with the new checkers. The
+``stop`` task of ``dv/formal/nd_shell.sby`` passed on both faults with
+``as_stop_only_closes`` alone, which looks at handshakes only, so the task
+now also proves ``as_stop_raises_only_allowed``, the one-expression form of
+the new check, and fails on both faults at step 5.
+
+The reference model was run on P01's fault as well, in ``tb_top`` built
+from a copy of ``rtl/`` with the fault and with the checkers of the
+previous revision, so that the simulation ran on to the model.
+``top/two_triggers`` seed 1 passed the bench, and the model failed it at
+cycle 2164 (47 ARs through port 0 after its stop). ``top/stop_latency``
+seed 1 failed in the bench at cycle 2660, and the model on its logs failed
+at the same cycle with a new ARVALID raised downstream of stopped port 4.
+On P03's fault, built the same way, the bench passed ``two_triggers``
+seed 1 and the model failed it at cycle 2169 with a new AWVALID raised
+downstream of port 7, stopped at transaction granularity. The model also
+failed ``stop_latency`` seed 1 at cycle 2665 and ``burst_stop_early_w`` seed
+1 at cycle 2161 with a raised AWVALID, in the cycles where the bench failed.
+
+
 Coverage
 --------
 
@@ -2027,18 +2247,17 @@ the same logs as at ``-O0``, so the difference comes from the counters.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures come from ``make coverage`` in the eight-core CI run of the
-current tree, over the data of its ``make test``: 403 passing runs of the
+These figures come from ``make coverage`` in the two-core CI run of the
+current tree, over the data of its ``make test``: 423 passing runs of the
 unit testbenches, the OpenOCD bench and the system bench with every unit
-checker bound. The one failing run, the listed ``fairness_stream`` seed 1,
-is not counted.
+checker bound, and no failing run.
 
 ==================================  ===========  =====  =======
 Measure                             Covered      Total  Percent
 ==================================  ===========  =====  =======
 lines of ``rtl/*.v``                2,255        2,258  99.9 %
 branches of ``rtl/*.v``             1,012        1,029  98.3 %
-cover points in bound checkers      72           72
+cover points in bound checkers      75           75
 ==================================  ===========  =====  =======
 
 The figures per file and per bench and the list of points not reached
@@ -2096,8 +2315,13 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. The list holds ``fairness_stream`` seeds 1 and 3 (see the
-rows below). ``stale_memory`` seed 1, which failed once in an earlier CI
+fail on them. The list is empty on the current design. ``fairness_stream``
+seeds 1 and 3, listed until the encoder's idle rule for standalone loss
+records, pass (see the fairness rows). ``loss_fnreset`` seed 3 failed in
+the model when it was written, because the model let the losses of a
+functional reset ride on a record built just before the fall. The
+specification fixes them on the first record built after the release, and
+the model now follows it (``PortStream`` self-tests). ``stale_memory`` seed 1, which failed once in an earlier CI
 run because the model expected RAM word 0xfde among the stale words, was a
 model fault: in memory mode the model dropped the pad words that a fall of
 ENABLE adds after a session's last record, so its count of written words
@@ -2243,23 +2467,6 @@ base). These are the open points, each with its reason.
        header, from a probe bound to the sink's funnel input. The probe log
        is checked against SNK_WORDS, SNK_WRPTR, FN_RECORDS and the buffer
        read back, but it is not a port of the block.
-   * - Standalone loss records take turns from transaction records
-     - An encoder that sees no completion for 16 cycles sends its loss count
-       in a loss record, which uses one of its turns. The fairness tests
-       therefore keep every port busy (each initiator to one target, no
-       READY delays). With every initiator sending to every target, the ID
-       ordering stalls in the NoC left gaps that put the share of
-       transaction records far outside 5 %, while the share of all records
-       still met it. Even with this traffic a port sees gaps of 16 to 18
-       cycles between completions. On an earlier design this put
-       ``fairness_weights`` seed 12 at 5.97 % (a failure) and
-       ``fairness_mem`` seed 5 at 5.00 %. On the current design the worst
-       of twelve seeds is 3.50 % and 4.55 %, and all records stay within
-       1.77 % on every seed, but a small change of the traffic can bring
-       such a window back. The target itself counts every delivered
-       record, so we read this as a limit of the bench's saturation and of
-       the tests' stricter check on transaction records, not as a funnel
-       fault.
    * - Memory-mode fairness runs at a share of 512
      - At the default share of 25 % a source expects about 33 records per
        window, below the floor of 20 times (weight + 2) that the
@@ -2307,36 +2514,35 @@ base). These are the open points, each with its reason.
      - ``make gates`` runs the sink tests on it with the behavioural model
        in ``dv/gates``, which follows the datasheet's operation table. The
        macro's BIST mode and its clock-to-output time are not simulated.
-   * - ``fairness_stream`` seeds 1 and 3 miss 5 % on transaction records
-     - At W = 16 a source expects about 36 records per window. In the worst
-       window of seed 1 (7.21 %) and of seed 3 (6.20 %) the source sent two
-       standalone loss records, each of which took one of its turns. All
-       records stay within 2.76 % on every seed. The two runs are listed in
-       ``dv/tests/known_failures.txt``, and this is the known issue on
-       standalone loss records, with less margin because the port delivers
-       fewer records per window than the buffer.
-
-       The two measures pull against each other. When a source sends L
-       standalone loss records in a window where the others deliver about
-       N records, its transaction-record deficit and its all-record excess
-       add up to L/N whatever the arbiter charges for a loss record, and
-       the sliding window adds up to one record on top. At N = 36 no
-       policy can keep both within 5 % for every window. We tried charging
-       a standalone loss record half a turn in the funnel, on a copy of
-       the RTL: seeds 1 and 3 then passed at 4.23 % and 3.36 % on
-       transaction records, but six other seeds failed on all records (up
-       to 7.42 %) and seed 10 on transaction records (5.54 %), so the
-       funnel was left unchanged. Only fewer standalone loss records (an
-       encoder change) or more records per window would meet both.
-   * - A command raised downstream while stopped is not caught
-     - ``ap_stop_only_closes`` and the model's handshake count after a stop
-       look at handshakes only. A shell that raised AWVALID or ARVALID
-       downstream while stopped, against the "Stopping" table, would make
-       that channel waiting, and its handshake a cycle later would pass
-       both. The model also cannot see when a VALID was raised, so an AW
-       that fits the pattern of a W beat waiting at the stop is accepted.
-       This was found by reading the checks, and no planted fault has
-       tried it.
+   * - A VALID raised during a step is not judged as raised
+     - ``ap_stop_raises_only_allowed`` in ``nd_shell_formal_props`` now
+       checks every VALID that a stopped shell raises downstream outside a
+       step against the "Stopping" table, in the shell bench and in all 16
+       shells of the system bench, and it catches the planted faults P01 to
+       P04 (see "Planted faults"). ``ap_stop_only_closes`` alone looked at
+       handshakes, so such a VALID turned waiting and its handshake a cycle
+       later passed. The model now also checks every new downstream VALID of
+       a stop against that table (``valid.log``), up to the first step
+       command of the stop, and its self-tests fail a raised AR and a raised
+       AW. Still not checked are a VALID raised during a step that is still
+       waiting when the step ends, because the step properties count
+       handshakes, and steps taken while the observer is unsure of the
+       granularity after steps sent back to back. The SymbiYosys ``stop``
+       task proves the raise form as well, under its assumption that no
+       step is sent while one is pending.
+   * - The model's loss-record checks rest on three readings of its own
+     - The specification gives the build cycle of a standalone loss record
+       but not every delay the logs see it through. ``nd_loss.py`` takes a
+       completion to reach the encoder 3 cycles after its handshake, lets
+       one word of the previous record be loaded for the sink before it is
+       taken and ``fn_free`` lag by up to 2 cycles, and compares FN_LOSS
+       with the carried counts only when the logs show the sink ready and
+       idle for 64 cycles before the end.
+   * - The encoder checker misses completions during a queue flush
+     - ``a_loss_idle`` counts the quiet time from the queue's takes and
+       drops. Completions presented while a functional reset flushes the
+       queue are neither, so there the quiet time it sees can be longer
+       than the encoder's, and the check is weaker in those cycles.
    * - Trace port checks that rest on thresholds
      - The system bench's throughput check reads "RAM not empty" only at the
        two ends of each window, and its IDLE check allows 16 cycles after the
@@ -2359,15 +2565,5 @@ base). These are the open points, each with its reason.
        between them and every crossing of the port is named with its
        exception. A new crossing that is not named would be timed as a
        path of one clock, which is pessimistic but not flagged.
-   * - One proof of the trace port FIFO failed in one CI run
-     - An earlier eight-core ``.ci/run`` printed 22 proofs passed and 1
-       failed, and the part of its log that was kept shows only the passing
-       ones, which leaves one of the FIFO's four prove tasks (k-induction at
-       2, 4 and 8 entries, abc pdr at 2) as the failing one. In a later run
-       of the proofs from a fresh clone with an empty HOME, two at a time,
-       all five FIFO tasks passed in 1 to 14 s, and the eight-core CI run of
-       the current tree passed all 23 proofs, so the cause is not known.
-       ``dv/formal/run.sh`` now prints the last lines of every failed
-       task's log after its table, so the next failure shows its reason.
    * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
      - 617 lines of logic, most of them the port lists of its instances.

@@ -54,7 +54,10 @@ Software reaches it through APB4 or a JTAG TAP.
   busy cycles, read and write latency statistics with 16-bin histograms,
   CRC-32 signature (zlib conventions).
 - Trace encoder per port: compact and full records with time and address
-  deltas, sync records, loss records, secure redaction.
+  deltas, sync records, loss records, secure redaction. A loss count rides
+  on the next full record of its port, and a standalone loss record goes out
+  only from an idle source (its queue and funnel FIFO empty), so a
+  saturated source delivers only transaction records.
 - Trace funnel with deficit round-robin weights and per-source loss counters.
 - Trace sink: circular buffer in two 2048 x 64 SRAM macros, or an AXI4
   write master to a ring in memory with a bandwidth regulator. Every output
@@ -118,45 +121,47 @@ traffic. Every figure is the worst over all seeds run, which are seeds 1
 to 12 for each test unless the row says otherwise. CI (`make test`) runs
 one seed of every test name, and a few more where a seed once failed or
 came closest to a limit (for example `fairness_weights` 12 and
-`fairness_mem` 5), 74 top-level runs in all. The other seeds that the
+`fairness_mem` 5), 81 top-level runs in all. The other seeds that the
 tables quote are lines of `dv/tests/cases/top.tests` that end in `regress`
-and run in `make regress` (161 lines). Every figure in the table below
-comes from one `make regress` run on the current design, with 147 regress
-lines then: 3,743 s on four cores, 548 passed, 2 known failures
-(`fairness_stream` seeds 1 and 3) and 2 failed. The two failures,
-`stop_latency` seeds 7 and 10, were a fault of the model's handshake count
-after a stop, which missed the AWs that a W beat waiting at the stop lets
-through; the corrected model passes both on the same logs and gives every
-other run the same verdict. The 14 further seeds of the stale-word tests
-were added after that run and pass on their own (18 of 18 runs).
+and run in `make regress` (194 lines). Every figure in the tables below
+comes from one `make regress` run on the current design: 3,724 s on six
+cores while the two-core CI run used the other two, 617 passed, 0 failed,
+no known failure.
 
 | Figure | Target | Measured, worst over all seeds | Make target (test) |
 |---|---|---|---|
 | Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (12 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled (2 seeds) | `make test` (`top/stop_latency` seed 1, `top/stop_funnel_full` seed 1), `make regress` (the other seeds) |
 | Sequenced stop, from the match that completes the last stage | as a filter stop: 6 cycles, same cycle on all 16 ports | 6 cycles on every enabled port for every stop whose last stage a port's match completed, and 4 cycles from the logged change for those a halt input or the pin completed, the same as those inputs' own stops (12 seeds, 113 sequenced stops that withheld a handshake, 4 to 6 cycles, each checked by the model on every port) | `make test` (`top/seq_random` seed 1), `make regress` (seeds 2 to 12) |
 | Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,064 cycles and at least 1,921,663 handshakes each) | `make test` (`top/passthrough` seed 1), `make regress` (seeds 2 and 3) |
-| Funnel fairness, 16 saturated sources | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 1.77 % over all records. The tests also hold transaction records alone to 5 %, because a saturated source must still deliver them, and there the worst is 2.12 % with equal weights, 3.50 % with weights 1 to 4 and 4.55 % in memory mode at equal weights (at least 53 records per source and window) | `make test` (`top/fairness_equal` seed 1, `top/fairness_weights` seed 12, `top/fairness_mem` seed 5), `make regress` (the other seeds) |
+| Funnel fairness, 16 saturated sources | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 1.77 %, and transaction records alone give the same worst figure in every test: 0.69 % with equal weights (at least 135 records per source and window), 1.77 % with weights 1 to 4 (a weight-1 source with 54 records against 55.0), 1.42 % in memory mode at equal weights (at least 63 records) and 0.69 % with every initiator sending to every target and random READY delays (`fairness_mesh`, no funnel FIFO empty in any measured cycle). No loss record was delivered in a measured window | `make test` (`top/fairness_equal` seed 1, `top/fairness_weights` seed 12, `top/fairness_mem` seed 5, `top/fairness_mesh` seed 1), `make regress` (the other seeds) |
 | Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 500 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default` seed 1, `top/sink_share_other` seeds 1 and 2), `make regress` (the other seeds) |
 | Trace port throughput, every width | one word every 64/W `trc_clk` cycles, no idle transfer while words are staged | 64.00, 32.00, 16.00, 8.00 and 4.00 `trc_clk` cycles per word at W = 1, 2, 4, 8 and 16, each over 2,560 cycles with the RAM holding at least 35 staged words at both ends of the window, and 0 idle transfers (seed 1) | `make test` (`top/stream_throughput`) |
-| Stream fairness, 16 saturated sources, W = 16, `trc_clk` equal to `clk`, equal weights | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 2.76 % over all records (at least 33 records per source and window). In the tests' stricter check of transaction records alone the seeds range from 2.60 % to 7.21 %, and seeds 1 (7.21 %) and 3 (6.20 %) miss 5 % because a source sent two standalone loss records in a window of about 36 records (known issue) | `make test` (`top/fairness_stream` seed 1), `make regress` (seeds 2 to 12) |
+| Stream fairness, 16 saturated sources, W = 16, `trc_clk` equal to `clk`, equal weights | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 2.76 % on all records and on transaction records alone (at least 33 records per source and window), also with every initiator sending to every target and random READY delays (`fairness_mesh_stream`, no funnel FIFO empty in any measured cycle). Seeds 1 and 3, which missed 5 % on transaction records before the idle rule (7.21 % and 6.20 %), are at 1.93 % and 2.18 % | `make test` (`top/fairness_stream` seed 1, `top/fairness_mesh_stream` seed 1), `make regress` (seeds 2 to 12) |
+| Loss count reported after its source goes idle | the specification's bound: the standalone loss record is built in cycle max(c + 17, e), and the FIFO drains within 32 × (sum of weights) words of the sink | 212 standalone loss records within the bound (15 runs, 16 ports each), among them one per run from a port that went quiet after overflowing, built 651 to 928 cycles after its last completion with the sink running, 3,576 to 3,957 with the sink frozen after a trigger and then restarted, and 4,469 to 4,571 with the memory port stalled and then released; 4 records after a functional reset are checked for their count but not the bound. Records delivered plus losses counted equal records offered on every port | `make test` (`top/loss_idle`, `loss_frozen`, `loss_mem_stall`, `loss_fnreset`, `loss_dbgreset` seed 1), `make regress` (seeds 2 and 3) |
 
-On an earlier design `fairness_weights` seed 12 failed at 5.97 % and
-`fairness_mem` seed 5 passed at 5.00 %: in the worst window a source with
-weight 1 sent three standalone loss records, each of which took one of its
-turns. That weakness can recur under other traffic and stays in the known
-issues of `doc/verification.rst`.
+The fairness tests check every window twice, over all delivered records
+(the target) and over transaction records alone, because a saturated source
+must still deliver transaction records. Before the encoder held standalone
+loss records back until its source is idle, a source whose completions
+paused for 16 to 18 cycles sent one while its FIFO was full, and it took
+one of the source's turns. That put `fairness_weights` seed 12 at 5.97 %
+and `fairness_stream` seeds 1 and 3 at 7.21 % and 6.20 % on transaction
+records. The `fairness_mesh` tests send from every initiator to every
+target with random READY delays, the traffic that used to cause those
+gaps, and fail if any source's funnel FIFO runs empty in a measured
+window.
 
 Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,255 of 2,258), 98.3 % of branches (1,012 of 1,029), 72 of 72 cover points, over the 403 passing runs of `make test` in the eight-core CI run (the unit testbenches, the OpenOCD bench and the system bench, without the known failure `fairness_stream` seed 1) | `make coverage` |
-| Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding | `make formal` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,255 of 2,258), 98.3 % of branches (1,012 of 1,029), 75 of 75 cover points, over the 423 runs of `make test` in the two-core CI run (the unit testbenches, the OpenOCD bench and the system bench), all passing | `make coverage` |
+| Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding, the stop task also for every VALID a stopped shell raises downstream | `make formal` |
 | Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
-| Mutants | every mutant killed, at most two waived | M59 to M84 are 26 new deliberate test bugs drawn over the lines changed for stream mode (`draw.py --add 13 13 --since 78280d1 --round 7`, 183 candidate lines): 24 killed by sink bench tests, M67 only after `sink/stream_buf_reads` was added (its first version let the reads lock to the port's fetch period, so random gaps were added), and M65 and M84 proven equivalent by a miter of the port's pin side with abc pdr (`python3 dv/mutants/run.py --ids M65 M84 --prove`); M66 is killed by the sink bench's cycle watchdog after 600,000 cycles (152 s on an idle core). The older rows are as in release 1.1 (M27, M43, M50 and M55 proven, M24 and M34 waived, M16, M23, M29 and M38 line-gone); M05, M09, M14, M17 and M39 now point at their lines after the framer moved to its own module | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | two cores: 2,798 s (47 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`: `make test` 2,139 s (404 passed, 0 failed, 1 known), `make coverage` 2 s, `make mutants` 655 s, and beside them `make formal` 499 s, lint 84 s and elab 138 s; 575 passed, 0 failed. eight cores: 984 s (16 minutes) on a fresh clone with an empty HOME: `make test` 729 s (404 passed, 0 failed, 1 known), `make coverage` 2 s, `make mutants` 251 s, and beside them `make formal` 225 s (23 proofs), lint 27 s and elab 53 s; 575 passed, 0 failed. Both runs are of the tree before the last change of the model, which only removed a check that could not fail | `.ci/run` |
+| Mutants | every mutant killed, at most two waived | M85 and M86 are the two deliberate test bugs drawn over the encoder's changed lines (`draw.py --add 2 0 --since 818d68e --round 8`, the only two candidate lines), both killed by the encoder bench (`encoder/idle_quiet_last`, `encoder/idle_held`). Apart from the drawn rows, four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them. M59 to M84 are 26 new deliberate test bugs drawn over the lines changed for stream mode (`draw.py --add 13 13 --since 78280d1 --round 7`, 183 candidate lines): 24 killed by sink bench tests, M67 only after `sink/stream_buf_reads` was added (its first version let the reads lock to the port's fetch period, so random gaps were added), and M65 and M84 proven equivalent by a miter of the port's pin side with abc pdr (`python3 dv/mutants/run.py --ids M65 M84 --prove`); M66 is killed by the sink bench's cycle watchdog after 600,000 cycles (152 s on an idle core). The older rows are as in release 1.1 (M27, M43, M50 and M55 proven, M24 and M34 waived, M16, M23, M29 and M38 line-gone); M05, M09, M14, M17 and M39 now point at their lines after the framer moved to its own module | `make mutants` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | two cores: 3,361 s (56 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while `make regress` loaded the other six cores: `make test` 2,684 s (424 passed, 0 failed), `make coverage` 5 s, `make mutants` 668 s (74 passed), and beside them `make formal` 728 s (23 proofs), lint 90 s and elab 156 s; 600 passed, 0 failed. The tree of that run lacked only the raise property of the shell proof's stop task, whose `make formal` on its own passed 23 of 23 in about 9 minutes on two cores. Eight cores were not measured on the current tree (984 s on the tree before this release's tests) | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
@@ -169,9 +174,9 @@ Slack is in ns.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Port slice size | at most 110,000 cells | 106,173 cells | `make cells` |
-| Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,258,621 cells and 2 macros, 355,504 flops, 50.4 mm2; synthesis 2,897 s and 6.4 GB, timing step 5,420 s and 13.1 GB, both on two cores while other jobs loaded the machine; `clk` setup +0.663 slow, +3.219 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +12.528 slow, +12.684 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
-| Port slice, full size | no negative slack | 195,995 cells, 20,799 flops; setup +1.737 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
+| Port slice size | at most 110,000 cells | 106,164 cells | `make cells` |
+| Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,257,783 cells and 2 macros, 355,504 flops, 50.3 mm2; synthesis 766 s and 6.3 GB, timing step 1,605 s and 12.5 GB, both pinned to two cores while other jobs loaded the machine; `clk` setup +0.663 slow, +3.219 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +12.528 slow, +12.684 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
+| Port slice, full size | no negative slack | 197,717 cells, 20,799 flops; setup +1.838 slow, +2.853 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
 | Sink with both macros and the trace port | no negative slack | 9,090 cells and 2 macros, 1,540 flops (the port with its FIFO, synchronizers and clock buffer at least 2,710 cells and 533 flops, the FIFO alone 689 cells and 270 flops); `clk` setup +0.490 slow, +5.179 fast; `trc_clk` setup +8.379 slow, +9.561 fast; port pins against `trc_clk_out` +1.424 slow, +1.582 fast; hold +0.288 slow, +0.123 fast on `trc_clk`, and -0.434 slow, -0.152 fast on `clk` at the macros' data inputs only | `make synth UNIT=sink` |
 | Monitor, full size | no negative slack | 160,027 cells, 13,889 flops; setup +2.170 slow, +6.104 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=monitor` |
@@ -182,34 +187,42 @@ Slack is in ns.
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,962 cells, 14,412 nets all routed, 0 DRC; setup +1.173 slow, +4.687 fast; hold +0.472 slow, +0.194 fast | `make pnr UNIT=funnel` |
 | Sink with both macros and the trace port, routed, `clk` and `trc_clk` | every net routed, no DRC, no negative slack | 13,407 cells and 2 macros, 13,619 nets all routed, 0 DRC; setup +0.237 slow, +1.428 fast (the fast corner's worst path is a trace pin against `trc_clk_out`); hold +0.212 slow, +0.128 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 485 cells, 507 nets all routed, 0 DRC; setup +1.650 slow, +2.707 fast; hold +0.196 slow, +0.195 fast | `make pnr UNIT=shell` |
-| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,672 cells, 12,138 nets all routed, 0 DRC; setup +0.662 slow, +4.455 fast; hold +0.324 slow, +0.190 fast | `make pnr UNIT=encoder` |
+| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,575 cells, 12,046 nets all routed, 0 DRC; setup +0.420 slow, +4.340 fast; hold +0.156 slow, +0.190 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 8,290 cells, 8,314 nets all routed, 0 DRC; setup +2.699 slow, +5.286 fast; hold +0.462 slow, +0.191 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,574 cells, 26,050 nets all routed, 0 DRC; setup +0.193 slow, +4.121 fast; hold +0.460 slow, +0.193 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 59,204 cells, 60,049 nets all routed, 0 DRC; setup +0.551 slow, +5.086 fast; hold +0.333 slow, +0.141 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 221,934 cells on the current RTL; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 55 of 55 pass on the SRAM macro model; synthesis 173 s, tests on the netlist 2,562 s with the build | `make gates` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 220,682 cells on the current RTL; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 55 of 55 pass on the SRAM macro model; 3,182 s in all, synthesis 167 s | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
 the clock is still ideal there. The layout's hold repair fixes it (see the
 sink layout).
 
-The released version is 1.1, with the trigger sequencer. Stream mode and
-the trace port are in the RTL, specified, tested and proven as the tables
-above say, `make gates` passes on the current RTL, `make regress` passes on
-the current design apart from the two known failures below (with the
-corrected stop count of the model, see above), and `.ci/run`
-finishes within the hour on two cores. They are not released as 1.2,
-because `fairness_stream` seeds 1 and 3 fail the tests' stricter check of
-transaction records alone (7.21 % and 6.20 %), although all delivered
-records, as the target counts them, stay within 2.76 % on every seed. A
-funnel that charges standalone loss records less was tried and rejected
-(see the known issues). The units that did not change keep their layouts
-and figures of release 1.1.
+The released version is 1.2, with stream mode and the trace port, after
+1.1 with the trigger sequencer. With it an encoder sends a standalone loss
+record only from an idle source, so the fairness tests meet 5 % on all
+delivered records and on transaction records alone on every seed, also
+with every initiator sending to every target. `make regress`, `make model`,
+`make gates`, whole-block `make synth`, `make synth UNIT=port_slice`,
+`make cells` and `make pnr UNIT=encoder` pass on the final RTL as the
+tables above say, and `.ci/run` finished within the hour on two cores. Of
+the RTL only the encoder changed since the last layouts, and the other
+units keep the layouts and figures in the tables.
+
+The read-out of network interface state while stopped, the next later
+feature, is not in the RTL yet.
 
 ## Known issues
 
 The list, with a reason for each, is at the end of `doc/verification.rst`.
-The main ones: `fairness_stream` misses 5 % on transaction records on two
-of twelve seeds, through standalone loss records, and no funnel policy can
-hold both that check and the share of all records for every window at the
-36 records a source delivers per window in stream mode; a sequenced stop, like every stop, reaches only the ports that RC_PORT_EN enables, and the sequencer's timeout stands still in every network stop, scoped or not; the memory side of the sink's port must take `snk_rst_n` (the block cannot see another reset of it); APB transfers have five wait states, because the requester shares the debug reset and a payload held at its fall must never be granted; a debug reset with L = 1 and a late fall can send one extra sync record and let one completion of the old session into the new statistics; standalone loss records take turns from transaction records, which put one fairness seed of an earlier design over 5 %; and the hold slack before placement is negative at the trace buffer macros' inputs until the layout's hold repair.
+The main ones: a sequenced stop, like every stop, reaches only the ports
+that RC_PORT_EN enables, and the sequencer's timeout stands still in every
+network stop, scoped or not; the memory side of the sink's port must take
+`snk_rst_n` (the block cannot see another reset of it); APB transfers have
+five wait states, because the requester shares the debug reset and a
+payload held at its fall must never be granted; a debug reset with L = 1
+and a late fall can send one extra sync record and let one completion of
+the old session into the new statistics; a VALID raised during a step is
+judged by the step properties only through its handshakes; and the hold
+slack before placement is negative at the trace buffer macros' inputs until
+the layout's hold repair.
