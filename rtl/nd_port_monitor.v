@@ -57,7 +57,13 @@ module nd_port_monitor #(
     mon_fnrst_lost_valid,
     mon_fnrst_lost_count,
     mon_untracked_count,
-    mon_idle
+    mon_idle,
+    ni_capture,
+    ni_index,
+    ni_list_id,
+    ni_change,
+    ni_captured,
+    ni_w_nonsecure
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -149,6 +155,14 @@ module nd_port_monitor #(
   output reg [LOST_W-1:0] mon_fnrst_lost_count;
   output reg [31:0] mon_untracked_count;
   output wire mon_idle;
+
+  // network interface read-out
+  input wire ni_capture;
+  input wire [5:0] ni_index;
+  input wire [ND_ID_W-1:0] ni_list_id;
+  output reg [31:0] ni_change;
+  output reg [ND_NI_CAP_W-1:0] ni_captured;
+  output reg ni_w_nonsecure;
 
   // --------------------------------------------------------------------------
   // Cycle 0 capture
@@ -287,6 +301,9 @@ module nd_port_monitor #(
   wire w_ent_new;
   wire alloc_old;
   wire table_idle;
+  wire [8*32-1:0] ni_entry_words;
+  wire ni_table_w_nonsecure;
+  wire [CNT_W-1:0] early_beats_held;
 
   // --------------------------------------------------------------------------
   // Cycle 1 to cycle 2
@@ -469,7 +486,11 @@ module nd_port_monitor #(
       .r_ent_new       (r_ent_new),
       .w_ent_new       (w_ent_new),
       .alloc_old       (alloc_old),
-      .table_idle      (table_idle)
+      .table_idle      (table_idle),
+      .ni_index        (ni_index),
+      .ni_list_id      (ni_list_id),
+      .ni_entry_words  (ni_entry_words),
+      .ni_w_nonsecure  (ni_table_w_nonsecure)
   );
 
   // --------------------------------------------------------------------------
@@ -586,7 +607,8 @@ module nd_port_monitor #(
       .eval_second_lo   (aw_second_lo_s2),
       .eval_second_hi   (aw_second_hi_s2),
       .eval_hit         (early_hit),
-      .early_idle       (early_idle)
+      .early_idle       (early_idle),
+      .beats_held       (early_beats_held)
   );
 
   // completion bundles
@@ -699,6 +721,38 @@ module nd_port_monitor #(
         lost_open_q <= {LOST_W{1'b0}};
       end else begin
         lost_open_q <= lost_now;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Network interface read-out, debug domain
+
+  // The count follows the input stage, so it moves with the same handshakes
+  // as the table, and once at the edge that sees tracking cleared.
+  reg ni_track_seen_q;
+  wire ni_handshake = aw_valid_s1 | w_valid_s1 | b_valid_s1 | ar_valid_s1 | r_valid_s1;
+  wire ni_cleared = ni_track_seen_q & ~track_live_q;
+  wire [31:0] ni_open_word = ni_entry_words[ND_NI_WORD_OPEN*32-32+:32]
+      | ({{(32 - CNT_W) {1'b0}}, early_beats_held} << ND_NI_EARLY_LSB);
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      ni_track_seen_q <= 1'b0;
+      ni_change <= 32'd0;
+      ni_captured <= {ND_NI_CAP_W{1'b0}};
+      ni_w_nonsecure <= 1'b0;
+    end else begin
+      ni_track_seen_q <= track_live_q;
+      ni_change <= ni_change + {31'd0, ni_handshake} + {31'd0, ni_cleared};
+      if (ni_capture) begin
+        ni_captured <= {
+          ni_entry_words[8*32-1:ND_NI_WORD_OPEN*32],
+          ni_open_word,
+          ni_entry_words[ND_NI_WORD_OPEN*32-33:0],
+          ni_change
+        };
+        ni_w_nonsecure <= ni_table_w_nonsecure;
       end
     end
   end

@@ -36,7 +36,8 @@ module nd_port_monitor_early #(
     eval_second_lo,
     eval_second_hi,
     eval_hit,
-    early_idle
+    early_idle,
+    beats_held
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -86,6 +87,7 @@ module nd_port_monitor_early #(
   output wire [F-1:0] eval_hit;
 
   output wire early_idle;
+  output wire [CNT_W-1:0] beats_held;
 
   // burst descriptors
   reg [POS_W-1:0] desc_start_q[0:NUM_BURSTS-1];
@@ -119,6 +121,7 @@ module nd_port_monitor_early #(
   assign head_start = desc_start_q[desc_head_q];
   assign head_first = desc_first_q[desc_head_q];
   assign early_idle = ~early_pending & ~open_q;
+  assign beats_held = beats_used_q;
 
   reg [SLOT_W-1:0] head_nx;
   reg [SLOTS_W-1:0] used_nx;

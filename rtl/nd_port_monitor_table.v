@@ -84,7 +84,11 @@ module nd_port_monitor_table #(
     r_ent_new,
     w_ent_new,
     alloc_old,
-    table_idle
+    table_idle,
+    ni_index,
+    ni_list_id,
+    ni_entry_words,
+    ni_w_nonsecure
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -183,6 +187,12 @@ module nd_port_monitor_table #(
 
   output wire table_idle;
 
+  // read-out selection, from the table flops only
+  input wire [5:0] ni_index;
+  input wire [ND_ID_W-1:0] ni_list_id;
+  output wire [8*32-1:0] ni_entry_words;
+  output wire ni_w_nonsecure;
+
   // entry fields
   reg [ENTRIES-1:0] busy_q;
   reg [ND_ADDR_W-1:0] ent_addr_q[0:ENTRIES-1];
@@ -195,6 +205,8 @@ module nd_port_monitor_table #(
   reg [ND_DATA_W-1:0] ent_data_q[0:ENTRIES-1];
   reg [ND_LEN_W-1:0] ent_beat_q[0:ENTRIES-1];
   reg [ENTRIES-1:0] ent_new_q;
+  reg [ENTRIES-1:0] ent_write_q;
+  reg [ENTRIES-1:0] ent_wdone_q;
 
   // same-ID order: per-ID lists of reads and of writes
   reg [IDX_W-1:0] ent_next_id_q[0:ENTRIES-1];
@@ -563,6 +575,32 @@ module nd_port_monitor_table #(
     end
   end
 
+  // direction and data-complete flags for the read-out
+  always @(posedge clk or negedge fn_rst_n_clk) begin : write_flag_regs
+    integer i;
+    if (!fn_rst_n_clk) begin
+      ent_write_q <= {ENTRIES{1'b0}};
+      ent_wdone_q <= {ENTRIES{1'b0}};
+    end else begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+          ent_write_q[i] <= 1'b1;
+        end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
+          ent_write_q[i] <= 1'b0;
+        end
+
+        // the WLAST of a write taken with its own AW lands after the allocation
+        if (w_pop && (w_idx == i[IDX_W-1:0])) begin
+          ent_wdone_q[i] <= 1'b1;
+        end else if (aw_alloc && (aw_idx == i[IDX_W-1:0])) begin
+          ent_wdone_q[i] <= ~aw_owes_data;
+        end else if (ar_alloc && (ar_idx == i[IDX_W-1:0])) begin
+          ent_wdone_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Entries allocated since the last debug reset. The flags are cleared at
   // the first edge that samples the reset. A command is allocated two edges
   // after its handshake, so one allocated while the clocked net is low or at
@@ -609,5 +647,107 @@ module nd_port_monitor_table #(
   assign w_ent_new   = ent_new_q[w_idx_s2];
 
   assign table_idle  = ~(|busy_q) & (untr_open_q == {OPEN_W{1'b0}}) & (wo_untr_q == {UNTR_W{1'b0}});
+
+  // ---- read-out selection
+  // An entry whose completion is in the compare stage is still busy for one
+  // more cycle, so it is shown as closed to match the lists, which already
+  // moved on.
+  reg [ENTRIES-1:0] ni_closing;
+  reg [5:0] ni_reads;
+  reg [5:0] ni_writes;
+
+  always @* begin : ni_counts
+    integer i;
+    ni_closing = {ENTRIES{1'b0}};
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      if ((b_tracked_s2 && (b_idx_s2 == i[IDX_W-1:0])) || (r_entry_s2 && r_done_s2 && (r_idx_s2 == i[IDX_W-1:0]))) begin
+        ni_closing[i] = 1'b1;
+      end
+    end
+    ni_reads  = 6'd0;
+    ni_writes = 6'd0;
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      ni_reads  = ni_reads + {5'd0, busy_q[i] & ~ni_closing[i] & ~ent_write_q[i]};
+      ni_writes = ni_writes + {5'd0, busy_q[i] & ~ni_closing[i] & ent_write_q[i]};
+    end
+  end
+
+  wire ni_in_range = ({26'd0, ni_index} < ENTRIES);
+  wire [IDX_W-1:0] ni_sel = ni_in_range ? ni_index[IDX_W-1:0] : {IDX_W{1'b0}};
+  wire ni_valid = ni_in_range & busy_q[ni_sel] & ~ni_closing[ni_sel];
+  wire ni_write = ent_write_q[ni_sel];
+  wire ni_owes_data = ni_write & ~ent_wdone_q[ni_sel];
+  wire ni_next_w_valid = ni_owes_data & (wo_tail_q != ni_sel);
+
+  wire [31:0] ni_ctrl_word = {
+    ent_len_q[ni_sel],
+    2'd0,
+    ent_id_q[ni_sel],
+    1'b0,
+    ent_size_q[ni_sel],
+    2'd0,
+    ent_burst_q[ni_sel],
+    1'b0,
+    ent_prot_q[ni_sel],
+    ni_write & ent_wdone_q[ni_sel],
+    ~ent_new_q[ni_sel],
+    ni_write,
+    1'b1
+  };
+
+  // indices as six-bit fields
+  function [5:0] index6;
+    input [IDX_W-1:0] value;
+    begin
+      index6 = 6'd0;
+      index6[IDX_W-1:0] = value;
+    end
+  endfunction
+
+  wire [31:0] ni_issue_hi = {{(64 - T) {1'b0}}, ent_issue_q[ni_sel][T-1:32]};
+
+  wire [31:0] ni_links_word = {
+    8'd0,
+    ni_next_w_valid,
+    1'b0,
+    ni_next_w_valid ? index6(ent_next_w_q[ni_sel]) : 6'd0,
+    ent_linked_q[ni_sel],
+    1'b0,
+    ent_linked_q[ni_sel] ? index6(ent_next_id_q[ni_sel]) : 6'd0,
+    ent_beat_q[ni_sel]
+  };
+
+  wire [31:0] ni_open_word = {18'd0, ni_writes, 2'd0, ni_reads};
+  wire [31:0] ni_untr_word = {{(32 - OPEN_W) {1'b0}}, untr_open_q};
+
+  wire [31:0] ni_heads_word = {
+    8'd0,
+    wo_busy_q,
+    1'b0,
+    wo_busy_q ? index6(wo_head_q) : 6'd0,
+    wr_busy_q[ni_list_id],
+    1'b0,
+    wr_busy_q[ni_list_id] ? index6(wr_head_q[ni_list_id]) : 6'd0,
+    rd_busy_q[ni_list_id],
+    1'b0,
+    rd_busy_q[ni_list_id] ? index6(rd_head_q[ni_list_id]) : 6'd0
+  };
+
+  // a closed entry shows nothing of its last owner
+  assign ni_entry_words = {
+    ni_heads_word,
+    ni_untr_word,
+    ni_open_word,
+    ni_valid ? ni_links_word : 32'd0,
+    ni_valid ? ni_issue_hi : 32'd0,
+    ni_valid ? ent_issue_q[ni_sel][31:0] : 32'd0,
+    ni_valid ? ent_addr_q[ni_sel] : 32'd0,
+    ni_valid ? ni_ctrl_word : 32'd0
+  };
+
+  // A W beat upstream belongs to the head of the W order unless untracked
+  // writes are ahead of it or a W handshake still has to reach the lists.
+  assign ni_w_nonsecure = wo_busy_q & (ent_ahead_w_q[wo_head_q] == {UNTR_W{1'b0}})
+      & ent_prot_q[wo_head_q][ND_PROT_NONSECURE_BIT] & ~w_valid_s1;
 
 endmodule

@@ -33,7 +33,19 @@ module nd_port_regs (
     cfg_stat_filt_sel,
     cfg_hist_base,
     cfg_hist_shift,
-    commit_pending
+    commit_pending,
+    dbg_en,
+    sec_dbg_en,
+    sh_held,
+    up_aw,
+    up_w,
+    up_ar,
+    ni_change,
+    ni_captured,
+    ni_w_nonsecure,
+    ni_capture,
+    ni_index,
+    ni_list_id
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -82,6 +94,20 @@ module nd_port_regs (
   output [15:0] cfg_hist_base;
   output [3:0] cfg_hist_shift;
   output commit_pending;
+
+  // Network interface read-out
+  input dbg_en;
+  input sec_dbg_en;
+  input [2:0] sh_held;
+  input [ND_NI_CMD_W-1:0] up_aw;
+  input [ND_NI_WBEAT_W-1:0] up_w;
+  input [ND_NI_CMD_W-1:0] up_ar;
+  input [31:0] ni_change;
+  input [ND_NI_CAP_W-1:0] ni_captured;
+  input ni_w_nonsecure;
+  output ni_capture;
+  output [5:0] ni_index;
+  output [ND_ID_W-1:0] ni_list_id;
 
   localparam integer NUM_FILTERS = ND_NUM_FILTERS;
   localparam integer REGION_SHIFT = $clog2(ND_PORT_STRIDE) - 8;
@@ -290,10 +316,89 @@ module nd_port_regs (
   assign cfg_hist_shift    = pr_act_hist_shift_q;
   assign commit_pending    = pr_pending_q;
 
+  // Network interface read-out
+  wire pr_ni_low = (pr_offset >= ND_REG_NI_INDEX[7:0]) && (pr_offset <= ND_REG_NI_SUM_HEADS[7:0]);
+  wire pr_ni_high = (pr_offset == ND_REG_NI_AW_CTRL[7:0]) || (pr_offset == ND_REG_NI_AW_ADDR[7:0])
+      || (pr_offset == ND_REG_NI_AR_CTRL[7:0]) || (pr_offset == ND_REG_NI_AR_ADDR[7:0])
+      || (pr_offset == ND_REG_NI_W_CTRL[7:0]) || (pr_offset == ND_REG_NI_W_DATA_LO[7:0])
+      || (pr_offset == ND_REG_NI_W_DATA_HI[7:0]);
+  wire pr_ni_open = sh_stopped & dbg_en;
+  wire pr_ni_refuse = pr_sel & (pr_ni_low | pr_ni_high) & ~pr_ni_open;
+  wire pr_ni_index_write = pr_write & pr_ni_open & (pr_offset == ND_REG_NI_INDEX[7:0]);
+
+  reg [5:0] pr_ni_entry_q;
+  reg [ND_ID_W-1:0] pr_ni_list_q;
+  reg pr_ni_capture_q;
+  reg [31:0] pr_ni_aw_ctrl_q;
+  reg [31:0] pr_ni_aw_addr_q;
+  reg [31:0] pr_ni_ar_ctrl_q;
+  reg [31:0] pr_ni_ar_addr_q;
+  reg [15:0] pr_ni_w_ctrl_q;
+  reg [63:0] pr_ni_w_data_q;
+
+  // command fields in the NI_*_CTRL layout
+  function [31:0] ni_command;
+    input held;
+    input wait_bit;
+    // the address has a register of its own
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [ND_NI_CMD_W-1:0] command;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      ni_command = 32'd0;
+      ni_command[ND_NI_VALID] = held;
+      ni_command[ND_NI_WAIT] = wait_bit;
+      if (held) begin
+        ni_command[ND_NI_PROT_LSB+:ND_PROT_W] = command[ND_NI_CMD_PROT_LSB+:ND_PROT_W];
+        ni_command[ND_NI_BURST_LSB+:ND_BURST_W] = command[ND_NI_CMD_BURST_LSB+:ND_BURST_W];
+        ni_command[ND_NI_SIZE_LSB+:ND_SIZE_W] = command[ND_NI_CMD_SIZE_LSB+:ND_SIZE_W];
+        ni_command[ND_NI_ID_LSB+:ND_ID_W] = command[ND_NI_CMD_ID_LSB+:ND_ID_W];
+        ni_command[ND_NI_LEN_LSB+:ND_LEN_W] = command[ND_NI_CMD_LEN_LSB+:ND_LEN_W];
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      pr_ni_entry_q <= 6'd0;
+      pr_ni_list_q <= {ND_ID_W{1'b0}};
+      pr_ni_capture_q <= 1'b0;
+    end else begin
+      pr_ni_capture_q <= pr_ni_index_write;
+      if (pr_ni_index_write && rb_wstrb[0]) pr_ni_entry_q <= rb_wdata[5:0];
+      if (pr_ni_index_write && rb_wstrb[1]) pr_ni_list_q <= rb_wdata[ND_NI_LIST_LSB+:ND_ID_W];
+    end
+  end
+
+  // withheld requests, taken with the monitor's capture
+  always @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      pr_ni_aw_ctrl_q <= 32'd0;
+      pr_ni_aw_addr_q <= 32'd0;
+      pr_ni_ar_ctrl_q <= 32'd0;
+      pr_ni_ar_addr_q <= 32'd0;
+      pr_ni_w_ctrl_q  <= 16'd0;
+      pr_ni_w_data_q  <= 64'd0;
+    end else if (pr_ni_capture_q) begin
+      pr_ni_aw_ctrl_q <= ni_command(sh_held[0], sh_wait[ND_SH_WAIT_AW], up_aw);
+      pr_ni_aw_addr_q <= sh_held[0] ? up_aw[ND_NI_CMD_ADDR_LSB+:ND_ADDR_W] : 32'd0;
+      pr_ni_ar_ctrl_q <= ni_command(sh_held[2], sh_wait[ND_SH_WAIT_AR], up_ar);
+      pr_ni_ar_addr_q <= sh_held[2] ? up_ar[ND_NI_CMD_ADDR_LSB+:ND_ADDR_W] : 32'd0;
+      pr_ni_w_ctrl_q  <= {sh_held[1] ? up_w[ND_NI_WBEAT_STRB_LSB+:ND_STRB_W] : 8'd0, 5'd0,
+                          sh_held[1] & up_w[ND_NI_WBEAT_LAST], sh_wait[ND_SH_WAIT_W_PEND], sh_held[1]};
+      pr_ni_w_data_q  <= sh_held[1] ? up_w[ND_DATA_W-1:0] : 64'd0;
+    end
+  end
+
+  assign ni_capture = pr_ni_capture_q;
+  assign ni_index   = pr_ni_entry_q;
+  assign ni_list_id = pr_ni_list_q;
+
   // Read path, offset in cycle 1, data in cycle 2. The filter is found in the
   // request cycle, so cycle 1 only has two levels of word select.
   reg pr_hit_s1_q;
   reg pr_read_s1_q;
+  reg pr_sec_s1_q;
   reg [7:0] pr_offset_s1_q;
   reg pr_flt_hit_s1_q;
   reg [1:0] pr_flt_index_s1_q;
@@ -318,6 +423,23 @@ module nd_port_regs (
 
   integer read_filter;
 
+  function [31:0] pr_ni_word;
+    input integer word;
+    begin
+      pr_ni_word = ni_captured[word*32+:32];
+    end
+  endfunction
+
+  // The monitor takes its half of the W owner test at the same edge, so the
+  // flag is formed here from both captures.
+  wire pr_ni_w_nonsecure = pr_ni_w_ctrl_q[ND_NI_VALID] & ni_w_nonsecure;
+
+  // secure fields, judged with sec_dbg_en of the request cycle
+  wire pr_ni_entry_secret = ~pr_sec_s1_q & ~ni_captured[ND_NI_WORD_CTRL*32+ND_NI_PROT_LSB+ND_PROT_NONSECURE_BIT];
+  wire pr_ni_aw_secret = ~pr_sec_s1_q & ~pr_ni_aw_ctrl_q[ND_NI_PROT_LSB+ND_PROT_NONSECURE_BIT];
+  wire pr_ni_ar_secret = ~pr_sec_s1_q & ~pr_ni_ar_ctrl_q[ND_NI_PROT_LSB+ND_PROT_NONSECURE_BIT];
+  wire pr_ni_w_secret = ~pr_sec_s1_q & ~pr_ni_w_nonsecure;
+
   always @(*) begin
     pr_flt_index = 2'd0;
     for (read_filter = 0; read_filter < NUM_FILTERS; read_filter = read_filter + 1) begin
@@ -336,6 +458,31 @@ module nd_port_regs (
         ND_REG_PORT_TRACE[7:0]: pr_rdata_s1 = pr_trace_sh_q;
         ND_REG_PORT_HIST[7:0]: pr_rdata_s1 = pr_hist_sh_q;
         ND_REG_PORT_UNTRACKED[7:0]: pr_rdata_s1 = mon_untracked_count;
+        ND_REG_NI_INDEX[7:0]: begin
+          pr_rdata_s1[5:0] = pr_ni_entry_q;
+          pr_rdata_s1[ND_NI_LIST_LSB+:ND_ID_W] = pr_ni_list_q;
+        end
+        ND_REG_NI_CHANGE[7:0]: pr_rdata_s1 = ni_change;
+        ND_REG_NI_CAP_CHANGE[7:0]: pr_rdata_s1 = pr_ni_word(ND_NI_WORD_CHANGE);
+        ND_REG_NI_ENT_CTRL[7:0]: pr_rdata_s1 = pr_ni_word(ND_NI_WORD_CTRL);
+        ND_REG_NI_ENT_ADDR[7:0]: pr_rdata_s1 = pr_ni_entry_secret ? 32'd0 : pr_ni_word(ND_NI_WORD_ADDR);
+        ND_REG_NI_ENT_ISSUE_LO[7:0]: pr_rdata_s1 = pr_ni_word(ND_NI_WORD_ISSUE_LO);
+        ND_REG_NI_ENT_ISSUE_HI[7:0]: pr_rdata_s1 = pr_ni_word(ND_NI_WORD_ISSUE_HI);
+        ND_REG_NI_ENT_LINKS[7:0]: pr_rdata_s1 = pr_ni_word(ND_NI_WORD_LINKS);
+        ND_REG_NI_SUM_OPEN[7:0]: pr_rdata_s1 = pr_ni_word(ND_NI_WORD_OPEN);
+        ND_REG_NI_SUM_UNTR[7:0]: pr_rdata_s1 = pr_ni_word(ND_NI_WORD_UNTR);
+        ND_REG_NI_SUM_HEADS[7:0]: pr_rdata_s1 = pr_ni_word(ND_NI_WORD_HEADS);
+        ND_REG_NI_AW_CTRL[7:0]: pr_rdata_s1 = pr_ni_aw_ctrl_q;
+        ND_REG_NI_AW_ADDR[7:0]: pr_rdata_s1 = pr_ni_aw_secret ? 32'd0 : pr_ni_aw_addr_q;
+        ND_REG_NI_AR_CTRL[7:0]: pr_rdata_s1 = pr_ni_ar_ctrl_q;
+        ND_REG_NI_AR_ADDR[7:0]: pr_rdata_s1 = pr_ni_ar_secret ? 32'd0 : pr_ni_ar_addr_q;
+        ND_REG_NI_W_CTRL[7:0]: begin
+          pr_rdata_s1[7:0] = pr_ni_w_ctrl_q[7:0];
+          pr_rdata_s1[ND_NI_W_NONSECURE] = pr_ni_w_nonsecure;
+          pr_rdata_s1[ND_NI_W_STRB_LSB+:ND_STRB_W] = pr_ni_w_secret ? 8'd0 : pr_ni_w_ctrl_q[15:8];
+        end
+        ND_REG_NI_W_DATA_LO[7:0]: pr_rdata_s1 = pr_ni_w_secret ? 32'd0 : pr_ni_w_data_q[31:0];
+        ND_REG_NI_W_DATA_HI[7:0]: pr_rdata_s1 = pr_ni_w_secret ? 32'd0 : pr_ni_w_data_q[63:32];
         default: ;
       endcase
     end
@@ -345,14 +492,16 @@ module nd_port_regs (
     if (!dbg_rst_n) begin
       pr_hit_s1_q       <= 1'b0;
       pr_read_s1_q      <= 1'b0;
+      pr_sec_s1_q       <= 1'b0;
       pr_offset_s1_q    <= 8'd0;
       pr_flt_hit_s1_q   <= 1'b0;
       pr_flt_index_s1_q <= 2'd0;
       pr_hit_s2_q       <= 1'b0;
       pr_rdata_s2_q     <= 32'd0;
     end else begin
-      pr_hit_s1_q       <= pr_sel;
-      pr_read_s1_q      <= pr_sel & ~rb_write;
+      pr_hit_s1_q       <= pr_sel & ~pr_ni_refuse;
+      pr_read_s1_q      <= pr_sel & ~rb_write & ~pr_ni_refuse;
+      pr_sec_s1_q       <= sec_dbg_en;
       pr_offset_s1_q    <= pr_sel ? pr_offset : 8'd0;
       pr_flt_hit_s1_q   <= pr_sel & (|pr_in_filter);
       pr_flt_index_s1_q <= pr_flt_index;

@@ -282,6 +282,15 @@ module nd_port_slice #(
   wire enc_idle;
 
   wire pr_rb_hit;
+
+  // network interface read-out
+  wire [2:0] sh_held;
+  wire ni_capture;
+  wire [5:0] ni_index;
+  wire [ND_ID_W-1:0] ni_list_id;
+  wire [31:0] ni_change;
+  wire [ND_NI_CAP_W-1:0] ni_captured;
+  wire ni_w_nonsecure;
   wire [31:0] pr_rb_rdata;
   wire ev_rb_hit;
   wire [31:0] ev_rb_rdata;
@@ -354,7 +363,8 @@ module nd_port_slice #(
       .sh_settled     (sh_settled),
       .sh_quiescent   (sh_quiescent),
       .sh_step_pending(sh_step_pending),
-      .sh_wait        (sh_wait)
+      .sh_wait        (sh_wait),
+      .sh_held        (sh_held)
   );
 
   // the monitor watches the downstream side, after the shell
@@ -410,7 +420,13 @@ module nd_port_slice #(
       .mon_fnrst_lost_valid(mon_fnrst_lost_valid),
       .mon_fnrst_lost_count(mon_fnrst_lost_count),
       .mon_untracked_count (mon_untracked_count),
-      .mon_idle            (mon_idle)
+      .mon_idle            (mon_idle),
+      .ni_capture          (ni_capture),
+      .ni_index            (ni_index),
+      .ni_list_id          (ni_list_id),
+      .ni_change           (ni_change),
+      .ni_captured         (ni_captured),
+      .ni_w_nonsecure      (ni_w_nonsecure)
   );
 
   nd_event_unit u_event (
@@ -504,7 +520,19 @@ module nd_port_slice #(
       .cfg_stat_filt_sel  (cfg_stat_filt_sel),
       .cfg_hist_base      (cfg_hist_base),
       .cfg_hist_shift     (cfg_hist_shift),
-      .commit_pending     (commit_pending)
+      .commit_pending     (commit_pending),
+      .dbg_en             (dbg_en),
+      .sec_dbg_en         (sec_dbg_en),
+      .sh_held            (sh_held),
+      .up_aw              ({s_awprot, s_awburst, s_awsize, s_awlen, s_awaddr, s_awid}),
+      .up_w               ({s_wlast, s_wstrb, s_wdata}),
+      .up_ar              ({s_arprot, s_arburst, s_arsize, s_arlen, s_araddr, s_arid}),
+      .ni_change          (ni_change),
+      .ni_captured        (ni_captured),
+      .ni_w_nonsecure     (ni_w_nonsecure),
+      .ni_capture         (ni_capture),
+      .ni_index           (ni_index),
+      .ni_list_id         (ni_list_id)
   );
 
   // both targets answer zero when not addressed

@@ -45,7 +45,8 @@ module nd_shell #(
     sh_settled,
     sh_quiescent,
     sh_step_pending,
-    sh_wait
+    sh_wait,
+    sh_held
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -102,6 +103,7 @@ module nd_shell #(
   output sh_quiescent;
   output sh_step_pending;
   output [ND_SH_WAIT_W-1:0] sh_wait;
+  output [2:0] sh_held;
 
   localparam [COUNT_W-1:0] COUNT_ONE = {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
@@ -356,5 +358,12 @@ module nd_shell #(
   assign sh_wait[ND_SH_WAIT_BURST] = sh_write_open;
   assign sh_wait[ND_SH_WAIT_WRITES] = |sh_wr_count_q;
   assign sh_wait[ND_SH_WAIT_READS] = |sh_rd_count_q;
+
+  // Withheld requests (AW, W, AR) for the read-out. Only the read-out's
+  // capture flops see the gate, and a capture in the cycle it falls is a
+  // snapshot of a port that is already in reset.
+  assign sh_held[0] = s_awvalid & ~sh_aw_hs & fn_rst_n_clk & fn_rst_n_gate;
+  assign sh_held[1] = s_wvalid & ~sh_w_hs & fn_rst_n_clk & fn_rst_n_gate;
+  assign sh_held[2] = s_arvalid & ~sh_ar_hs & fn_rst_n_clk & fn_rst_n_gate;
 
 endmodule

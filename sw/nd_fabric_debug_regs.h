@@ -169,6 +169,58 @@
 #define ND_PORT_HIST                0x000Cu
 #define ND_PORT_UNTRACKED           0x0010u
 
+/* Network interface read-out, offsets from ND_PORT_BASE(p). Answered only
+   while the port is stopped and debug is enabled, refused with an error
+   otherwise. Writing ND_NI_INDEX takes a capture. */
+#define ND_NI_INDEX                 0x0014u
+#define ND_NI_CHANGE                0x0018u
+#define ND_NI_CAP_CHANGE            0x001Cu
+#define ND_NI_ENT_CTRL              0x0020u
+#define ND_NI_ENT_ADDR              0x0024u
+#define ND_NI_ENT_ISSUE_LO          0x0028u
+#define ND_NI_ENT_ISSUE_HI          0x002Cu
+#define ND_NI_ENT_LINKS             0x0030u
+#define ND_NI_SUM_OPEN              0x0034u
+#define ND_NI_SUM_UNTR              0x0038u
+#define ND_NI_SUM_HEADS             0x003Cu
+#define ND_NI_AW_CTRL               0x0064u
+#define ND_NI_AW_ADDR               0x0068u
+#define ND_NI_AR_CTRL               0x0094u
+#define ND_NI_AR_ADDR               0x0098u
+#define ND_NI_W_CTRL                0x00C4u
+#define ND_NI_W_DATA_LO             0x00C8u
+#define ND_NI_W_DATA_HI             0x00CCu
+
+#define ND_NI_INDEX_VALUE(entry, id) (((uint32_t)(entry) & 0x3Fu) | (((uint32_t)(id) & 0x3Fu) << 8))
+#define ND_NI_VALID                 (1u << 0)
+#define ND_NI_WAIT                  (1u << 1)
+#define ND_NI_WRITE                 (1u << 1)
+#define ND_NI_OLD                   (1u << 2)
+#define ND_NI_DATA_DONE             (1u << 3)
+#define ND_NI_W_LAST                (1u << 2)
+#define ND_NI_W_NONSECURE           (1u << 3)
+#define ND_NI_W_STRB(v)             (((v) >> 8) & 0xFFu)
+#define ND_NI_PROT(v)               (((v) >> 4) & 0x7u)
+#define ND_NI_BURST(v)              (((v) >> 8) & 0x3u)
+#define ND_NI_SIZE(v)               (((v) >> 12) & 0x7u)
+#define ND_NI_ID(v)                 (((v) >> 16) & 0x3Fu)
+#define ND_NI_LEN(v)                (((v) >> 24) & 0xFFu)
+#define ND_NI_BEATS(v)              ((v) & 0xFFu)
+#define ND_NI_NEXT_ID(v)            (((v) >> 8) & 0x3Fu)
+#define ND_NI_NEXT_ID_VALID         (1u << 15)
+#define ND_NI_NEXT_W(v)             (((v) >> 16) & 0x3Fu)
+#define ND_NI_NEXT_W_VALID          (1u << 23)
+#define ND_NI_READS(v)              ((v) & 0x3Fu)
+#define ND_NI_WRITES(v)             (((v) >> 8) & 0x3Fu)
+#define ND_NI_EARLY_BEATS(v)        (((v) >> 16) & 0x1FFu)
+#define ND_NI_UNTRACKED_OPEN(v)     ((v) & 0xFFFu)
+#define ND_NI_RD_HEAD(v)            ((v) & 0x3Fu)
+#define ND_NI_RD_BUSY               (1u << 7)
+#define ND_NI_WR_HEAD(v)            (((v) >> 8) & 0x3Fu)
+#define ND_NI_WR_BUSY               (1u << 15)
+#define ND_NI_W_HEAD(v)             (((v) >> 16) & 0x3Fu)
+#define ND_NI_W_BUSY                (1u << 23)
+
 #define ND_GRAN_BEAT                0u
 #define ND_GRAN_BURST               1u
 #define ND_GRAN_TXN                 2u

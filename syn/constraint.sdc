@@ -57,12 +57,12 @@ set trc_clk_out_port [get_ports -quiet trc_clk_out]
 # quiet here, so a renamed port stops the flow instead of falling back.
 set slice_flop_names [dict create \
   nd_shell {cfg_gran} \
-  nd_port_monitor {cfg_filter} \
+  nd_port_monitor {cfg_filter ni_capture ni_index ni_list_id} \
   nd_event_unit {cfg_filter cfg_stat_filt_en cfg_stat_filt_sel cfg_hist_base cfg_hist_shift
     mon_match_count mon_beat mon_cplw_valid mon_cplw mon_cplr_valid mon_cplr} \
   nd_trace_encoder {cfg_filter cfg_trace_data mon_cplw_valid mon_cplw mon_cplr_valid mon_cplr
     mon_untracked_lost mon_fnrst_lost_valid mon_fnrst_lost_count} \
-  nd_port_regs {mon_untracked_count} \
+  nd_port_regs {mon_untracked_count ni_change ni_captured ni_w_nonsecure} \
   nd_unit_stop {ev_seq_event}]
 set slice_flop_inputs {}
 if {[dict exists $slice_flop_names [current_design]]} {

@@ -277,6 +277,85 @@ localparam [15:0] ND_REG_PORT_STATUS = 16'h0004;
 localparam [15:0] ND_REG_PORT_TRACE = 16'h0008;
 localparam [15:0] ND_REG_PORT_HIST = 16'h000C;
 localparam [15:0] ND_REG_PORT_UNTRACKED = 16'h0010;
+
+// Network interface read-out, offsets inside a port's block
+localparam [15:0] ND_REG_NI_INDEX = 16'h0014;
+localparam [15:0] ND_REG_NI_CHANGE = 16'h0018;
+localparam [15:0] ND_REG_NI_CAP_CHANGE = 16'h001C;
+localparam [15:0] ND_REG_NI_ENT_CTRL = 16'h0020;
+localparam [15:0] ND_REG_NI_ENT_ADDR = 16'h0024;
+localparam [15:0] ND_REG_NI_ENT_ISSUE_LO = 16'h0028;
+localparam [15:0] ND_REG_NI_ENT_ISSUE_HI = 16'h002C;
+localparam [15:0] ND_REG_NI_ENT_LINKS = 16'h0030;
+localparam [15:0] ND_REG_NI_SUM_OPEN = 16'h0034;
+localparam [15:0] ND_REG_NI_SUM_UNTR = 16'h0038;
+localparam [15:0] ND_REG_NI_SUM_HEADS = 16'h003C;
+// the withheld requests sit in the unused words behind filters 0, 1 and 2
+localparam [15:0] ND_REG_NI_AW_CTRL = 16'h0064;
+localparam [15:0] ND_REG_NI_AW_ADDR = 16'h0068;
+localparam [15:0] ND_REG_NI_AR_CTRL = 16'h0094;
+localparam [15:0] ND_REG_NI_AR_ADDR = 16'h0098;
+localparam [15:0] ND_REG_NI_W_CTRL = 16'h00C4;
+localparam [15:0] ND_REG_NI_W_DATA_LO = 16'h00C8;
+localparam [15:0] ND_REG_NI_W_DATA_HI = 16'h00CC;
+
+// Read-out word fields. NI_ENT_CTRL, NI_AW_CTRL and NI_AR_CTRL share the
+// command fields, and bit 0 is VALID in every control word.
+localparam integer ND_NI_VALID = 0;
+localparam integer ND_NI_WAIT = 1;
+localparam integer ND_NI_WRITE = 1;
+localparam integer ND_NI_OLD = 2;
+localparam integer ND_NI_DATA_DONE = 3;
+localparam integer ND_NI_W_LAST = 2;
+localparam integer ND_NI_W_NONSECURE = 3;
+localparam integer ND_NI_W_STRB_LSB = 8;
+localparam integer ND_NI_PROT_LSB = 4;
+localparam integer ND_NI_BURST_LSB = 8;
+localparam integer ND_NI_SIZE_LSB = 12;
+localparam integer ND_NI_ID_LSB = 16;
+localparam integer ND_NI_LEN_LSB = 24;
+localparam integer ND_NI_BEATS_LSB = 0;
+localparam integer ND_NI_NEXT_ID_LSB = 8;
+localparam integer ND_NI_NEXT_ID_VALID = 15;
+localparam integer ND_NI_NEXT_W_LSB = 16;
+localparam integer ND_NI_NEXT_W_VALID = 23;
+localparam integer ND_NI_READS_LSB = 0;
+localparam integer ND_NI_WRITES_LSB = 8;
+localparam integer ND_NI_EARLY_LSB = 16;
+localparam integer ND_NI_RD_HEAD_LSB = 0;
+localparam integer ND_NI_RD_BUSY = 7;
+localparam integer ND_NI_WR_HEAD_LSB = 8;
+localparam integer ND_NI_WR_BUSY = 15;
+localparam integer ND_NI_W_HEAD_LSB = 16;
+localparam integer ND_NI_W_BUSY = 23;
+localparam integer ND_NI_LIST_LSB = 8;
+
+// Captured words from the monitor to the port registers: change count, entry
+// control, address, issue low and high, links, open counts, untracked, heads
+localparam integer ND_NI_WORDS = 9;
+localparam integer ND_NI_CAP_W = ND_NI_WORDS * 32;
+localparam integer ND_NI_WORD_CHANGE = 0;
+localparam integer ND_NI_WORD_CTRL = 1;
+localparam integer ND_NI_WORD_ADDR = 2;
+localparam integer ND_NI_WORD_ISSUE_LO = 3;
+localparam integer ND_NI_WORD_ISSUE_HI = 4;
+localparam integer ND_NI_WORD_LINKS = 5;
+localparam integer ND_NI_WORD_OPEN = 6;
+localparam integer ND_NI_WORD_UNTR = 7;
+localparam integer ND_NI_WORD_HEADS = 8;
+
+// Upstream request bundles to the port registers: {PROT, BURST, SIZE, LEN,
+// ADDR, ID} for AW and AR, {LAST, STRB, DATA} for W
+localparam integer ND_NI_CMD_ID_LSB = 0;
+localparam integer ND_NI_CMD_ADDR_LSB = 6;
+localparam integer ND_NI_CMD_LEN_LSB = 38;
+localparam integer ND_NI_CMD_SIZE_LSB = 46;
+localparam integer ND_NI_CMD_BURST_LSB = 49;
+localparam integer ND_NI_CMD_PROT_LSB = 51;
+localparam integer ND_NI_CMD_W = 54;
+localparam integer ND_NI_WBEAT_STRB_LSB = 64;
+localparam integer ND_NI_WBEAT_LAST = 72;
+localparam integer ND_NI_WBEAT_W = 73;
 localparam [15:0] ND_REG_FLT_BASE = 16'h0040;
 localparam [15:0] ND_REG_FLT_STRIDE = 16'h0030;
 localparam [15:0] ND_REG_FLT_CTRL = 16'h0000;
