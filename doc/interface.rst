@@ -2071,6 +2071,20 @@ Where two requests meet
        reset
      - Returns zero in every mode, also when the word is written in the
        same cycle.
+   * - Read-out capture (``NI_INDEX`` write) and a handshake at the port in the
+       same cycle C
+     - The capture shows the table without it (handshakes up to C-2 only), and
+       that channel's withheld VALID reads low. ``NI_CHANGE`` takes it at the
+       end of C+1, so a count read after the capture differs from one read
+       before.
+   * - Read-out access in the cycle of ``rc_continue``
+     - Refused: the shell no longer reports stopped in that cycle. A continue
+       written through the register bus reaches the shells before the next
+       access, so that access is refused.
+   * - Read-out capture during a single step
+     - Taken, because the port reports stopped while a step runs. The capture
+       shows the handshakes that the step admitted up to cycle C-2, and
+       ``NI_CHANGE`` moves with each of them.
 
 Trace port
 ----------
@@ -2388,6 +2402,156 @@ is the floor below which no arbiter can meet 5 %, and with weights from 1 to
 fairness is therefore stated for W = 16, ``trc_clk`` equal to ``clk`` and
 equal weights.
 
+Network interface read-out
+--------------------------
+
+While a port is stopped its slice holds the state of the network interface at
+that port: the requests that its shell withholds upstream, the transactions open
+in the monitor's outstanding table, and the monitor's counts of untracked
+commands and of write data ahead of its address. The read-out makes this
+readable through the port's registers (``NI_*``, see "Port registers"). No
+unit is added: the shell gives the withheld requests, the monitor selects one
+table entry and the summary, and the port registers take the capture and the
+access rules.
+
+Capture
+~~~~~~~
+
+Writing ``NI_INDEX`` sets ENTRY (the table entry, 0 to 37) and LIST_ID (the ID
+whose per-ID list heads the summary shows) and takes a capture. Cycles are
+counted at the port registers: the register bus carries the request in cycle
+r (cycle k-3 for an APB transfer that completes with PREADY in cycle k). The
+new index holds from cycle r+1, and the capture is taken at the end of cycle
+C = r+1, in one cycle, into the captured registers, which hold it from cycle
+r+2 until the next capture or a debug reset. Every later access therefore
+reads the new capture, because the register bus carries the next request in
+cycle r+5 at the earliest.
+
+The capture in cycle C shows:
+
+* the table entry ENTRY, the per-ID list heads of LIST_ID and the W order head,
+  the open counts and the untracked count after every handshake at the port up
+  to cycle C-2 (handshakes of cycles C-1 and C are still in the monitor's
+  pipeline). An entry whose B or last R handshake was in cycle C-2 or earlier
+  reads as invalid;
+* the count of early write beats held in the early-write buffer after every
+  handshake up to cycle C-2;
+* the withheld requests and the shell's waiting bits in cycle C itself;
+* the change count of cycle C (``NI_CAP_CHANGE``).
+
+An ENTRY of 38 or more selects no entry, and its entry registers read as zero.
+The selection is a register of its own, read from the table's flops with the
+index register, and shares no path with the monitor's lookups.
+
+What a capture holds
+~~~~~~~~~~~~~~~~~~~~
+
+Entry. VALID is high when the entry holds an open tracked transaction: its
+command handshake was in cycle C-2 or earlier and its B (write) or last R beat
+(read) was not. When VALID is low, every other entry field reads as zero.
+WRITE gives the direction. ID, ADDR, LEN, SIZE, BURST and PROT are the
+command's. ISSUE is its ISSUE time (``ts_time`` at the command handshake, as
+in a completion). OLD is high for an entry whose command came before the
+current time base (the complement of the entry's new flag, see "Debug
+reset"). BEATS is the number of W beats taken for a write (early beats
+claimed by the AW included) or R beats returned for a read, modulo 256.
+DATA_DONE is high for a write whose WLAST has been taken, so the write waits
+only for its B. A write with DATA_DONE low owes W beats and is in the W order.
+
+Links. NEXT_ID is the next younger entry of the same ID and direction, valid
+when NEXT_ID_VALID is high. NEXT_W is the next younger write in the W order
+(writes still owed data, in AW order), valid when NEXT_W_VALID is high, which
+is the case for every write in the W order except its youngest tracked one.
+Untracked commands are not in the links. Software orders entries by the links,
+starting at the heads in ``NI_SUM_HEADS``, and never by ISSUE time, because
+ISSUE restarts at a debug reset.
+
+Summary. READS and WRITES count the valid entries of each direction.
+UNTRACKED_OPEN is the number of untracked commands still open (the monitor's
+own count, reads until the last R beat and writes until the B). EARLY_BEATS is
+the number of W beats stored in the early-write buffer for bursts whose AW has
+not come (beats of dropped bursts are not stored and not counted). RD_HEAD and
+WR_HEAD are the oldest tracked read and write of ID LIST_ID, valid when
+RD_BUSY and WR_BUSY are high. W_HEAD is the oldest tracked write in the W
+order, valid when W_BUSY is high.
+
+Withheld requests. For AW, W and AR, VALID is high when upstream VALID is high
+in cycle C and no handshake happens on that channel in cycle C, and WAIT is the
+shell's waiting bit of that channel (``sh_wait`` AW, W pending, AR): a
+downstream VALID still pending, which the shell lets finish. With VALID low
+the payload reads as zero, and so does ``NI_W_CTRL.NONSECURE``. AW and AR give ID, ADDR, LEN, SIZE, BURST and PROT
+from the upstream side, and W gives DATA, STRB and LAST. The valid bits are
+low from the fall of ``fn_rst_n`` to the end of cycle L+1, while the shell
+holds VALID and READY low (see "Resets" under "Run control"). In the cycle of
+the fall they are low once the gate has closed, so a capture in that cycle
+reads them low.
+
+Change count
+~~~~~~~~~~~~
+
+``NI_CHANGE`` is a 32-bit count that wraps. It advances by one at the end of
+cycle t+1 when at least one handshake of AW, W, B, AR or R happened at the port
+in cycle t (a handshake that a functional reset flushes from the monitor's
+input stage does not count), and by one at the edge at which the monitor takes
+the count of lost traced transactions after a functional reset (edge 2, or
+edge 3 when the clocked net acts one edge late), once per reset. So the value
+in cycle C counts the handshakes up to cycle C-2, the same ones that a capture
+in cycle C shows. A read of ``NI_CHANGE`` returns the value of cycle r+1.
+
+Walking a port. Software stops the port (or the fabric), reads ``NI_CHANGE``,
+captures and reads every entry of interest, and reads ``NI_CHANGE`` again. If
+the two values are equal, no handshake happened at the port from the cycle of
+the first read's value to that of the last, and every capture of the walk saw
+one state of the port. If they differ, B or R beats, W beats still owed, the
+coupling cases, a step or a functional reset moved the port, and software walks
+again. Each capture also carries its own count in ``NI_CAP_CHANGE``.
+
+Access rules
+~~~~~~~~~~~~
+
+Every ``NI_*`` register answers only when, in the request cycle r, the port's
+shell reports stopped (``PORT_STATUS.STOPPED``) and ``dbg_en`` is high. Any
+other access to an ``NI_*`` offset is refused: a read returns zero, a write
+changes nothing and takes no capture, and either completes with ``pslverr``
+on APB or with ERROR set on the TAP window. The shell reports stopped from
+the first cycle of a stop. In the cycle of ``rc_continue`` it no longer does,
+so the first access after a continue write is refused, and so is every access
+while ``dbg_en`` is low, during a debug reset and before debug is enabled
+again.
+
+Secure rule, applied when a captured register is read, with ``sec_dbg_en`` of
+the request cycle r:
+
+* The ADDR of an entry and of a withheld AW or AR whose PROT[1] is low reads
+  as zero unless ``sec_dbg_en`` is high. Every other field stays readable,
+  because secure transactions are counted.
+* A withheld W beat shows DATA and STRB with ``sec_dbg_en`` low only when its
+  owner was known to be non-secure at the capture, which ``NI_W_CTRL.NONSECURE``
+  reports: the W order holds a tracked write (W_BUSY), no untracked AW is ahead
+  of its head, the head's PROT[1] is high, and no W handshake happened in cycle
+  C-1 (one still in the monitor's input stage). Otherwise, among them a beat
+  ahead of its address and a beat owed to an untracked AW, DATA and STRB read
+  as zero unless ``sec_dbg_en`` is high.
+
+Resets
+~~~~~~
+
+* Functional reset. The table, the early-write buffer and the untracked count
+  clear just after edge 1, so a capture in cycle 1 or later shows an empty
+  table and zero counts. The withheld valid bits are low from the fall of
+  ``fn_rst_n`` to the end of cycle L+1. The shell keeps its stop, so a stopped port answers through the reset.
+  ``NI_CHANGE`` advances once at edge 2. The index and the captured registers
+  are kept, so a register read after the reset without a new capture returns
+  the capture taken before it.
+* Debug reset. ``NI_INDEX``, the captured registers and ``NI_CHANGE`` clear
+  (at the fall of ``dbg_rst_n``). Tracking runs through it, so entries open
+  across it stay in the table with OLD high once the flags are cleared, and
+  their links are kept. ``dbg_en`` is low from cycle 1, so every access is
+  refused until debug is enabled again.
+* TAP reset (Test-Logic-Reset). It changes nothing in the read-out. An access
+  through the TAP window after it follows the rules above.
+
+
 Registers
 ---------
 
@@ -2461,8 +2625,10 @@ bus to a TAP access waits four more cycles.
    * - PSLVERR
      - Given with PREADY when no target answers the address (no region decodes it), and for
        a write that the trigger sequencer refuses while it is enabled (see "Writes while
-       enabled"). Otherwise a read or write of an unused or read-only offset inside a region
-       is answered, ignored and reads as zero, with no error.
+       enabled"), and for an access to a port's read-out offsets (``NI_*``) that the port
+       refuses (see "Network interface read-out"). Otherwise a read or write of an unused
+       or read-only offset inside a region is answered, ignored and reads as zero, with no
+       error.
    * - PRDATA
      - Read data. Zero with PSLVERR.
    * - Debug reset
@@ -2597,6 +2763,83 @@ the port uses the active copy.
      - 31:0
      - RO
      - Untracked commands (monitor count)
+   * - 0x014
+     - NI_INDEX
+     - 5:0 ENTRY / 13:8 LIST_ID
+     - RW, read-out
+     - Table entry and per-ID list of the next capture. A write takes a capture
+       (see "Network interface read-out").
+   * - 0x018
+     - NI_CHANGE
+     - 31:0
+     - RO, read-out
+     - Change count, live
+   * - 0x01C
+     - NI_CAP_CHANGE
+     - 31:0
+     - RO, read-out
+     - Change count of the capture
+   * - 0x020
+     - NI_ENT_CTRL
+     - 0 VALID / 1 WRITE / 2 OLD / 3 DATA_DONE / 6:4 PROT / 9:8 BURST / 14:12 SIZE /
+       21:16 ID / 31:24 LEN
+     - RO, read-out
+     - Captured entry
+   * - 0x024
+     - NI_ENT_ADDR
+     - 31:0
+     - RO, read-out
+     - Captured entry's address, zero for a secure entry unless ``sec_dbg_en``
+   * - 0x028 / 0x02C
+     - NI_ENT_ISSUE_LO / NI_ENT_ISSUE_HI
+     - 31:0 / 15:0
+     - RO, read-out
+     - Captured entry's ISSUE time
+   * - 0x030
+     - NI_ENT_LINKS
+     - 7:0 BEATS / 13:8 NEXT_ID / 15 NEXT_ID_VALID / 21:16 NEXT_W / 23 NEXT_W_VALID
+     - RO, read-out
+     - Captured entry's beats done and successors
+   * - 0x034
+     - NI_SUM_OPEN
+     - 5:0 READS / 13:8 WRITES / 24:16 EARLY_BEATS
+     - RO, read-out
+     - Open tracked reads and writes, early write beats held
+   * - 0x038
+     - NI_SUM_UNTR
+     - 11:0 UNTRACKED_OPEN
+     - RO, read-out
+     - Untracked commands open
+   * - 0x03C
+     - NI_SUM_HEADS
+     - 5:0 RD_HEAD / 7 RD_BUSY / 13:8 WR_HEAD / 15 WR_BUSY / 21:16 W_HEAD / 23 W_BUSY
+     - RO, read-out
+     - List heads of LIST_ID and of the W order
+   * - 0x064 / 0x094
+     - NI_AW_CTRL / NI_AR_CTRL
+     - 0 VALID / 1 WAIT / 6:4 PROT / 9:8 BURST / 14:12 SIZE / 21:16 ID / 31:24 LEN
+     - RO, read-out
+     - Captured withheld AW and AR
+   * - 0x068 / 0x098
+     - NI_AW_ADDR / NI_AR_ADDR
+     - 31:0
+     - RO, read-out
+     - Their addresses, zero when PROT[1] is low unless ``sec_dbg_en``
+   * - 0x0C4
+     - NI_W_CTRL
+     - 0 VALID / 1 WAIT / 2 LAST / 3 NONSECURE / 15:8 STRB
+     - RO, read-out
+     - Captured withheld W beat. STRB reads zero unless NONSECURE or ``sec_dbg_en``
+   * - 0x0C8 / 0x0CC
+     - NI_W_DATA_LO / NI_W_DATA_HI
+     - 31:0
+     - RO, read-out
+     - Its data, zero unless NONSECURE or ``sec_dbg_en``
+
+The withheld-request registers sit in the three unused words behind filters 0,
+1 and 2 (filter f's block ends at +0x20). Offsets marked read-out follow the access rules of "Network interface read-out":
+they answer only while the port's shell reports stopped and ``dbg_en`` is high,
+and are refused with an error otherwise.
 
 Filter f (0 to 3) occupies 0x040 + f * 0x030. All filter registers are RW and shadowed.
 
