@@ -50,6 +50,9 @@ module tb_monitor #(
     bit e_dropped;
     int e_count;
     int claim_cycle;
+    int w_cycles[$];  // every W beat, early ones included
+    int r_cycles[$];
+    int e_cycles[$];  // early beats stored in the buffer
 
     function new();
       cmd_cycle = -1;
@@ -106,6 +109,12 @@ module tb_monitor #(
   wire [6:0] mon_fnrst_lost_count;
   wire [31:0] mon_untracked_count;
   wire mon_idle;
+  logic ni_capture = 1'b0;
+  logic [5:0] ni_index = '0;
+  logic [5:0] ni_list_id = '0;
+  wire [31:0] ni_change;
+  wire [ND_NI_CAP_W-1:0] ni_captured;
+  wire ni_w_nonsecure;
 
   nd_port_monitor #(
       .NUM_OUTSTANDING(NUM_OUT),
@@ -159,7 +168,13 @@ module tb_monitor #(
       .mon_fnrst_lost_valid(mon_fnrst_lost_valid),
       .mon_fnrst_lost_count(mon_fnrst_lost_count),
       .mon_untracked_count (mon_untracked_count),
-      .mon_idle            (mon_idle)
+      .mon_idle            (mon_idle),
+      .ni_capture          (ni_capture),
+      .ni_index            (ni_index),
+      .ni_list_id          (ni_list_id),
+      .ni_change           (ni_change),
+      .ni_captured         (ni_captured),
+      .ni_w_nonsecure      (ni_w_nonsecure)
   );
 
   // Functional reset nets as nd_rst_sync makes them. The shell's gates close at
@@ -404,6 +419,282 @@ module tb_monitor #(
   int untr_count = 0;
   int last_hs = -10;
 
+  // --------------------------------------------------------------------------
+  // Network interface read-out. Captures are taken at random cycles and, in a
+  // walk, in every entry while the port is held still. A capture in cycle C
+  // shows the handshakes up to cycle C-2, and is checked against the model's
+  // transactions with their beat and completion cycles. The model does not
+  // know which entry a command gets, so an entry is matched to the open
+  // transaction of its direction and ISSUE time, and must then keep it until
+  // it closes. A link or head index is checked once its target's entry is known.
+
+  bit ni_on = 1'b0;
+  bit ni_hold = 1'b0;
+  int ni_cap_pct = 30;
+  int ni_events[int];  // change count steps by the edge that takes them
+  bit ni_w_hs[int];
+  bit [31:0] ni_count = 0;
+  int ni_cap_cycle = -1;
+  bit [5:0] ni_cap_index, ni_cap_list;
+  int ni_block_from = -1, ni_block_to = -1;
+  Txn ni_at[ENTRIES];
+  int ni_walk_queue[$];
+  int ni_walk_seen[int];
+  int ni_walks = 0;
+  bit [ND_NI_CAP_W-1:0] ni_last_words = '0;
+  bit ni_last_nonsecure = 1'b0;
+  int ni_captures = 0, ni_valid_entries = 0, ni_done_entries = 0, ni_linked_entries = 0;
+  int ni_index_checks = 0, ni_nonsecure_seen = 0, ni_early_seen = 0, ni_untr_seen = 0;
+
+  function automatic void ni_step(int edge_no);
+    ni_events[edge_no] = ni_events.exists(edge_no) ? ni_events[edge_no] + 1 : 1;
+  endfunction
+
+  // Tracking cleared by a functional reset counts once, at edge 2 (3 when late). The
+  // table empties at edge 1, which the model reflects at once, so captures around the
+  // reset are left out.
+  function automatic void ni_fn_reset(int c, bit late);
+    ni_step(c + 2 + int'(late));
+    ni_block_from = c - 1;
+    ni_block_to = c + 16;
+    foreach (ni_at[i]) ni_at[i] = null;
+  endfunction
+
+  function automatic bit ni_blocked(int c);
+    return c >= ni_block_from && c <= ni_block_to;
+  endfunction
+
+  function automatic bit ni_open_at(Txn t, int h);
+    return t.cmd_cycle >= 0 && t.cmd_cycle <= h && !(t.done_cycle >= 0 && t.done_cycle <= h);
+  endfunction
+
+  // a write still owes W beats
+  function automatic bit ni_owes_at(Txn t, int h);
+    return t.write && !(t.last_w_cycle >= 0 && t.last_w_cycle <= h);
+  endfunction
+
+  function automatic int ni_upto(int cycles[$], int h);
+    int n = 0;
+    foreach (cycles[i]) if (cycles[i] <= h) n++;
+    return n;
+  endfunction
+
+  function automatic int ni_entry_of(Txn t);
+    foreach (ni_at[i]) if (ni_at[i] == t) return i;
+    return -1;
+  endfunction
+
+  // oldest transaction of the set with a command after the given cycle
+  function automatic Txn ni_oldest(Txn set[$], int after);
+    Txn best = null;
+    foreach (set[i])
+    if (set[i].cmd_cycle > after && (best == null || set[i].cmd_cycle < best.cmd_cycle)) best = set[i];
+    return best;
+  endfunction
+
+  // index field with its valid bit: the index is compared only when its entry is known
+  function automatic void ni_link(Txn t, int lsb, int valid_bit, inout bit [31:0] want,
+                                  inout bit [31:0] care);
+    int at;
+    care[valid_bit] = 1'b1;
+    if (t == null) return;
+    want[valid_bit] = 1'b1;
+    at = ni_entry_of(t);
+    if (at < 0) return;
+    want[lsb+:6] = 6'(at);
+    care[lsb+:6] = '1;
+    ni_index_checks++;
+  endfunction
+
+  task automatic ni_check_capture(int c, bit [31:0] change);
+    int h = c - 2;
+    bit [31:0] seen[ND_NI_WORDS], want[ND_NI_WORDS], care[ND_NI_WORDS];
+    string names[ND_NI_WORDS] = '{"change", "ctrl", "addr", "issue lo", "issue hi", "links", "open", "untracked",
+                                  "heads"};
+    Txn open[$], same[$], order[$], owners[$];
+    Txn t = null, owner = null, head;
+    int reads = 0, writes = 0, untracked = 0, early = 0;
+    bit want_nonsecure;
+
+    for (int k = 0; k < ND_NI_WORDS; k++) begin
+      seen[k] = ni_captured[k*32+:32];
+      want[k] = '0;
+      care[k] = '1;
+    end
+    foreach (all_txns[i]) begin
+      Txn x = all_txns[i];
+      if (ni_open_at(x, h)) begin
+        if (x.tracked) open.push_back(x);
+        else untracked++;
+      end
+      if (x.write && x.cmd_cycle >= 0 && x.cmd_cycle <= h && ni_owes_at(x, h)) owners.push_back(x);
+      if (x.e_stored && !(x.claim_cycle >= 0 && x.claim_cycle <= h)) early += ni_upto(x.e_cycles, h);
+    end
+    foreach (open[i]) begin
+      if (open[i].write) writes++;
+      else reads++;
+      if (ni_owes_at(open[i], h)) order.push_back(open[i]);
+    end
+
+    // the entry, matched to its transaction
+    if (ni_cap_index < ENTRIES) begin
+      Txn was = ni_at[ni_cap_index];
+      if (was != null && !(was.tracked && ni_open_at(was, h))) was = null;
+      if (seen[ND_NI_WORD_CTRL][ND_NI_VALID]) begin
+        bit [T-1:0] issue = {seen[ND_NI_WORD_ISSUE_HI][T-33:0], seen[ND_NI_WORD_ISSUE_LO]};
+        foreach (open[i])
+        if (open[i].write == seen[ND_NI_WORD_CTRL][ND_NI_WRITE] && open[i].issue_time == issue) t = open[i];
+        if (t == null)
+          fail($sformatf("capture in cycle %0d: entry %0d valid, control %h ISSUE %0d, matches no open tracked transaction",
+                         c, ni_cap_index, seen[ND_NI_WORD_CTRL], issue));
+        if (was != null && was != t)
+          fail($sformatf("capture in cycle %0d: entry %0d held transaction %0d and now shows %0d", c,
+                         ni_cap_index, was.uid, t.uid));
+        foreach (ni_at[i])
+        if (i != ni_cap_index && ni_at[i] == t && ni_open_at(t, h))
+          fail($sformatf("capture in cycle %0d: transaction %0d in entries %0d and %0d", c, t.uid, i,
+                         ni_cap_index));
+        ni_at[ni_cap_index] = t;
+        ni_walk_seen[t.uid] = ni_walks;
+      end else begin
+        if (was != null)
+          fail($sformatf("capture in cycle %0d: entry %0d invalid while transaction %0d is open", c,
+                         ni_cap_index, was.uid));
+        ni_at[ni_cap_index] = null;
+      end
+    end
+
+    want[ND_NI_WORD_CHANGE] = change;
+    if (t != null) begin
+      bit [31:0] ctrl = '0;
+      bit [31:0] links = '0;
+      bit [31:0] links_care = '0;
+      ctrl[ND_NI_VALID] = 1'b1;
+      ctrl[ND_NI_WRITE] = t.write;
+      ctrl[ND_NI_DATA_DONE] = t.write && !ni_owes_at(t, h);
+      ctrl[ND_NI_PROT_LSB+:3] = t.prot;
+      ctrl[ND_NI_BURST_LSB+:2] = t.burst;
+      ctrl[ND_NI_SIZE_LSB+:3] = t.size;
+      ctrl[ND_NI_ID_LSB+:6] = t.id;
+      ctrl[ND_NI_LEN_LSB+:8] = t.len;
+      want[ND_NI_WORD_CTRL] = ctrl;
+      // OLD is known here only while no debug reset has been seen
+      if (age_from.size() != 0) care[ND_NI_WORD_CTRL][ND_NI_OLD] = 1'b0;
+      want[ND_NI_WORD_ADDR] = t.addr;
+      want[ND_NI_WORD_ISSUE_LO] = t.issue_time[31:0];
+      want[ND_NI_WORD_ISSUE_HI] = 32'(t.issue_time[T-1:32]);
+
+      links[ND_NI_BEATS_LSB+:8] = 8'(t.write ? ni_upto(t.w_cycles, h) : ni_upto(t.r_cycles, h));
+      links_care[ND_NI_BEATS_LSB+:8] = '1;
+      foreach (open[i]) if (open[i].write == t.write && open[i].id == t.id) same.push_back(open[i]);
+      ni_link(ni_oldest(same, t.cmd_cycle), ND_NI_NEXT_ID_LSB, ND_NI_NEXT_ID_VALID, links, links_care);
+      if (ni_owes_at(t, h)) ni_link(ni_oldest(order, t.cmd_cycle), ND_NI_NEXT_W_LSB, ND_NI_NEXT_W_VALID, links,
+                                    links_care);
+      else links_care[ND_NI_NEXT_W_VALID] = 1'b1;
+      links_care |= 32'hFF00_4040;  // unlisted bits read zero
+      want[ND_NI_WORD_LINKS] = links;
+      care[ND_NI_WORD_LINKS] = links_care;
+      ni_valid_entries++;
+      if (ctrl[ND_NI_DATA_DONE]) ni_done_entries++;
+      if (links[ND_NI_NEXT_ID_VALID]) ni_linked_entries++;
+    end
+
+    want[ND_NI_WORD_OPEN] = {7'd0, 9'(early), 2'd0, 6'(writes), 2'd0, 6'(reads)};
+    want[ND_NI_WORD_UNTR] = 32'(untracked);
+    if (early != 0) ni_early_seen++;
+    if (untracked != 0) ni_untr_seen++;
+
+    // heads of LIST_ID and of the W order
+    begin
+      Txn rd[$], wr[$];
+      bit [31:0] heads = '0;
+      bit [31:0] heads_care = 32'hFF40_4040;
+      foreach (open[i])
+      if (open[i].id == ni_cap_list) begin
+        if (open[i].write) wr.push_back(open[i]);
+        else rd.push_back(open[i]);
+      end
+      ni_link(ni_oldest(rd, -1), ND_NI_RD_HEAD_LSB, ND_NI_RD_BUSY, heads, heads_care);
+      ni_link(ni_oldest(wr, -1), ND_NI_WR_HEAD_LSB, ND_NI_WR_BUSY, heads, heads_care);
+      ni_link(ni_oldest(order, -1), ND_NI_W_HEAD_LSB, ND_NI_W_BUSY, heads, heads_care);
+      want[ND_NI_WORD_HEADS] = heads;
+      care[ND_NI_WORD_HEADS] = heads_care;
+    end
+
+    for (int k = 0; k < ND_NI_WORDS; k++)
+    if (((seen[k] ^ want[k]) & care[k]) != 0)
+      fail($sformatf("capture in cycle %0d, entry %0d list %0d: %s word expected %h seen %h (compared bits %h)", c,
+                     ni_cap_index, ni_cap_list, names[k], want[k], seen[k], care[k]));
+
+    // owner of the next W beat: the oldest write still owed data, if it is tracked
+    owner = ni_oldest(owners, -1);
+    want_nonsecure = owner != null && owner.tracked && owner.prot[1] && !ni_w_hs.exists(c - 1);
+    if (ni_w_nonsecure !== want_nonsecure)
+      fail($sformatf("capture in cycle %0d: W owner non-secure expected %0d seen %0d (oldest owing write %0d, tracked %0d)",
+                     c, want_nonsecure, ni_w_nonsecure, owner == null ? -1 : owner.uid,
+                     owner == null ? 0 : owner.tracked));
+    if (want_nonsecure) ni_nonsecure_seen++;
+    ni_captures++;
+  endtask
+
+  // Runs at every falling edge: the change count of the cycle just started, the capture
+  // taken at the last edge, then the capture of the next cycle
+  task automatic ni_negedge();
+    bit [31:0] previous = ni_count;
+    if (!dbg_pin_q) ni_count = 0;
+    else if (ni_events.exists(cyc)) ni_count += 32'(ni_events[cyc]);
+    ni_events.delete(cyc);
+    ni_w_hs.delete(cyc - 8);
+    if (ni_on && dbg_out_live && ni_change !== ni_count)
+      fail($sformatf("change count expected %0d seen %0d", ni_count, ni_change));
+
+    // the captured words clear with the debug reset and hold until the next capture
+    if (!dbg_pin_q) begin
+      ni_last_words = '0;
+      ni_last_nonsecure = 1'b0;
+    end else if (ni_cap_cycle == cyc) begin
+      if (!ni_blocked(cyc)) ni_check_capture(cyc, previous);
+      ni_last_words = ni_captured;
+      ni_last_nonsecure = ni_w_nonsecure;
+    end
+    if (ni_captured !== ni_last_words || ni_w_nonsecure !== ni_last_nonsecure)
+      fail($sformatf("captured words changed without a capture: %h/%b, held %h/%b", ni_captured, ni_w_nonsecure,
+                     ni_last_words, ni_last_nonsecure));
+    ni_cap_cycle = -1;
+
+    ni_capture = 1'b0;
+    if (!ni_on || ni_blocked(cyc + 1) || !fn_gate_q) return;
+    if (ni_walk_queue.size() != 0) begin
+      ni_index = 6'(ni_walk_queue.pop_front());
+    end else if (chance(ni_cap_pct)) begin
+      ni_index = chance(10) ? 6'($urandom_range(ENTRIES, 63)) : 6'($urandom_range(0, ENTRIES - 1));
+    end else begin
+      return;
+    end
+    ni_list_id = chance(80) ? 6'($urandom_range(0, id_range - 1)) : 6'($urandom);
+    ni_capture = 1'b1;
+    ni_cap_cycle = cyc + 1;
+    ni_cap_index = ni_index;
+    ni_cap_list = ni_list_id;
+  endtask
+
+  // Every entry captured while no handshake happens, after which every open tracked
+  // transaction must have been found in one of them
+  task automatic ni_walk();
+    Txn open[$];
+    ni_hold = 1;
+    wait_cycles(4);
+    ni_walks++;
+    for (int i = 0; i < ENTRIES; i++) ni_walk_queue.push_back(i);
+    ni_walk_queue.shuffle();
+    wait_cycles(ENTRIES + 4);
+    foreach (all_txns[i])
+    if (all_txns[i].tracked && ni_open_at(all_txns[i], cyc - 2) &&
+        !(ni_walk_seen.exists(all_txns[i].uid) && ni_walk_seen[all_txns[i].uid] == ni_walks))
+      fail($sformatf("walk %0d: open transaction %0d found in no entry", ni_walks, all_txns[i].uid));
+    ni_hold = 0;
+  endtask
+
   // A command up to reset cycle L+1 is old. From reset cycle 0 (1 when the
   // clocked net is late) every later handshake of it is judged as untracked,
   // with no new match. The last old command is not known until the release,
@@ -625,7 +916,9 @@ module tb_monitor #(
     if (aw_t != null || ar_t != null || w_t != null || b_t != null || r_t != null) begin
       hs_any[c] = 1;
       last_hs   = c;
+      ni_step(c + 1);
     end
+    if (w_t != null) ni_w_hs[c] = 1;
     if ((w_t != null || r_t != null || b_t != null) && dbg_hist[c]) hs_out[c] = 1;
     if ((w_t != null || r_t != null) && dbg_hist[c]) begin
       touch(c);
@@ -683,11 +976,14 @@ module tb_monitor #(
           if (slots < EARLY_SLOTS && used < WAHEAD) begin
             w_t.e_stored = 1;
             w_t.e_count  = 1;
+            w_t.e_cycles.push_back(c);
             stored_q.push_back(w_t);
           end
         end else if (w_t.e_stored && !w_t.e_dropped) begin
-          if (used < WAHEAD) w_t.e_count++;
-          else w_t.e_dropped = 1;
+          if (used < WAHEAD) begin
+            w_t.e_count++;
+            w_t.e_cycles.push_back(c);
+          end else w_t.e_dropped = 1;
         end
       end else model_beat(w_t, w_n, c);
     end
@@ -719,6 +1015,7 @@ module tb_monitor #(
     early_q = {};
     stored_q = {};
     model_open = 0;
+    ni_fn_reset(c, late);
     aw_q = {};
     w_q = {};
     ar_q = {};
@@ -857,6 +1154,7 @@ module tb_monitor #(
         w_t = t;
         w_n = t.w_sent;
         t.w_sent++;
+        t.w_cycles.push_back(c);
         if (w_n == t.len) begin
           t.last_w_cycle = c;
           void'(w_q.pop_front());
@@ -883,6 +1181,7 @@ module tb_monitor #(
       r_t = rd_open[k][0];
       r_n = r_t.r_sent;
       r_t.r_sent++;
+      r_t.r_cycles.push_back(c);
       if (r_n == r_t.len) void'(rd_open[k].pop_front());
     end
     if (b_t != null) outstanding--;
@@ -939,6 +1238,7 @@ module tb_monitor #(
       c = cyc + 1;  // cycle whose handshakes are driven now
       if (issue_watch) watch_issue();
       check_outputs();
+      ni_negedge();
       time_hist[c] = ts_time;
       time_hist.delete(c - 400000);
       // enables of cycle c
@@ -947,7 +1247,7 @@ module tb_monitor #(
       dbg_hist[c] = dbg_en;
       sec_hist[c] = sec_dbg_en;
       dbg_hist.delete(c - 400000);
-      if (!fn_gate_q) begin
+      if (!fn_gate_q || ni_hold) begin
         drive_idle();
         prune(c);
       end else begin
@@ -1929,6 +2229,47 @@ module tb_monitor #(
     expect_true(model_untracked > 0, "no overflow happened");
   endtask
 
+  // Read-out captures under random traffic. Each phase draws its own rates: slow B
+  // responses leave writes with all their data, a slow AW lets W data lead, and a high
+  // limit overflows the table. Three phases end in a walk over every entry, two in a
+  // functional reset.
+  task automatic test_readout();
+    int lost;
+    int walk_at[$] = '{0, 1, 2, 3, 4, 5};
+    int kinds[$] = '{0, 0, 1, 1, 2, 2};
+    walk_at.shuffle();
+    kinds.shuffle();
+    lead_beats = 24;
+    lead_bursts = 2;
+    id_range = 4;
+    random_filters(0);
+    ni_on = 1;
+    gen_on = 1;
+    gen_until = 1000000;
+    for (int phase = 0; phase < 6; phase++) begin
+      case (kinds[phase])
+        0: handshake_rates($urandom_range(40, 100), $urandom_range(70, 100), $urandom_range(40, 80), 3);
+        1: handshake_rates($urandom_range(5, 20), 100, $urandom_range(30, 70), $urandom_range(30, 70));
+        default: handshake_rates(100, $urandom_range(40, 100), $urandom_range(10, 40), $urandom_range(10, 40));
+      endcase
+      out_limit = (kinds[phase] == 2) ? $urandom_range(44, 60) : $urandom_range(8, 40);
+      resp_delay_max = $urandom_range(0, 40);
+      wait_cycles($urandom_range(300, 500));
+      if (walk_at[phase] < 3) ni_walk();
+      if (walk_at[phase] >= 4)
+        fn_reset_check($sformatf("read-out phase %0d", phase), 1'($urandom), 1'($urandom), 1'b0, lost);
+    end
+    handshake_rates(60, 70, 60, 50);
+    gen_until = cyc;
+    wait_drained();
+    $display("read-out: %0d captures, %0d valid entries (%0d data done, %0d with a same-ID successor), %0d index fields, %0d with early beats, %0d with untracked open, %0d W owners non-secure, %0d walks",
+             ni_captures, ni_valid_entries, ni_done_entries, ni_linked_entries, ni_index_checks, ni_early_seen,
+             ni_untr_seen, ni_nonsecure_seen, ni_walks);
+    expect_true(ni_captures > 500 && ni_valid_entries > 100 && ni_done_entries > 10 && ni_linked_entries > 10 &&
+                ni_index_checks > 50 && ni_early_seen > 5 && ni_untr_seen > 5 && ni_nonsecure_seen > 10,
+                "read-out cases not all reached");
+  endtask
+
   task automatic test_random_enables();
     toggle_enables = 1;
     secure_pct = 50;
@@ -1973,6 +2314,7 @@ module tb_monitor #(
       "random_lead": test_random_lead();
       "random_overflow": test_random_overflow();
       "random_enables": test_random_enables();
+      "readout": test_readout();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("RESULT PASS %s seed=%0d", test_name, seed);

@@ -32,6 +32,16 @@ module tb_regs;
   logic [ND_SH_WAIT_W-1:0] sh_wait[NP];
   logic [31:0] untracked[NP];
 
+  // Read-out inputs: withheld requests, change count and the monitor's captured words
+  logic [2:0] sh_held[NP];
+  logic [ND_NI_CMD_W-1:0] up_aw[NP], up_ar[NP];
+  logic [ND_NI_WBEAT_W-1:0] up_w[NP];
+  logic [31:0] ni_change[NP];
+  logic [ND_NI_CAP_W-1:0] ni_captured[NP];
+  logic ni_w_nonsecure[NP];
+  wire [NP-1:0] ni_capture;
+  wire [5:0] ni_index[NP], ni_list_id[NP];
+
   `include "nd_tb_regs_setup.sv"
 
   wire [1:0] cfg_gran[NP];
@@ -72,7 +82,19 @@ module tb_regs;
         .cfg_stat_filt_sel  (cfg_stat_filt_sel[p]),
         .cfg_hist_base      (cfg_hist_base[p]),
         .cfg_hist_shift     (cfg_hist_shift[p]),
-        .commit_pending     (commit_pending[p])
+        .commit_pending     (commit_pending[p]),
+        .dbg_en             (dbg_en),
+        .sec_dbg_en         (sec_dbg_en),
+        .sh_held            (sh_held[p]),
+        .up_aw              (up_aw[p]),
+        .up_w               (up_w[p]),
+        .up_ar              (up_ar[p]),
+        .ni_change          (ni_change[p]),
+        .ni_captured        (ni_captured[p]),
+        .ni_w_nonsecure     (ni_w_nonsecure[p]),
+        .ni_capture         (ni_capture[p]),
+        .ni_index           (ni_index[p]),
+        .ni_list_id         (ni_list_id[p])
     );
   end
 
@@ -90,6 +112,7 @@ module tb_regs;
     bit        secure;
     bit [31:0] rdata;
     bit        err;
+    bit        sec_dbg;
   } access_t;
 
   access_t expect_q[$];
@@ -108,6 +131,15 @@ module tb_regs;
   int completions;
   bit fill_port_read;
 
+  // Read-out state of each port. A write to NI_INDEX in cycle r sets m_ni_take, which
+  // becomes the capture pulse of cycle r+1.
+  bit [5:0] m_ni_entry[NP], m_ni_list[NP];
+  bit [NP-1:0] m_ni_take, m_ni_capture;
+  bit [31:0] m_ni_aw_ctrl[NP], m_ni_aw_addr[NP], m_ni_ar_ctrl[NP], m_ni_ar_addr[NP];
+  bit m_ni_w_valid[NP], m_ni_w_wait[NP], m_ni_w_last[NP];
+  bit [7:0] m_ni_w_strb[NP];
+  bit [63:0] m_ni_w_data[NP];
+
   function automatic bit [31:0] lanes(bit [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
@@ -124,6 +156,8 @@ module tb_regs;
     m_stub.delete();
     m_pending = '0;
     m_pulse = '0;
+    m_ni_take = '0;
+    m_ni_capture = '0;
     for (int p = 0; p < NP; p++) begin
       m_rc[p] = 0;
       m_trace[p] = 0;
@@ -131,6 +165,17 @@ module tb_regs;
       m_act_filter[p] = '0;
       m_act_trace[p] = 0;
       m_act_hist[p] = 0;
+      m_ni_entry[p] = 0;
+      m_ni_list[p] = 0;
+      m_ni_aw_ctrl[p] = 0;
+      m_ni_aw_addr[p] = 0;
+      m_ni_ar_ctrl[p] = 0;
+      m_ni_ar_addr[p] = 0;
+      m_ni_w_valid[p] = 0;
+      m_ni_w_wait[p] = 0;
+      m_ni_w_last[p] = 0;
+      m_ni_w_strb[p] = 0;
+      m_ni_w_data[p] = 0;
       for (int f = 0; f < NF; f++) for (int r = 0; r < 9; r++) m_flt[p][f][r] = 0;
     end
   endfunction
@@ -181,7 +226,110 @@ module tb_regs;
     return rel / 4;
   endfunction
 
-  function automatic void model_read(bit [15:0] a, int c, output bit hit, output bit [31:0] d);
+  // Read-out offsets: 0x014 to 0x03C and the words behind filters 0 to 2 of a port block
+  function automatic bit ni_offset(bit [7:0] off);
+    return (off >= ND_REG_NI_INDEX[7:0] && off <= ND_REG_NI_SUM_HEADS[7:0]) ||
+        off inside {ND_REG_NI_AW_CTRL[7:0], ND_REG_NI_AW_ADDR[7:0], ND_REG_NI_AR_CTRL[7:0],
+                    ND_REG_NI_AR_ADDR[7:0], ND_REG_NI_W_CTRL[7:0], ND_REG_NI_W_DATA_LO[7:0],
+                    ND_REG_NI_W_DATA_HI[7:0]};
+  endfunction
+
+  // Access refused by the port: stopped and dbg_en are those of the request cycle
+  function automatic bit ni_refused(bit [15:0] a);
+    bit [7:0] off;
+    int p = port_of({a[15:2], 2'b00}, off);
+    return p >= 0 && ni_offset(off) && !(sh_stopped[p] && dbg_en);
+  endfunction
+
+  function automatic bit [31:0] ni_word(int p, int k);
+    return ni_captured[p][k*32+:32];
+  endfunction
+
+  // NI_AW_CTRL and NI_AR_CTRL from a withheld command
+  function automatic bit [31:0] ni_command(bit held, bit wait_bit, bit [ND_NI_CMD_W-1:0] cmd);
+    bit [31:0] v = '0;
+    v[0] = held;
+    v[1] = wait_bit;
+    if (held) begin
+      v[6:4]   = cmd[ND_NI_CMD_PROT_LSB+:3];
+      v[9:8]   = cmd[ND_NI_CMD_BURST_LSB+:2];
+      v[14:12] = cmd[ND_NI_CMD_SIZE_LSB+:3];
+      v[21:16] = cmd[ND_NI_CMD_ID_LSB+:6];
+      v[31:24] = cmd[ND_NI_CMD_LEN_LSB+:8];
+    end
+    return v;
+  endfunction
+
+  // Capture of the withheld requests in cycle C, from the inputs of that cycle
+  function automatic void ni_take_capture(int p);
+    bit [2:0] held = sh_held[p];
+    m_ni_aw_ctrl[p] = ni_command(held[0], sh_wait[p][ND_SH_WAIT_AW], up_aw[p]);
+    m_ni_aw_addr[p] = held[0] ? up_aw[p][ND_NI_CMD_ADDR_LSB+:32] : 32'd0;
+    m_ni_ar_ctrl[p] = ni_command(held[2], sh_wait[p][ND_SH_WAIT_AR], up_ar[p]);
+    m_ni_ar_addr[p] = held[2] ? up_ar[p][ND_NI_CMD_ADDR_LSB+:32] : 32'd0;
+    m_ni_w_valid[p] = held[1];
+    m_ni_w_wait[p] = sh_wait[p][ND_SH_WAIT_W_PEND];
+    m_ni_w_last[p] = held[1] & up_w[p][ND_NI_WBEAT_LAST];
+    m_ni_w_strb[p] = held[1] ? up_w[p][ND_NI_WBEAT_STRB_LSB+:8] : 8'd0;
+    m_ni_w_data[p] = held[1] ? up_w[p][63:0] : 64'd0;
+    if (held != 0) ni_held_captures++;
+  endfunction
+
+  // Read-out accesses seen at the bus, so a test can tell that it reached every case
+  int ni_reads_taken, ni_reads_refused, ni_index_taken, ni_index_refused, ni_other_writes;
+  int ni_reads_secure, ni_reads_nonsecure, ni_held_captures;
+
+  function automatic void ni_count_access(bit [15:0] a, bit write, bit refused);
+    bit [7:0] off;
+    int p = port_of({a[15:2], 2'b00}, off);
+    if (p < 0 || !ni_offset(off)) return;
+    if (!write && refused) ni_reads_refused++;
+    if (!write && !refused) begin
+      ni_reads_taken++;
+      if (sec_dbg_en) ni_reads_secure++;
+      else ni_reads_nonsecure++;
+    end
+    if (write && off == ND_REG_NI_INDEX[7:0]) begin
+      if (refused) ni_index_refused++;
+      else ni_index_taken++;
+    end else if (write && !refused) begin
+      ni_other_writes++;
+    end
+  endfunction
+
+  // Read-out register as read in cycle r+1, with sec_dbg_en of the request cycle
+  function automatic bit [31:0] ni_read(int p, bit [7:0] off, bit sec);
+    bit [31:0] ctrl = ni_word(p, ND_NI_WORD_CTRL);
+    bit nonsecure = m_ni_w_valid[p] && ni_w_nonsecure[p];
+    bit w_shown = sec || nonsecure;
+    case (off)
+      ND_REG_NI_INDEX[7:0]: return {18'd0, m_ni_list[p], 2'd0, m_ni_entry[p]};
+      ND_REG_NI_CHANGE[7:0]: return ni_change[p];
+      ND_REG_NI_CAP_CHANGE[7:0]: return ni_word(p, ND_NI_WORD_CHANGE);
+      ND_REG_NI_ENT_CTRL[7:0]: return ctrl;
+      ND_REG_NI_ENT_ADDR[7:0]: return (sec || ctrl[5]) ? ni_word(p, ND_NI_WORD_ADDR) : 32'd0;
+      ND_REG_NI_ENT_ISSUE_LO[7:0]: return ni_word(p, ND_NI_WORD_ISSUE_LO);
+      ND_REG_NI_ENT_ISSUE_HI[7:0]: return ni_word(p, ND_NI_WORD_ISSUE_HI);
+      ND_REG_NI_ENT_LINKS[7:0]: return ni_word(p, ND_NI_WORD_LINKS);
+      ND_REG_NI_SUM_OPEN[7:0]: return ni_word(p, ND_NI_WORD_OPEN);
+      ND_REG_NI_SUM_UNTR[7:0]: return ni_word(p, ND_NI_WORD_UNTR);
+      ND_REG_NI_SUM_HEADS[7:0]: return ni_word(p, ND_NI_WORD_HEADS);
+      ND_REG_NI_AW_CTRL[7:0]: return m_ni_aw_ctrl[p];
+      ND_REG_NI_AW_ADDR[7:0]: return (sec || m_ni_aw_ctrl[p][5]) ? m_ni_aw_addr[p] : 32'd0;
+      ND_REG_NI_AR_CTRL[7:0]: return m_ni_ar_ctrl[p];
+      ND_REG_NI_AR_ADDR[7:0]: return (sec || m_ni_ar_ctrl[p][5]) ? m_ni_ar_addr[p] : 32'd0;
+      ND_REG_NI_W_CTRL[7:0]:
+      return {
+        16'd0, w_shown ? m_ni_w_strb[p] : 8'd0, 4'd0, nonsecure, m_ni_w_last[p], m_ni_w_wait[p], m_ni_w_valid[p]
+      };
+      ND_REG_NI_W_DATA_LO[7:0]: return w_shown ? m_ni_w_data[p][31:0] : 32'd0;
+      ND_REG_NI_W_DATA_HI[7:0]: return w_shown ? m_ni_w_data[p][63:32] : 32'd0;
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  function automatic void model_read(bit [15:0] a, int c, bit sec, output bit hit,
+                                     output bit [31:0] d);
     bit [7:0] off;
     int p, f, r;
     hit = 0;
@@ -205,7 +353,8 @@ module tb_regs;
       if (p >= 0) begin
         hit = 1;
         r   = filter_reg(off, f);
-        if (off == 8'h00) d = m_rc[p];
+        if (ni_offset(off)) d = ni_read(p, off, sec);
+        else if (off == 8'h00) d = m_rc[p];
         else if (off == 8'h04)
           d = {
             16'd0,
@@ -250,7 +399,13 @@ module tb_regs;
       p = port_of(a, off);
       if (p >= 0) begin
         r = filter_reg(off, f);
-        if (off == 8'h00) m_rc[p] = merge(m_rc[p], wd, ws, 32'h3);
+        if (ni_offset(off)) begin
+          if (off == ND_REG_NI_INDEX[7:0]) begin
+            if (ws[0]) m_ni_entry[p] = wd[5:0];
+            if (ws[1]) m_ni_list[p] = wd[13:8];
+            m_ni_take[p] = 1'b1;
+          end
+        end else if (off == 8'h00) m_rc[p] = merge(m_rc[p], wd, ws, 32'h3);
         else if (off == 8'h08) m_trace[p] = merge(m_trace[p], wd, ws, 32'hFF);
         else if (off == 8'h0C) m_hist[p] = merge(m_hist[p], wd, ws, 32'hF_FFFF);
         else if (f >= 0 && r >= 0)
@@ -281,7 +436,9 @@ module tb_regs;
   // is low.
   always @(posedge clk) begin
     bit clk_before, clk_after, clk_keep;
+    bit refused;
     cycle++;
+    refused = 0;
     if (cycle > WATCHDOG) fail("watchdog");
     if (dbg_rst_mismatch) fail("bench copy of the clocked reset net differs from nd_rst_sync");
     clk_before = dbg_rst_n_clk;
@@ -316,17 +473,25 @@ module tb_regs;
         fail($sformatf("cfg_stat_filt_sel[%0d]", p));
       if (cfg_hist_base[p] !== m_act_hist[p][15:0]) fail($sformatf("cfg_hist_base[%0d]", p));
       if (cfg_hist_shift[p] !== m_act_hist[p][19:16]) fail($sformatf("cfg_hist_shift[%0d]", p));
+      if (ni_index[p] !== m_ni_entry[p] || ni_list_id[p] !== m_ni_list[p])
+        fail($sformatf("port %0d ni_index %0d ni_list_id %0d expected %0d %0d", p, ni_index[p],
+                       ni_list_id[p], m_ni_entry[p], m_ni_list[p]));
     end
+    if (ni_capture !== m_ni_capture)
+      fail($sformatf("ni_capture %b expected %b", ni_capture, m_ni_capture));
 
     if (dbg_rst_n) begin
       // Port registers sample their status inputs one cycle into the access
       if (fill_port_read) begin
         bit hit;
         bit [31:0] d;
-        model_read(expect_q[$].addr, cycle, hit, d);
+        model_read(expect_q[$].addr, cycle, expect_q[$].sec_dbg, hit, d);
         expect_q[$].rdata = d;
         fill_port_read = 0;
       end
+
+      // Capture cycle of each port
+      for (int p = 0; p < NP; p++) if (m_ni_capture[p]) ni_take_capture(p);
 
       // Commit copies the shadow as it stands in the copy cycle
       for (int p = 0; p < NP; p++) begin
@@ -353,14 +518,23 @@ module tb_regs;
         e.wdata  = rb_wdata;
         e.wstrb  = rb_wstrb;
         e.secure = rb_secure;
-        model_read(rb_addr, cycle, hit, d);
+        e.sec_dbg = sec_dbg_en;
+        model_read(rb_addr, cycle, sec_dbg_en, hit, d);
+        refused = ni_refused(rb_addr);
+        if (refused) begin
+          hit = 0;
+          d   = 0;
+        end
+        ni_count_access(rb_addr, rb_write, refused);
         e.rdata = d;
         e.err   = !hit;
         expect_q.push_back(e);
-        fill_port_read = !rb_write && rb_addr >= 16'h1000;
+        fill_port_read = !rb_write && hit && rb_addr >= 16'h1000;
       end
-      if (rb_write) model_write(rb_addr, rb_wdata, rb_wstrb, rb_secure, !dbg_rst_n);
+      if (rb_write && !refused) model_write(rb_addr, rb_wdata, rb_wstrb, rb_secure, !dbg_rst_n);
     end
+    m_ni_capture = dbg_rst_n ? m_ni_take : '0;
+    m_ni_take = '0;
 
     // DBG_CTRL after this edge, FN_RST_REQ by a synchronous clear
     if (!clk_keep) begin
@@ -400,6 +574,69 @@ module tb_regs;
       mid_fn_rst_req[cycle] = fn_rst_req;
       mid_rb_valid[cycle] = rb_valid;
       mid_rb_addr[cycle] = rb_addr;
+    end
+
+  // Read-out stimulus. With ni_drive set every withheld request, wait bit and change count
+  // is drawn again at every edge, so a capture one cycle early or late reads other values.
+  // Each port stays stopped or running for a few cycles at a time.
+  bit ni_drive;
+  int ni_stop_pct = 70;
+
+  function automatic bit [ND_NI_CMD_W-1:0] rand_command();
+    bit [ND_NI_CMD_W-1:0] c = '0;
+    c[ND_NI_CMD_ID_LSB+:6] = 6'($urandom);
+    c[ND_NI_CMD_ADDR_LSB+:32] = $urandom;
+    c[ND_NI_CMD_LEN_LSB+:8] = 8'($urandom);
+    c[ND_NI_CMD_SIZE_LSB+:3] = 3'($urandom);
+    c[ND_NI_CMD_BURST_LSB+:2] = 2'($urandom);
+    c[ND_NI_CMD_PROT_LSB+:3] = 3'($urandom);
+    return c;
+  endfunction
+
+  task automatic ni_random_inputs(int p);
+    sh_held[p] <= 3'($urandom);
+    sh_wait[p] <= 6'($urandom);
+    up_aw[p] <= rand_command();
+    up_ar[p] <= rand_command();
+    up_w[p] <= {1'($urandom), 8'($urandom), $urandom, $urandom};
+    ni_change[p] <= $urandom;
+  endtask
+
+  always @(posedge clk)
+    if (ni_drive) begin
+      bit [NP-1:0] stopped = sh_stopped;
+      for (int p = 0; p < NP; p++) begin
+        if ($urandom_range(0, 3) == 0) stopped[p] = $urandom_range(0, 99) < ni_stop_pct;
+        ni_random_inputs(p);
+      end
+      sh_stopped <= stopped;
+    end
+
+  // Stand-in for the monitor's captured words: new legal field values at every capture pulse,
+  // cleared by the debug reset like the monitor's own registers
+  function automatic bit [ND_NI_CAP_W-1:0] rand_captured();
+    bit [ND_NI_CAP_W-1:0] v;
+    v[ND_NI_WORD_CHANGE*32+:32] = $urandom;
+    v[ND_NI_WORD_CTRL*32+:32] = $urandom & 32'hFF3F_737F;
+    v[ND_NI_WORD_ADDR*32+:32] = $urandom;
+    v[ND_NI_WORD_ISSUE_LO*32+:32] = $urandom;
+    v[ND_NI_WORD_ISSUE_HI*32+:32] = $urandom & 32'h0000_FFFF;
+    v[ND_NI_WORD_LINKS*32+:32] = $urandom & 32'h00BF_BFFF;
+    v[ND_NI_WORD_OPEN*32+:32] = $urandom & 32'h01FF_3F3F;
+    v[ND_NI_WORD_UNTR*32+:32] = $urandom & 32'h0000_0FFF;
+    v[ND_NI_WORD_HEADS*32+:32] = $urandom & 32'h00BF_BFBF;
+    return v;
+  endfunction
+
+  always @(posedge clk or negedge dbg_rst_n)
+    for (int p = 0; p < NP; p++) begin
+      if (!dbg_rst_n) begin
+        ni_captured[p] <= '0;
+        ni_w_nonsecure[p] <= 1'b0;
+      end else if (ni_capture[p]) begin
+        ni_captured[p] <= rand_captured();
+        ni_w_nonsecure[p] <= 1'($urandom);
+      end
     end
 
   // Completion check against the access recorded at the bus
@@ -545,7 +782,7 @@ module tb_regs;
     pool_other.push_back(16'hFFFC);
     pool = pool_other;
     for (int p = 0; p < NP; p++) begin
-      for (int off = 0; off < 'h14; off += 4) pool.push_back(port_base(p) + off);
+      for (int off = 0; off < 'h40; off += 4) pool.push_back(port_base(p) + off);
       for (int off = 'h40; off < 'h100; off += 4) pool.push_back(port_base(p) + off);
     end
   endfunction
@@ -630,8 +867,8 @@ module tb_regs;
             sh_settled[p] <= $urandom;
             sh_quiescent[p] <= $urandom;
             sh_step_pending[p] <= $urandom;
-            sh_wait[p] <= $urandom;
             untracked[p] <= $urandom;
+            ni_random_inputs(p);
           end
         end
       end
@@ -782,7 +1019,7 @@ module tb_regs;
       for (int off = 0; off < 'h100; off += 4) begin
         if (p % 4 == 3) tap_access(0, port_base(p) + off, 0, d, err);
         else apb_access(0, port_base(p) + off, 0, 0, 3'b000, d, err);
-        if (err) fail($sformatf("port %0d offset %02h gave an error", p, off));
+        if (err && !ni_offset(8'(off))) fail($sformatf("port %0d offset %02h gave an error", p, off));
       end
       apb_access($urandom_range(0, 1), port_base(p) + 16'h100 + 16'($urandom_range(0, 63)) * 4,
                  $urandom, 4'hF, 3'b000, d, err);
@@ -922,6 +1159,133 @@ module tb_regs;
       join
       if (d !== 0) fail("DBG_CTRL not reset");
     end
+  endtask
+
+  // Read-out tests
+
+  localparam bit [15:0] NI_HELD_OFFSETS[7] = '{
+      ND_REG_NI_AW_CTRL,
+      ND_REG_NI_AW_ADDR,
+      ND_REG_NI_AR_CTRL,
+      ND_REG_NI_AR_ADDR,
+      ND_REG_NI_W_CTRL,
+      ND_REG_NI_W_DATA_LO,
+      ND_REG_NI_W_DATA_HI
+  };
+
+  function automatic bit [7:0] rand_ni_offset();
+    int k = $urandom_range(0, 17);
+    if (k < 11) return ND_REG_NI_INDEX[7:0] + 8'(k * 4);
+    return NI_HELD_OFFSETS[k-11][7:0];
+  endfunction
+
+  // An index write, a read, or a write to a read-only offset of port p
+  task automatic ni_access(bit tap, int p);
+    bit [31:0] d;
+    bit err;
+    int kind = $urandom_range(0, 9);
+    bit write = kind < 3 || kind == 9;
+    bit [15:0] addr = port_base(p) + 16'((kind < 3) ? ND_REG_NI_INDEX[7:0] : rand_ni_offset());
+    bit [3:0] strb = ($urandom_range(0, 2) == 0) ? 4'($urandom) : 4'hF;
+    if (tap) tap_access(write, addr, $urandom, d, err);
+    else apb_access(write, addr, $urandom, strb, {1'b0, 1'($urandom), 1'b0}, d, err);
+  endtask
+
+  // Index writes and reads on three ports while the stop bits, the withheld requests and the
+  // debug and secure enables move under them
+  task automatic test_ni_access(int count);
+    int ports[3] = '{0, $urandom_range(1, NP - 2), NP - 1};
+    bit accesses_done = 0;
+    apb_write(ND_REG_DBG_CTRL, 32'h3);
+    wait_cycles(4);
+    ni_drive = 1;
+    fork
+      begin
+        fork
+          for (int i = 0; i < count; i++) begin
+            ni_access(0, ports[$urandom_range(0, 2)]);
+            if ($urandom_range(0, 3) == 0) wait_cycles($urandom_range(1, 4));
+          end
+          for (int i = 0; i < count / 4; i++) begin
+            ni_access(1, ports[$urandom_range(0, 2)]);
+            wait_cycles($urandom_range(0, 8));
+          end
+        join
+        accesses_done = 1;
+      end
+      while (!accesses_done) begin
+        wait_cycles($urandom_range(4, 40));
+        dbgen  <= $urandom_range(0, 6) != 0;
+        spiden <= $urandom_range(0, 1);
+      end
+    join
+    ni_drive = 0;
+    $display("read-out: reads %0d taken (%0d with sec_dbg_en, %0d without), %0d refused; index writes %0d taken, %0d refused; %0d read-only writes; %0d captures with a withheld request",
+             ni_reads_taken, ni_reads_secure, ni_reads_nonsecure, ni_reads_refused, ni_index_taken,
+             ni_index_refused, ni_other_writes, ni_held_captures);
+    if (ni_reads_refused < 20 || ni_index_refused < 5 || ni_reads_secure < 10 || ni_reads_nonsecure < 10 ||
+        ni_index_taken < 20 || ni_held_captures < 10 || ni_other_writes < 3)
+      fail("read-out cases not all reached");
+  endtask
+
+  // Debug resets after a capture, half of them falling in the capture cycle of an index write
+  task automatic test_ni_dbg_reset(int rounds);
+    bit [7:0] captured[7] = '{
+        ND_REG_NI_AW_CTRL[7:0],
+        ND_REG_NI_AW_ADDR[7:0],
+        ND_REG_NI_AR_CTRL[7:0],
+        ND_REG_NI_AR_ADDR[7:0],
+        ND_REG_NI_W_CTRL[7:0],
+        ND_REG_NI_W_DATA_LO[7:0],
+        ND_REG_NI_W_DATA_HI[7:0]
+    };
+    ni_stop_pct = 100;
+    sh_stopped <= '1;
+    ni_drive = 1;
+    for (int round = 0; round < rounds; round++) begin
+      int p = $urandom_range(0, NP - 1);
+      bit [15:0] index_addr = port_base(p) + 16'(ND_REG_NI_INDEX[7:0]);
+      bit in_capture = round % 2;
+      bit [31:0] d;
+      bit err;
+
+      apb_write(ND_REG_DBG_CTRL, 32'h3);
+      wait_cycles(4);
+      apb_write(index_addr, $urandom);
+      apb_read(port_base(p) + 16'(ND_REG_NI_AW_CTRL[7:0]), d);
+      apb_read(port_base(p) + 16'(ND_REG_NI_W_DATA_LO[7:0]), d);
+      fork
+        apb_access(1, index_addr, $urandom, 4'hF, 3'b000, d, err);
+        begin
+          if (in_capture) begin
+            do @(negedge clk); while (!(rb_valid === 1'b1 && rb_write === 1'b1 && rb_addr === index_addr));
+            @(posedge clk);
+          end else begin
+            wait_cycles($urandom_range(0, 8));
+          end
+          #($urandom_range(1, 9000) * 1ps);
+          dbg_rst_raw_n = 1'b0;
+          repeat ($urandom_range(1, 6)) @(posedge clk);
+          #($urandom_range(1, 9000) * 1ps);
+          dbg_rst_raw_n = 1'b1;
+        end
+      join
+      while (dbg_rst_n !== 1'b1) @(posedge clk);
+      wait_cycles(2);
+
+      // refused until debug is enabled again, then the index and the captures read zero
+      apb_access(0, index_addr, 0, 0, 3'b000, d, err);
+      if (!err || d !== 0) fail("read-out answered before debug was enabled again");
+      apb_write(ND_REG_DBG_CTRL, 32'h3);
+      wait_cycles(4);
+      apb_read(index_addr, d);
+      if (d !== 0) fail($sformatf("NI_INDEX %h after the debug reset", d));
+      foreach (captured[i]) begin
+        apb_read(port_base(p) + 16'(captured[i]), d);
+        if (d !== 0) fail($sformatf("read-out offset %02h reads %h after the debug reset", captured[i], d));
+      end
+    end
+    ni_drive = 0;
   endtask
 
   function automatic logic [57:0] clocked_outputs();
@@ -1086,6 +1450,11 @@ module tb_regs;
     for (int p = 0; p < NP; p++) begin
       sh_wait[p]   = '0;
       untracked[p] = 32'h100 + p;
+      sh_held[p]   = '0;
+      up_aw[p]     = '0;
+      up_ar[p]     = '0;
+      up_w[p]      = '0;
+      ni_change[p] = '0;
     end
     build_pool();
     dbg_rst_raw_n = 0;
@@ -1103,6 +1472,8 @@ module tb_regs;
       "port_map": test_port_map();
       "commit_all": test_commit_all();
       "dbg_reset_edge": test_dbg_reset_edge(64);
+      "ni_access": test_ni_access(400);
+      "ni_dbg_reset": test_ni_dbg_reset(12);
       default: fail({"unknown test ", test_name});
     endcase
     wait_cycles(10);

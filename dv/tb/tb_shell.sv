@@ -41,6 +41,7 @@ module tb_shell;
 
   logic sh_stopped, sh_settled, sh_quiescent, sh_step_pending;
   logic [5:0] sh_wait;
+  logic [2:0] sh_held;
 
   nd_rst_sync u_dbg_rst_sync (
       .clk           (clk),
@@ -95,7 +96,8 @@ module tb_shell;
       .sh_settled(sh_settled),
       .sh_quiescent(sh_quiescent),
       .sh_step_pending(sh_step_pending),
-      .sh_wait(sh_wait)
+      .sh_wait(sh_wait),
+      .sh_held(sh_held)
   );
 
   // Reset nets as the interface tables give them, from the raw inputs. Bit 0
@@ -557,6 +559,11 @@ module tb_shell;
     if (pick_ar) ref_adm_ar = 1;
   endtask
 
+  // cycles with a withheld request per channel (AW, W, AR), and with upstream VALID while
+  // tracking was in reset
+  int held_cycles[3];
+  int held_in_reset = 0;
+
   task automatic expect_bit(string name, logic seen, bit expected);
     if (seen !== expected) fail($sformatf("%s expected %0d seen %0d", name, expected, seen));
   endtask
@@ -571,6 +578,7 @@ module tb_shell;
     bit aw_hs, w_hs, ar_hs, b_hs, rl_hs, done;
     int g_now;
     logic [5:0] wait_exp;
+    logic [2:0] held_exp;
 
     track = ref_fn_rst_n_clk;
     gate = ref_fn_rst_n_gate;
@@ -614,6 +622,16 @@ module tb_shell;
       expect_bit("sh_settled", sh_settled, settled_now);
       expect_bit("sh_quiescent", sh_quiescent, quiet);
       if (sh_wait !== wait_exp) fail($sformatf("sh_wait expected %b seen %b", wait_exp, sh_wait));
+
+      // withheld requests: upstream VALID with no handshake this cycle, none from the gate's fall
+      // to the end of the tracking reset
+      held_exp = {s_arvalid && !(m_arready && !ref_blk_ar), s_wvalid && !(m_wready && !ref_blk_w),
+                  s_awvalid && !(m_awready && !ref_blk_aw)} & {3{track && gate}};
+      if (sh_held !== held_exp)
+        fail($sformatf("sh_held (AR W AW) expected %b seen %b, gate %b, tracking %b, READY %b%b%b", held_exp,
+                       sh_held, gate, track, m_arready, m_wready, m_awready));
+      for (int k = 0; k < 3; k++) held_cycles[k] += held_exp[k];
+      if (!track && {s_arvalid, s_wvalid, s_awvalid} != 0) held_in_reset++;
     end
 
     if ($test$plusargs("trace")) begin
@@ -826,6 +844,8 @@ module tb_shell;
   endtask
 
   task automatic pass_test();
+    $display("withheld cycles AW %0d W %0d AR %0d, upstream VALID in tracking reset %0d cycles", held_cycles[0],
+             held_cycles[1], held_cycles[2], held_in_reset);
     $display("RESULT PASS %s seed=%0d", test_name, seed);
     $finish;
   endtask
