@@ -2,7 +2,8 @@
 module nd_port_monitor_checker #(
     parameter integer ENTRIES = 38,
     parameter integer IDX_W = 6,
-    parameter integer F = 4
+    parameter integer F = 4,
+    parameter integer CAP_W = 288
 ) (
     input wire clk,
     input wire fn_rst_n_clk,
@@ -29,8 +30,20 @@ module nd_port_monitor_checker #(
     input wire b_ent_new,
     input wire r_ent_new,
     input wire w_ent_new,
-    input wire [1:0] traced_close
+    input wire [1:0] traced_close,
+    input wire aw_valid_s1,
+    input wire w_valid_s1,
+    input wire b_valid_s1,
+    input wire ar_valid_s1,
+    input wire r_valid_s1,
+    input wire track_live_q,
+    input wire ni_capture,
+    input wire [31:0] ni_change,
+    input wire [CAP_W-1:0] ni_captured,
+    input wire ni_w_nonsecure
 );
+
+  `include "nd_defs.vh"
 
   // outputs
   genvar g;
@@ -68,6 +81,39 @@ module nd_port_monitor_checker #(
 
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk) mon_idle |-> (busy_q == {ENTRIES{1'b0}}));
+
+  // Read-out. The reset flag keeps the step and hold checks off the first
+  // edge after a debug reset, where the previous sample lies inside it.
+  logic ni_reset_seen, ni_track_seen;
+  logic ni_handshake, ni_cleared;
+  assign ni_handshake = aw_valid_s1 || w_valid_s1 || b_valid_s1 || ar_valid_s1 || r_valid_s1;
+  assign ni_cleared = ni_track_seen && !track_live_q;
+
+  always_ff @(posedge clk or negedge dbg_rst_n) begin
+    if (!dbg_rst_n) begin
+      ni_reset_seen <= 1'b1;
+      ni_track_seen <= 1'b0;
+    end else begin
+      ni_reset_seen <= 1'b0;
+      ni_track_seen <= track_live_q;
+    end
+  end
+
+  a_ni_change_step :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n || ni_reset_seen)
+      ni_change == $past(ni_change) + 32'($past(ni_handshake)) + 32'($past(ni_cleared)));
+
+  a_ni_captured_hold :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n || ni_reset_seen)
+      $changed(ni_captured) || $changed(ni_w_nonsecure) |-> $past(ni_capture));
+
+  a_ni_entry_invalid_zero :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      !ni_captured[ND_NI_WORD_CTRL*32+ND_NI_VALID]
+      |-> ni_captured[ND_NI_WORD_CTRL*32+:32] == '0 && ni_captured[ND_NI_WORD_ADDR*32+:32] == '0
+          && ni_captured[ND_NI_WORD_ISSUE_LO*32+:32] == '0
+          && ni_captured[ND_NI_WORD_ISSUE_HI*32+:32] == '0
+          && ni_captured[ND_NI_WORD_LINKS*32+:32] == '0);
 
   // cover points
   localparam logic [1:0] W_ENTRY = 2'd1;
@@ -116,7 +162,8 @@ endmodule
 bind nd_port_monitor nd_port_monitor_checker #(
     .ENTRIES(ENTRIES),
     .IDX_W  (IDX_W),
-    .F      (F)
+    .F      (F),
+    .CAP_W  (ND_NI_CAP_W)
 ) u_checker (
     .*,
     .busy_q     (u_table.busy_q),

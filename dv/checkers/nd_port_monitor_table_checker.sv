@@ -27,8 +27,13 @@ module nd_port_monitor_table_checker #(
     input wire [OPEN_W-1:0] untr_open_q,
     input wire session_clear,
     input wire alloc_old,
-    input wire [ENTRIES-1:0] ent_new_q
+    input wire [ENTRIES-1:0] ent_new_q,
+    input wire [ENTRIES-1:0] ent_write_q,
+    input wire [5:0] ni_index,
+    input wire [8*32-1:0] ni_entry_words
 );
+
+  `include "nd_defs.vh"
 
   // allocation
   a_aw_free :
@@ -72,6 +77,42 @@ module nd_port_monitor_table_checker #(
   a_ar_alloc_flag :
   assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
       ar_alloc |=> (ent_new_q[$past(ar_idx)] == !$past(alloc_old)));
+
+  // Read-out selection. A valid entry is busy, its links name busy entries of
+  // its own direction (W order: writes), and the open counts leave out at most
+  // the two entries that close in the compare stage (a B and an R).
+  logic [31:0] ni_ctrl, ni_links, ni_open;
+  logic [5:0] ni_next_id, ni_next_w;
+  logic ni_sel_valid;
+  int ni_busy_count;
+  assign ni_ctrl = ni_entry_words[ND_NI_WORD_CTRL*32-32+:32];
+  assign ni_links = ni_entry_words[ND_NI_WORD_LINKS*32-32+:32];
+  assign ni_open = ni_entry_words[ND_NI_WORD_OPEN*32-32+:32];
+  assign ni_next_id = ni_links[ND_NI_NEXT_ID_LSB+:6];
+  assign ni_next_w = ni_links[ND_NI_NEXT_W_LSB+:6];
+  assign ni_sel_valid = ni_ctrl[ND_NI_VALID];
+  assign ni_busy_count = $countones(busy_q);
+
+  a_ni_valid_busy :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
+      ni_sel_valid |-> 32'(ni_index) < ENTRIES && busy_q[ni_index[IDX_W-1:0]]
+          && ni_ctrl[ND_NI_WRITE] == ent_write_q[ni_index[IDX_W-1:0]]);
+  a_ni_link_id :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
+      ni_sel_valid && ni_links[ND_NI_NEXT_ID_VALID]
+      |-> 32'(ni_next_id) < ENTRIES && ni_next_id != ni_index && busy_q[ni_next_id[IDX_W-1:0]]
+          && ent_write_q[ni_next_id[IDX_W-1:0]] == ni_ctrl[ND_NI_WRITE]);
+  a_ni_link_w :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
+      ni_sel_valid && ni_links[ND_NI_NEXT_W_VALID]
+      |-> ni_ctrl[ND_NI_WRITE] && 32'(ni_next_w) < ENTRIES && ni_next_w != ni_index
+          && busy_q[ni_next_w[IDX_W-1:0]] && ent_write_q[ni_next_w[IDX_W-1:0]]);
+  a_ni_invalid_quiet :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk) !ni_sel_valid |-> ni_ctrl == '0 && ni_links == '0);
+  a_ni_open_counts :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_clk)
+      32'(ni_open[ND_NI_READS_LSB+:6]) + 32'(ni_open[ND_NI_WRITES_LSB+:6]) <= 32'(ni_busy_count)
+      && 32'(ni_open[ND_NI_READS_LSB+:6]) + 32'(ni_open[ND_NI_WRITES_LSB+:6]) + 2 >= 32'(ni_busy_count));
 
   // cover points
   logic [ENTRIES-1:0] busy_d1, busy_d2;

@@ -6,6 +6,8 @@ module nd_shell_checker #(
     input logic clk,
     input logic dbg_rst_n_clk,
     input logic fn_rst_n_gate,
+    input logic fn_rst_n_clk,
+    input logic [2:0] held,
     input logic s_awvalid,
     input logic s_awready,
     input logic s_wvalid,
@@ -167,6 +169,13 @@ module nd_shell_checker #(
       (!m_awvalid && !s_awready && !m_wvalid && !s_wready && !s_bvalid && !m_bready
        && !m_arvalid && !s_arready && !s_rvalid && !m_rready));
 
+  // withheld requests of the read-out: upstream VALID without a handshake,
+  // low while either functional reset is asserted
+  as_held :
+  assert property (@(posedge clk)
+      held == ({s_arvalid && !s_arready, s_wvalid && !s_wready, s_awvalid && !s_awready}
+               & {3{fn_rst_n_clk && fn_rst_n_gate}}));
+
   // counters
   as_wr_no_underflow :
   assert property (@(posedge clk) disable iff (!fn_rst_n_gate) b_hs |-> wr_count != '0);
@@ -236,6 +245,8 @@ bind nd_shell nd_shell_checker #(
     .clk(clk),
     .dbg_rst_n_clk(dbg_rst_n_clk),
     .fn_rst_n_gate(fn_rst_n_gate),
+    .fn_rst_n_clk(fn_rst_n_clk),
+    .held(sh_held),
     .s_awvalid(s_awvalid),
     .s_awready(s_awready),
     .s_wvalid(s_wvalid),

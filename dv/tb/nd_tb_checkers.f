@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/checkers/nd_shell_checker.sv
 dv/checkers/nd_shell_formal_props.sv
 dv/checkers/nd_port_monitor_checker.sv
@@ -11,4 +12,5 @@ dv/checkers/nd_async_fifo_checker.sv
 dv/checkers/nd_stop_network_checker.sv
 dv/checkers/nd_trigger_sequencer_checker.sv
 dv/checkers/nd_regs_checker.sv
+dv/checkers/nd_port_regs_checker.sv
 dv/checkers/nd_tap_checker.sv
