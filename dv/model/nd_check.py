@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import nd_model as m  # noqa: E402
 import nd_records as r  # noqa: E402
 import nd_loss  # noqa: E402
+import nd_ni  # noqa: E402
 import nd_ring  # noqa: E402
 import nd_sequencer as seq  # noqa: E402
 import nd_share  # noqa: E402
@@ -2655,6 +2656,11 @@ def main():
         if args.test == "dbg_reset_open_stats":
             check_snapshots_compared(chk, failures)
         check_stops(chk, failures)
+        # every read-out test must leave its log, and other tests check it when they wrote one
+        if os.path.exists(os.path.join(args.logdir, nd_ni.LOG_NAME)):
+            nd_ni.check(chk, failures, args.logdir)
+        elif args.test.startswith("ni_"):
+            failures.append((0, "a read-out log %s" % nd_ni.LOG_NAME, "none in the log folder"))
         nd_stop_raise.check(chk, failures, required=not args.no_valid_log)
         check_outputs(chk, failures)
         nd_ring.check(chk, failures)

@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import nd_check as c  # noqa: E402
 import nd_loss  # noqa: E402
 import nd_model as m  # noqa: E402
+import nd_ni  # noqa: E402
 import nd_records as r  # noqa: E402
 import nd_sequencer as seq  # noqa: E402
 import nd_share  # noqa: E402
@@ -947,6 +948,301 @@ class DebugResetTiming(unittest.TestCase):
             cmds.sort(key=lambda line: int(line.split()[0]))
             status, out = Checker.run_checker(self, cmds, ports, [])
             self.assertEqual(status == 0, legal, "fall %d: %s" % (fall, out))
+
+
+NI = nd_ni.OFFSET
+
+
+class Readout(unittest.TestCase):
+    """Read-out of port 0, stopped by RC_CMD in cycle 40, with every value worked by hand.
+
+    Time 0 is cycle 6. The AR of cycle 20 (ID 5, four beats) has one beat back, the AW of 24
+    (ID 1, two beats) one beat taken, and the AR of 26 (ID 5, secure) none. The hand-made design
+    puts the AW in entry 0 and the two reads in entries 37 and 36. Five handshake cycles are
+    counted by cycle 28. An AR of ID 7 and the last W beat are offered and withheld.
+    """
+
+    CMDS = ["0 TEST hand 1", "1 DBGEN 1", "1 SPIDEN 0", "1 RST DBG 0", "3 RST DBG 1",
+            "16 APBW 0008 00000001 f 2 0", "40 APBW 0100 00000001 f 2 0"]
+    PORTS = ["20 0 AR 05 00001000 03 3 1 2", "22 0 R 05 0000000000000011 0 0", "24 0 AW 01 00002000 01 3 1 2",
+             "25 0 W 0000000000001234 ff 0", "26 0 AR 05 00003000 00 3 1 0"]
+    PINS = "0 0 00 00000000 00 0 0 0 1 0 000000000000abcd ff 1 1 0 07 00004000 00 3 1 2 0"
+    ENTRY = {37: {"ENT_CTRL": 0x03053121, "ENT_ADDR": 0x1000, "ENT_ISSUE_LO": 14, "ENT_ISSUE_HI": 0,
+                  "ENT_LINKS": 0xA401},
+             36: {"ENT_CTRL": 0x00053101, "ENT_ADDR": 0, "ENT_ISSUE_LO": 20, "ENT_ISSUE_HI": 0, "ENT_LINKS": 0},
+             0: {"ENT_CTRL": 0x01013123, "ENT_ADDR": 0x2000, "ENT_ISSUE_LO": 18, "ENT_ISSUE_HI": 0,
+                 "ENT_LINKS": 0x1}}
+    SUMMARY = {"CAP_CHANGE": 5, "SUM_OPEN": 0x102, "SUM_UNTR": 0, "SUM_HEADS": 0x8000A5, "AW_CTRL": 0,
+               "AW_ADDR": 0, "AR_CTRL": 0x00073121, "AR_ADDR": 0x4000, "W_CTRL": 0xFF0D, "W_DATA_LO": 0xABCD,
+               "W_DATA_HI": 0}
+
+    class Walk:
+        """Accesses of one port six cycles apart, logged as the bench logs them."""
+
+        def __init__(self, start=50, port=0, pins=None):
+            self.cycle = start
+            self.port = port
+            self.pins = pins
+            self.lines = []
+
+        def addr(self, name):
+            return 0x1000 + 0x200 * self.port + NI[name]
+
+        def write(self, name, data, err=0, pins=None):
+            self.lines.append((self.cycle, "W", self.addr(name), data, err))
+            if name == "INDEX" and not err:
+                self.lines.append((self.cycle, "UP", "%x %d %s" % (self.port, self.cycle - 2, pins or self.pins), 0, 0))
+            self.cycle += 6
+
+        def read(self, name, data, err=0):
+            self.lines.append((self.cycle, "R", self.addr(name), data, err))
+            self.cycle += 6
+
+        def capture(self, entry, list_id=0, reads=(), values=None, pins=None):
+            self.write("INDEX", entry | list_id << 8, pins=pins)
+            for name in reads:
+                self.read(name, values[name])
+
+    def entry_reads(self, walk, entry, values=None, list_id=0):
+        values = dict(values or self.ENTRY.get(entry, {name: 0 for name in nd_ni.ENTRY_NAMES}))
+        walk.capture(entry, list_id, nd_ni.ENTRY_NAMES, values, pins=Readout.PINS)
+
+    def walk(self, start=50):
+        w = self.Walk(start, pins=self.PINS)
+        w.read("CHANGE", 5)
+        w.capture(37, 5, ["CAP_CHANGE", "ENT_CTRL", "ENT_ADDR", "ENT_ISSUE_LO", "ENT_ISSUE_HI", "ENT_LINKS",
+                          "SUM_OPEN", "SUM_UNTR", "SUM_HEADS", "AW_CTRL", "AW_ADDR", "AR_CTRL", "AR_ADDR", "W_CTRL",
+                          "W_DATA_LO", "W_DATA_HI"], dict(self.SUMMARY, **self.ENTRY[37]))
+        self.entry_reads(w, 36)
+        self.entry_reads(w, 0)
+        w.read("CHANGE", 5)
+        return w
+
+    def run_logs(self, walk_lines, cmds=None, ports=None, ni_extra=(), cmd_drop=None, verbose=False):
+        cmds = list(cmds or self.CMDS)
+        ni = []
+        for cycle, kind, addr, data, *rest in walk_lines:
+            if kind == "UP":
+                ni.append("%d UP %s" % (cycle, addr))
+                continue
+            err = rest[0]
+            if kind == "W":
+                ni.append("%d W %04x %08x f %d" % (cycle, addr, data, err))
+                cmds.append("%d APBW %04x %08x f 2 %d" % (cycle, addr, data, err))
+            else:
+                ni.append("%d R %04x %08x %d" % (cycle, addr, data, err))
+                cmds.append("%d APBR %04x %08x 2 %d" % (cycle, addr, data, err))
+        if cmd_drop is not None:
+            cmds = [line for line in cmds if cmd_drop not in line]
+        cmds.sort(key=lambda line: int(line.split()[0]))
+        with tempfile.TemporaryDirectory() as logdir:
+            for name, lines in (("cmds.log", cmds + ["2000 END"]), ("ports.log", ports or self.PORTS),
+                                (nd_ni.LOG_NAME, ni + list(ni_extra))):
+                with open(os.path.join(logdir, name), "w") as handle:
+                    handle.write("\n".join(lines) + "\n")
+            sys.argv = ["nd_check.py", "--logdir", logdir, "--test", "hand", "--no-valid-log"] + ["--verbose"] * verbose
+            out = io.StringIO()
+            with redirect_stdout(out):
+                status = c.main()
+        return status, out.getvalue()
+
+    def assert_fails(self, lines, text=None, **kwargs):
+        status, out = self.run_logs(lines, **kwargs)
+        self.assertNotEqual(status, 0, out)
+        if text:
+            self.assertIn(text, out)
+
+    def test_walk_passes(self):
+        w = self.walk()
+        status, out = self.run_logs(w.lines, verbose=True)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked read-out captures: 3", out)
+        self.assertIn("checked read-out entries resolved: 3", out)
+
+    def test_refused_while_running(self):
+        w = self.Walk(30)
+        w.read("CHANGE", 0, err=1)
+        status, out = self.run_logs(w.lines + self.walk().lines, verbose=True)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked read-out accesses refused: 1", out)
+        w = self.Walk(30)
+        w.read("CHANGE", 3)
+        self.assert_fails(w.lines, "refused with an error")
+        w = self.Walk(30)
+        w.read("CHANGE", 3, err=1)
+        self.assert_fails(w.lines, "zero data")
+
+    def test_refused_index_write_takes_no_capture(self):
+        w = self.Walk(30)
+        w.write("INDEX", 37, err=1)
+        w.cycle = 50
+        w.read("ENT_CTRL", 0)
+        status, out = self.run_logs(w.lines)
+        self.assertEqual(status, 0, out)
+        w.lines[-1] = (50, "R", 0x1000 + NI["ENT_CTRL"], self.ENTRY[37]["ENT_CTRL"], 0)
+        self.assert_fails(w.lines, "ENT_CTRL")
+
+    def test_wrong_beats(self):
+        values = dict(self.ENTRY[36], ENT_LINKS=0x1)
+        w = self.walk()
+        self.entry_reads(w, 36, values)
+        self.assert_fails(w.lines, "entry 36")
+
+    def test_secure_address_shown(self):
+        w = self.walk()
+        self.entry_reads(w, 36, dict(self.ENTRY[36], ENT_ADDR=0x3000))
+        self.assert_fails(w.lines, "ENT_ADDR=00003000")
+        cmds = self.CMDS + ["5 SPIDEN 1", "17 APBW 0008 00000003 f 0 0"]
+        w = self.Walk(50, pins=self.PINS)
+        self.entry_reads(w, 36, dict(self.ENTRY[36], ENT_ADDR=0x3000))
+        status, out = self.run_logs(w.lines, cmds=cmds)
+        self.assertEqual(status, 0, out)
+        w = self.Walk(50, pins=self.PINS)
+        self.entry_reads(w, 36)
+        self.assert_fails(w.lines, "entry 36", cmds=cmds)
+
+    def test_entry_moved(self):
+        w = self.walk()
+        self.entry_reads(w, 35, self.ENTRY[37])
+        self.assert_fails(w.lines, "entry 37")
+
+    def test_entry_cleared_while_open(self):
+        w = self.walk()
+        self.entry_reads(w, 37, {name: 0 for name in nd_ni.ENTRY_NAMES})
+        self.assert_fails(w.lines, "still holding")
+
+    def test_wrong_successor(self):
+        w = self.walk()
+        self.entry_reads(w, 37, dict(self.ENTRY[37], ENT_LINKS=0xA301))
+        self.assert_fails(w.lines, "NEXT_ID 36")
+
+    def test_wrong_head(self):
+        w = self.walk()
+        w.capture(38, 5, ["SUM_HEADS"], {"SUM_HEADS": 0x8000A4})
+        self.assert_fails(w.lines, "SUM_HEADS")
+        w = self.walk()
+        w.capture(38, 1, ["SUM_HEADS"], {"SUM_HEADS": 0x808000})
+        status, out = self.run_logs(w.lines)
+        self.assertEqual(status, 0, out)
+
+    def test_whole_table(self):
+        w = self.walk()
+        for entry in range(38):
+            w.capture(entry, 0, ["ENT_CTRL"], {"ENT_CTRL": self.ENTRY.get(entry, {}).get("ENT_CTRL", 0)},
+                      pins=self.PINS)
+        status, out = self.run_logs(w.lines, verbose=True)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked read-out whole tables: 1", out)
+        w = self.walk()
+        for entry in range(38):
+            ctrl = 0 if entry == 36 else self.ENTRY.get(entry, {}).get("ENT_CTRL", 0)
+            w.capture(entry, 0, ["ENT_CTRL"], {"ENT_CTRL": ctrl}, pins=self.PINS)
+        self.assert_fails(w.lines, "still holding")
+        # a table that never showed the second read
+        w = self.Walk(50, pins=self.PINS)
+        for entry in range(38):
+            ctrl = 0 if entry == 36 else self.ENTRY.get(entry, {}).get("ENT_CTRL", 0)
+            w.capture(entry, 0, ["ENT_CTRL"], {"ENT_CTRL": ctrl}, pins=self.PINS)
+        self.assert_fails(w.lines, "one per open tracked transaction")
+
+    def test_withheld_requests(self):
+        w = self.Walk(50, pins=self.PINS)
+        w.capture(38, 0, ["AR_CTRL", "AR_ADDR", "W_CTRL", "W_DATA_LO"], self.SUMMARY)
+        status, out = self.run_logs(w.lines)
+        self.assertEqual(status, 0, out)
+        for name, value in (("AR_CTRL", 0x00063121), ("W_DATA_LO", 0), ("W_CTRL", 0xFF05), ("AW_CTRL", 1)):
+            w = self.Walk(50, pins=self.PINS)
+            w.capture(38, 0, [name], dict(self.SUMMARY, **{name: value}))
+            self.assert_fails(w.lines, "NI_%s" % name)
+        # an AR raised downstream and not taken in the cycle before reads as waiting
+        waiting = self.PINS[:-1] + "4"
+        for value, ok in ((0x00073123, True), (0x00073129, False), (0x00073121, False)):
+            w = self.Walk(50, pins=waiting)
+            w.capture(38, 0, ["AR_CTRL"], {"AR_CTRL": value})
+            status, out = self.run_logs(w.lines)
+            self.assertEqual(status == 0, ok, "%08x: %s" % (value, out))
+        # a W handshake in the cycle before the capture leaves the owner unknown
+        w = self.Walk(50, pins=self.PINS)
+        w.capture(38, 0, ["W_CTRL", "W_DATA_LO"], {"W_CTRL": 0x5, "W_DATA_LO": 0})
+        ports = self.PORTS + ["47 0 W 0000000000005678 ff 1"]
+        status, out = self.run_logs(w.lines, ports=ports)
+        self.assertEqual(status, 0, out)
+        # the port's own handshake in the capture cycle shows no withheld VALID
+        taken = self.PINS.replace("1 0 07 00004000", "1 1 07 00004000")
+        w = self.Walk(50, pins=taken)
+        w.capture(38, 0, ["AR_CTRL", "AR_ADDR"], {"AR_CTRL": 0, "AR_ADDR": 0})
+        status, out = self.run_logs(w.lines, ports=self.PORTS + ["48 0 AR 07 00004000 00 3 1 2"])
+        self.assertEqual(status, 0, out)
+
+    def test_change_count(self):
+        w = self.Walk(50)
+        w.read("CHANGE", 6)
+        self.assert_fails(w.lines, "NI_CHANGE")
+        # a handshake in cycle 47 is counted from cycle 49, the value a read with PREADY in 51 returns
+        ports = self.PORTS + ["47 0 R 05 0000000000000012 0 0"]
+        for k, value, ok in ((50, 5, True), (51, 6, True), (50, 6, False)):
+            w = self.Walk(k)
+            w.read("CHANGE", value)
+            status, out = self.run_logs(w.lines, ports=ports)
+            self.assertEqual(status == 0, ok, "PREADY %d value %d: %s" % (k, value, out))
+
+    def test_functional_reset_empties_the_table(self):
+        cmds = self.CMDS + ["60 RST FN 0", "66 RST FN 1"]
+        w = self.Walk(80, pins=self.PINS)
+        w.read("CHANGE", 6)
+        w.capture(37, 5, ["CAP_CHANGE", "ENT_CTRL", "SUM_OPEN", "SUM_HEADS"],
+                  {"CAP_CHANGE": 6, "ENT_CTRL": 0, "SUM_OPEN": 0, "SUM_HEADS": 0})
+        status, out = self.run_logs(w.lines, cmds=cmds)
+        self.assertEqual(status, 0, out)
+        w = self.Walk(80, pins=self.PINS)
+        w.capture(37, 5, ["ENT_CTRL"], self.ENTRY[37])
+        self.assert_fails(w.lines, "entry 37", cmds=cmds)
+
+    def test_debug_reset_clears_and_ages(self):
+        # the fall in 60 releases the stop and clears the index, the count and the capture
+        cmds = self.CMDS + ["60 RST DBG 0", "64 RST DBG 1", "80 APBW 0008 00000001 f 2 0",
+                            "86 APBW 0100 00000001 f 2 0"]
+        w = self.Walk(44, pins=self.PINS)
+        w.capture(37, 5, ["ENT_CTRL"], self.ENTRY[37])
+        w.cycle = 100
+        w.read("INDEX", 0)
+        w.read("ENT_CTRL", 0)
+        w.read("CHANGE", 0)
+        w.capture(37, 5, ["ENT_CTRL", "ENT_ISSUE_LO", "ENT_LINKS"],
+                  {"ENT_CTRL": 0x03053125, "ENT_ISSUE_LO": 14, "ENT_LINKS": 0xA401})
+        status, out = self.run_logs(w.lines, cmds=cmds)
+        self.assertEqual(status, 0, out)
+        stale = list(w.lines)
+        stale[4] = (stale[4][0], "R", stale[4][2], self.ENTRY[37]["ENT_CTRL"], 0)
+        self.assert_fails(stale, "ENT_CTRL", cmds=cmds)
+        young = list(w.lines)
+        young[-3] = (young[-3][0], "R", young[-3][2], 0x03053121, 0)
+        self.assert_fails(young, "entry 37", cmds=cmds)
+
+    def test_tap_window(self):
+        # through the TAP the request falls somewhere after the line before the previous one
+        cmds = self.CMDS + ["30 TAPR 1018 00000000 1", "60 MARK walk", "70 TAPR 1018 00000005 0", "80 TAPR 1010 00000000 0"]
+        status, out = self.run_logs([], cmds=cmds)
+        self.assertEqual(status, 0, out)
+        for wrong in ("30 TAPR 1018 00000000 0", "70 TAPR 1018 00000004 0", "70 TAPR 1018 00000005 2"):
+            bad = [wrong if line.split()[:3] == wrong.split()[:3] else line for line in cmds]
+            if "00000005 2" in wrong:
+                # a busy scan collected nothing, so there is nothing to compare
+                status, out = self.run_logs([], cmds=bad)
+                self.assertEqual(status, 0, out)
+                continue
+            self.assert_fails([], "TAP read NI_CHANGE", cmds=bad)
+
+    def test_logs_disagree(self):
+        self.assert_fails(self.walk().lines, "logged alike", cmd_drop="APBR 1018")
+
+    def test_unparsable_line(self):
+        self.assert_fails(self.walk().lines, "can parse", ni_extra=["52 R 1018 zz 0"])
+
+    def test_no_pins_for_a_capture(self):
+        w = self.walk()
+        lines = [line for line in w.lines if line[1] != "UP"]
+        self.assert_fails(lines, "pins")
 
 
 def spec_records(port, txns, drops, time_zero, trace_data=True):
