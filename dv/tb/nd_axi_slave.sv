@@ -193,7 +193,7 @@ module nd_axi_slave
 
       // B
       if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && !tgt_hold[INDEX]) begin
+      if ((!bvalid || bready) && !tgt_hold[INDEX] && !tgt_hold_b[INDEX]) begin
         int picks[$];
         picks.delete();
         foreach (writes[i]) begin

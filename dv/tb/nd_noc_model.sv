@@ -176,6 +176,72 @@ module nd_noc_model
     end
   endtask
 
+  // ------------------------------------------------------------------
+  // read-only views of the queues for the tests, head first
+
+  // Requests routed towards target t and not yet taken there (AR when read is set, else AW), with
+  // the target-side ID in each command, the initiator and its own ID, and a flag on the head.
+  task automatic list_queued(input int unsigned t, input bit read, output cmd_t cmds[$], output int unsigned inits[$],
+                             output logic [5:0] init_ids[$], output bit heads[$]);
+    int dir;
+    dir = read ? 0 : 1;
+    cmds.delete();
+    inits.delete();
+    init_ids.delete();
+    heads.delete();
+    for (int k = 0; k < (read ? ar_q[t].size() : aw_q[t].size()); k++) begin
+      cmd_t c;
+      c = read ? ar_q[t][k] : aw_q[t][k];
+      cmds.push_back(c);
+      inits.push_back(id_map[t][dir][c.id].init);
+      init_ids.push_back(id_map[t][dir][c.id].oid);
+      heads.push_back(k == 0);
+    end
+  endtask
+
+  // W beats queued towards target t
+  task automatic list_w_queued(input int unsigned t, output wbeat_t beats[$]);
+    beats.delete();
+    foreach (w_q[t][k]) beats.push_back(w_q[t][k]);
+  endtask
+
+  // commands taken from initiator i that wait for routing (or, for a write, for its whole burst)
+  task automatic list_entering(input int unsigned i, input bit read, output cmd_t cmds[$]);
+    cmds.delete();
+    if (read) foreach (ar_in[i][k]) cmds.push_back(ar_in[i][k]);
+    else foreach (aw_in[i][k]) cmds.push_back(aw_in[i][k]);
+  endtask
+
+  // Target and target-side ID of the routed commands of (initiator, ID) that the target has not
+  // answered yet; -1 when there are none.
+  function automatic int route_of(int unsigned i, bit read, logic [5:0] id, output logic [5:0] target_id);
+    int dir;
+    int unsigned t;
+    dir = read ? 0 : 1;
+    target_id = '0;
+    if (open_count[i][dir][id] == 0) return -1;
+    t = open_target[i][dir][id];
+    for (int e = 0; e < 64; e++) begin
+      if (id_map[t][dir][e].count > 0 && id_map[t][dir][e].init == i && id_map[t][dir][e].oid == id) begin
+        target_id = 6'(e);
+        return int'(t);
+      end
+    end
+    return -1;
+  endfunction
+
+  // responses on their way back to initiator i with its ID: B, or R beats with RLAST
+  function automatic int unsigned responses_queued(int unsigned i, bit read, logic [5:0] id);
+    int unsigned n;
+    n = 0;
+    if (read) begin
+      foreach (r_out[i][k]) if (r_out[i][k].id == id && r_out[i][k].last) n++;
+    end else begin
+      foreach (b_out[i][k]) if (b_out[i][k].id == id) n++;
+    end
+    return n;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rng = mix_seed(2, 0);

@@ -74,8 +74,9 @@ package nd_tb_pkg;
   int unsigned noc_ready_pct = 80;
   int unsigned noc_valid_pct = 85;
 
-  // target response hold and write capacity, both off by default
+  // target response hold (B and R, or B alone) and write capacity, all off by default
   bit [NUM_TARGETS-1:0] tgt_hold = '0;
+  bit [NUM_TARGETS-1:0] tgt_hold_b = '0;
   int unsigned tgt_max_writes = 8;
 
   // hot range: a share of the chosen initiators' commands goes there while hot_on is set

@@ -1361,7 +1361,11 @@
           "loss_mem_stall": test_loss_mem_stall();
           "loss_fnreset": test_loss_fnreset();
           "loss_dbgreset": test_loss_dbgreset();
-          default: fail($sformatf("unknown test %s", test_name));
+          default: begin
+            bit found;
+            ni_run_test(test_name, found);
+            if (!found) fail($sformatf("unknown test %s", test_name));
+          end
         endcase
       end
       begin

@@ -753,6 +753,8 @@ module tb_top
 `include "nd_tb_tests_stream.sv"
 `include "nd_tb_tests_stream_reset.sv"
 `include "nd_tb_tests_loss.sv"
+`include "nd_tb_ni.sv"
+`include "nd_tb_tests_ni.sv"
 
   // capture device on the trace port, logging to trc_words.log beside the other logs
   wire [31:0] capture_cycle = cyc + 1;
