@@ -490,8 +490,8 @@ class Readout:
                 continue
             valid = bool(pins["w_valid"] and not pins["w_ready"]) and not closed
             nonsecure = cap.snap.owner_nonsecure and (cap.cycle - 1) not in self.replay.w_cycles[cap.port]
-            # NONSECURE belongs to the beat, so with no beat withheld it may read either way
-            for flag in ([nonsecure] if valid else [nonsecure, not nonsecure]):
+            # NONSECURE belongs to the beat and reads zero with no beat withheld
+            for flag in ([nonsecure] if valid else [False]):
                 shown = valid and (sec or flag)
                 if name == "W_CTRL":
                     word = int(valid) | (wait & 2) | int(flag) << 3

@@ -525,7 +525,7 @@
         if (queued.size() == 0) continue;
         ctrl = d ? full.aw_ctrl : full.ar_ctrl;
         addr = d ? full.aw_addr : full.ar_addr;
-        if (!heads[0] || !ni_cmd_reads_as(ctrl, addr, queued[0]))
+        if (!ni_cmd_reads_as(ctrl, addr, queued[0]))
           fail($sformatf("target port %0d: head of the NoC's %s queue (ID %0h at %08h) reads as %08h %08h", NUM_INIT + t,
                          d ? "AW" : "AR", queued[0].id, queued[0].addr, ctrl, addr));
         else withheld_heads++;

@@ -61,6 +61,7 @@
   localparam int RING = 16;
 
   int readout_port = -1;
+  int unsigned readout_w_links = 0;
   bit readout_sec = 1'b0;
   readout_txn_t readout_txns[$];
   int unsigned readout_rbeat_txn[$];
@@ -742,6 +743,7 @@
                        cap.links[ND_NI_NEXT_ID_VALID], want >= 0 ? $sformatf("entry %0d", want) : "none"));
       if (readout_txns[cap.txn].write && !cap.ctrl[ND_NI_DATA_DONE]) begin
         want = readout_younger(e, 1'b1);
+        if (want >= 0) readout_w_links++;
         if (cap.links[ND_NI_NEXT_W_VALID] != (want >= 0) ||
             (want >= 0 && int'(cap.links[ND_NI_NEXT_W_LSB+:6]) != want))
           fail($sformatf("entry %0d: NEXT_W %0d valid %0d, expected %s", e, cap.links[21:16],
@@ -850,18 +852,17 @@
     cap = readout_op_cap;
   endtask
 
-  function automatic int unsigned readout_valid_entries();
-    int unsigned n;
-    n = 0;
-    for (int e = 0; e < READOUT_ENTRIES && e < readout_caps.size(); e++) n += (readout_caps[e].txn >= 0);
-    return n;
-  endfunction
-
-  function automatic int unsigned readout_secure_entries();
+  // entries of the last walk that hold a transaction: all (0), writes (1) or secure ones (2)
+  function automatic int unsigned readout_entries(int kind);
     int unsigned n;
     n = 0;
     for (int e = 0; e < READOUT_ENTRIES && e < readout_caps.size(); e++)
-      if (readout_caps[e].txn >= 0) n += !readout_txns[readout_caps[e].txn].c.prot[1];
+      if (readout_caps[e].txn >= 0)
+        case (kind)
+          1: n += readout_txns[readout_caps[e].txn].write;
+          2: n += !readout_txns[readout_caps[e].txn].c.prot[1];
+          default: n++;
+        endcase
     return n;
   endfunction
 
@@ -1025,11 +1026,11 @@
     open_at_stop = corner_open(port);
     readout_walk(port, 8, 0, stable);
     if (!stable) fail($sformatf("port %0d: NI_CHANGE still moving after %0d walks", port, readout_rounds));
-    if (readout_valid_entries() == 0)
+    if (readout_entries(0) == 0)
       fail($sformatf("port %0d had %0d transactions open at the stop and the walk found no valid entry", port,
                      open_at_stop));
     $display("ni_gran: port %0d granularity %0d, %0d open at the stop, %0d valid entries after %0d walks", port, gran,
-             open_at_stop, readout_valid_entries(), readout_rounds);
+             open_at_stop, readout_entries(0), readout_rounds);
 
     log_cmd("MARK step");
     tgt_hold = '0;
@@ -1037,17 +1038,26 @@
     before_step = readout_last;
     before_at = readout_last_at;
     requests_before = readout_requests;
+    // a burst step ends without its response, so with responses held again its transaction stays open;
+    // a transaction step ends only when nothing is outstanding, so its walk must find the table empty
+    if (gran == ND_GRAN_BURST) tgt_hold = '1;
     readout_step(port, 20000);
     passed = readout_requests - requests_before;
     readout_walk(port, 8, 0, stable);
     if (!stable) fail($sformatf("port %0d: NI_CHANGE still moving after the step, %0d walks", port, readout_rounds));
+    if (gran == ND_GRAN_BURST && readout_entries(0) == 0)
+      fail($sformatf("port %0d: the burst step's transaction is not open in the walk after it", port));
+    if (gran == ND_GRAN_TXN && readout_entries(0) != 0)
+      fail($sformatf("port %0d: %0d valid entries after a transaction step, which ends with nothing outstanding",
+                     port, readout_entries(0)));
+    tgt_hold = '0;
     moved = readout_busy_between(before_at - 1, readout_first_at - 2);
     if (passed == 0) fail($sformatf("the step passed no request at port %0d", port));
     if (moved != 0 && readout_first == before_step)
       fail($sformatf("NI_CHANGE stood at %0d although the port had handshakes in %0d cycles around the step",
                      before_step, moved));
-    $display("ni_gran: the step passed %0d request handshakes, NI_CHANGE %0d before and %0d after, %0d valid entries",
-             passed, before_step, readout_first, readout_valid_entries());
+    $display("ni_gran: the step passed %0d request handshakes, NI_CHANGE %0d before and %0d after, %0d valid entries, %0d NEXT_W links checked",
+             passed, before_step, readout_first, readout_entries(0), readout_w_links);
     readout_finish(8000);
   endtask
 
@@ -1116,15 +1126,17 @@
     $display("ni_walk_moving: port %0d, first walk saw %0d W and %0d R beats, NI_CHANGE %0d to %0d", port,
              corner_w[port] - w_before, corner_r_beats[port] - r_before, readout_first, readout_last);
 
-    // W at speed so the owed beats finish, B and R held so the repeated walk still finds them open
-    tgt_cfg[t].ready_pct = 75;
+    // W, B and R held, so the repeated walk finds the writes still owing data, ordered through NEXT_W
+    tgt_cfg[t].ready_pct = 0;
     tgt_cfg[t].rvalid_pct = 80;
     tgt_hold[t] = 1'b1;
     log_cmd("MARK repeated_walk");
     readout_walk(port, 8, 0, stable);
     if (!stable) fail($sformatf("port %0d: NI_CHANGE still moving after %0d more walks", port, readout_rounds));
-    $display("ni_walk_moving: stable after %0d more walks, %0d valid entries", readout_rounds, readout_valid_entries());
-    if (readout_valid_entries() == 0) fail("the repeated walk found no transaction open");
+    $display("ni_walk_moving: stable after %0d more walks, %0d valid entries, %0d of them writes, %0d NEXT_W links checked",
+             readout_rounds, readout_entries(0), readout_entries(1), readout_w_links);
+    if (readout_entries(1) == 0) fail("the repeated walk found no write open");
+    tgt_cfg[t].ready_pct = 75;
     tgt_hold[t] = 1'b0;
     tgt_hold_b[t] = 1'b0;
     readout_finish(8000);
@@ -1213,8 +1225,8 @@
     for (int w = 0; w < 8000 && corner_rlast[port] < reads; w++) wait_cycles(1);
     log_cmd("MARK drained");
     readout_walk(port, 4, 0, stable);
-    if (!stable || readout_valid_entries() != 0)
-      fail($sformatf("after the reads: stable %0d, %0d valid entries", stable, readout_valid_entries()));
+    if (!stable || readout_entries(0) != 0)
+      fail($sformatf("after the reads: stable %0d, %0d valid entries", stable, readout_entries(0)));
     readout_finish(4000);
   endtask
 
@@ -1267,13 +1279,13 @@
       readout_stop(32'(1) << port);
       readout_walk(port, 8, 0, stable);
       if (!stable) fail("NI_CHANGE still moving with secure debug off");
-      secure_low = readout_secure_entries();
+      secure_low = readout_entries(2);
     end
     log_cmd("MARK secure_on");
     readout_secure_debug(1'b1);
     readout_walk(port, 8, 0, stable);
     if (!stable) fail("NI_CHANGE still moving with secure debug on");
-    secure_high = readout_secure_entries();
+    secure_high = readout_entries(2);
     readout_secure_debug(1'b0);
     $display("ni_secure: port %0d, %0d secure entries with sec_dbg_en low, %0d with it high", port, secure_low,
              secure_high);
@@ -1433,7 +1445,7 @@
     readout_stop(32'(1) << port);
     readout_walk(port, 8, 0, stable);
     if (!stable) fail("NI_CHANGE still moving before the functional reset");
-    if (readout_valid_entries() == 0) fail($sformatf("no transaction open at port %0d", port));
+    if (readout_entries(0) == 0) fail($sformatf("no transaction open at port %0d", port));
 
     log_cmd("MARK reset_walk");
     reset_entry = $urandom_range(6, 28);
@@ -1481,8 +1493,8 @@
 
     log_cmd("MARK after_reset");
     readout_walk(port, 4, 0, stable);
-    if (!stable || readout_valid_entries() != 0)
-      fail($sformatf("after the functional reset: stable %0d, %0d valid entries", stable, readout_valid_entries()));
+    if (!stable || readout_entries(0) != 0)
+      fail($sformatf("after the functional reset: stable %0d, %0d valid entries", stable, readout_entries(0)));
     readout_finish(8000);
   endtask
 
@@ -1581,7 +1593,7 @@
       end
     end
     $display("ni_dbg_reset: port %0d, %0d open across the reset, %0d valid entries, %0d lists with old and new entries",
-             port, old_open, readout_valid_entries(), reused);
+             port, old_open, readout_entries(0), reused);
     if (reused == 0) fail("no ID was used again while its transactions from before the debug reset were open");
     tgt_hold[t] = 1'b0;
     readout_finish(6000);
@@ -1893,7 +1905,7 @@
       if (id_count > most_ids) most_ids = id_count;
       if (partial > most_partial) most_partial = partial;
       $display("ni_interleave: step %0d, port %0d, %0d valid entries, %0d IDs, %0d reads part returned", s, port,
-               readout_valid_entries(), id_count, partial);
+               readout_entries(0), id_count, partial);
     end
     if (most_ids < 3 || most_partial < 2)
       fail($sformatf("walks saw at most %0d read IDs open and %0d reads part returned", most_ids, most_partial));
