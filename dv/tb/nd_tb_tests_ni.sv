@@ -57,7 +57,6 @@
   localparam int READ_ENTRY = 1;
   localparam int READ_SUMMARY = 2;
   localparam int READ_HELD = 4;
-  localparam int READ_ALL = 8;
   localparam int RING = 16;
 
   int readout_port = -1;
@@ -611,10 +610,10 @@
     cap.seen = readout_view_at(cap.at);
     cap.prior = readout_view_at(cap.at - 1);
     readout_read(port, ND_REG_NI_CAP_CHANGE, cap.change, done);
-    if (parts & (READ_ENTRY | READ_ALL)) begin
+    if (parts & READ_ENTRY) begin
       cap.entry_read = 1'b1;
       readout_read(port, ND_REG_NI_ENT_CTRL, cap.ctrl, done);
-      if (cap.ctrl[ND_NI_VALID] || (parts & READ_ALL)) begin
+      if (cap.ctrl[ND_NI_VALID]) begin
         readout_read(port, ND_REG_NI_ENT_ADDR, cap.addr, done);
         readout_read(port, ND_REG_NI_ENT_ISSUE_LO, cap.issue_lo, done);
         readout_read(port, ND_REG_NI_ENT_ISSUE_HI, cap.issue_hi, done);
