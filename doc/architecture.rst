@@ -152,6 +152,334 @@ the port's next quiescent boundary, as the monitor sees it, after the last
 completion has left the event unit and the encoder. No transaction is then
 judged partly by the old set and partly by the new one.
 
+Network interface read-out
+--------------------------
+
+When a debugger stops the fabric, the first question is usually where every
+transaction is. The port slices already hold that picture. The read-out
+makes it readable through each port's ``NI_*`` registers while the port is
+stopped, and it tracks nothing of its own.
+
+What a stopped fabric holds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stopped shell withholds request handshakes at its upstream side, so the
+request it holds back is still on its ``s_`` wires with VALID high, and AXI
+keeps its payload stable until the handshake. At an initiator port this is
+the initiator's next request. At a target port the upstream side is the NoC,
+so the withheld request is the head of the network interface's queue towards
+that target. The monitor's outstanding table holds every tracked transaction
+that has passed the port and not completed, with the beats it has moved so
+far and its place in the per-ID lists and in the W order.
+
+A walk of every port therefore places each transaction. One that is open at
+an initiator port and at a target port is at its target. One that is open at
+an initiator port and withheld by a target shell is at the head of a NoC
+queue. One that is open at an initiator port and at no target port is
+inside the NoC, queued further back or as a response on its way to the
+initiator. A target port with more than 38 transactions open keeps the rest
+untracked, and they show only in its UNTRACKED_OPEN count, so software must
+allow that many unmatched transactions at such a port. A NoC can also give a
+transaction another ID towards its target, so we match on direction,
+address and length.
+
+Where the parts live
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Part of the read-out
+   * - Shell
+     - ``sh_held``, one bit each for AW, W and AR, high when upstream VALID
+       is high and the channel has no handshake in that cycle
+   * - Monitor
+     - The live change count ``ni_change`` and the capture ``ni_captured``,
+       which holds the entry that ``NI_INDEX.ENTRY`` selects, the open,
+       untracked and early-beat counts, the list heads of ``LIST_ID`` and of
+       the W order, and the change count of the capture cycle
+   * - Port registers
+     - ``NI_INDEX``, the capture of the withheld AW, AR and W beat with their
+       payloads from the upstream wires, the access rule and the secure rule
+
+The withheld bit is upstream VALID without a handshake, and not the shell's
+waiting bit. Waiting means that a downstream VALID is pending, which is a
+request the shell lets finish. A request that the shell holds back never
+reaches the downstream side, so on a settled port its waiting bit is low and
+the request would look absent (R74). We report the waiting bit beside it as
+WAIT, so software also sees a request that is still allowed through.
+
+The monitor builds its capture from the table's flops through a selection of
+its own and registers it in one cycle. It shares no path with the lookups of
+the pipeline. B and R keep flowing while a port is stopped, and a port that
+returns a long read has an R lookup in every cycle, so a selection that
+waited for a free cycle on the lookup paths would not load until the burst
+ended (R78). Handshakes of the last two cycles are still in the input and
+lookup stages when the capture is taken, so the capture shows the table
+without them. An entry whose completion is in the compare stage still has
+its busy bit, but the lists have already moved on, so the selection shows it
+as closed.
+
+The port registers take the withheld requests at the same edge as the
+monitor's capture. These are the requests of the capture cycle itself, while
+the table lags by the two cycles that a handshake spends in the pipeline.
+The registers apply the secure rule when a word is read, with ``sec_dbg_en``
+of that read, so a capture taken while secure debug was on is hidden again
+once it is off. A W beat carries no ID, and its owner is known only from the
+W order. The monitor gives its half of that test (a tracked, non-secure head
+with no untracked AW ahead of it and no W handshake in the input stage), and
+the port registers AND it with the captured VALID into NONSECURE. Without
+the last two conditions, the beat of an untracked secure write ahead of the
+head, or the first beat of a secure write right after a non-secure WLAST,
+would be shown without secure debug (R76).
+
+Every ``NI_*`` access needs the port stopped and ``dbg_en`` high in its
+request cycle, and any other access is refused with an error. A running port
+changes its table in nearly every cycle, so a walk there would mix states.
+The error tells software that the port is not stopped, where zeros would
+look like an empty port.
+
+Change count
+~~~~~~~~~~~~
+
+A stopped port does not stand still. B and R are never blocked, W beats
+still owed to passed AWs go on, steps and the coupling cases pass requests,
+and a functional reset empties the table. Commands rarely pass, so a walk can
+find the allocations unchanged while beat counts, DATA_DONE, freed entries
+and the withheld W beat have moved (R75). A walk takes a capture and several
+reads per entry, which is over a thousand cycles through APB, so it can
+easily straddle such a change.
+
+Holding B and R would freeze the port, but it is not an option. At
+transaction granularity a port settles only once nothing is outstanding,
+which needs the responses, and a response held at one initiator port can
+back up the NoC's response paths that other ports share. The shell would
+also need gates on two more channels of the traffic path.
+
+Instead the monitor counts. ``NI_CHANGE`` advances in every cycle in which
+any of the five channels had a handshake, counted at the monitor's input
+stage, so it moves with exactly the handshakes that the captures see. A
+functional reset empties the table without a handshake, so the count also
+advances once at the edge at which the monitor sees its tracking cleared
+(R77). Software reads ``NI_CHANGE``, walks, and reads it again. Equal values
+mean that every capture of the walk saw the same state, and otherwise it
+walks again. Once the open responses have drained, the port holds still
+until a step or a reset. Each capture also carries its own count in
+``NI_CAP_CHANGE``, so software can tell which captures of a failed walk
+agree.
+
+Ordering
+~~~~~~~~
+
+ISSUE looks like the natural sort key, but the time base restarts at a debug
+reset, and every command taken while the reset holds it gets ISSUE 0.
+Tracking runs through the debug reset, so the table can hold entries of both
+time bases at once (R79). Software therefore orders entries by the links.
+``NI_SUM_HEADS`` gives the oldest read and the oldest write of the ID in
+``LIST_ID`` and the oldest write in the W order, and each entry's NEXT_ID and
+NEXT_W name the next younger one. OLD marks the entries whose command came
+before the current time base, so their ISSUE cannot be compared with the
+others.
+
+Example
+~~~~~~~
+
+Take the DMA engine on initiator port 4 and a memory target on port 9.
+Software stops all 16 ports by command at transaction granularity
+(``PORT_RC.GRAN`` 2). Every transaction here is non-secure (PROT 2), INCR
+(BURST 1) with 8-byte beats (SIZE 3). At the stop the DMA has four
+transactions on their way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 8 8 16 50
+
+   * - Name
+     - Kind
+     - ID
+     - LEN
+     - Address
+     - Where it is
+   * - A
+     - write
+     - 3
+     - 15
+     - 0x8000_0000
+     - passed port 4 and port 9 with all 16 beats, the target has not sent
+       its B yet
+   * - B
+     - read
+     - 3
+     - 3
+     - 0x8000_2000
+     - passed port 4, at the head of the NoC's read queue towards port 9,
+       held back by port 9's shell
+   * - C
+     - read
+     - 3
+     - 0
+     - 0x8000_3000
+     - passed port 4 after B, queued behind B in the NoC
+   * - D
+     - write
+     - 4
+     - 7
+     - 0x8000_4000
+     - AW offered at port 4 and held back by its shell, no W beat offered
+       yet
+
+Software walks port 4 by reading ``NI_CHANGE``, writing ``NI_INDEX`` with
+ENTRY 0 to 37 and LIST_ID 3, reading the entry and summary words after each
+write, and reading ``NI_CHANGE`` again. Say the table has A in entry 0, B in
+entry 1 and C in entry 2. The summary and withheld words are the same in
+every capture of the walk.
+
+.. list-table:: Walk of port 4
+   :header-rows: 1
+   :widths: 14 20 16 50
+
+   * - Capture
+     - Register
+     - Value
+     - Fields
+   * - ENTRY 0
+     - NI_ENT_CTRL
+     - 0x0F03_312B
+     - VALID, WRITE, DATA_DONE, PROT 2, BURST 1, SIZE 3, ID 3, LEN 15
+   * -
+     - NI_ENT_ADDR
+     - 0x8000_0000
+     -
+   * -
+     - NI_ENT_LINKS
+     - 0x0000_0010
+     - BEATS 16, no successor
+   * - ENTRY 1
+     - NI_ENT_CTRL
+     - 0x0303_3121
+     - VALID, read, ID 3, LEN 3
+   * -
+     - NI_ENT_ADDR
+     - 0x8000_2000
+     -
+   * -
+     - NI_ENT_LINKS
+     - 0x0000_8200
+     - BEATS 0, NEXT_ID 2 with NEXT_ID_VALID
+   * - ENTRY 2
+     - NI_ENT_CTRL
+     - 0x0003_3121
+     - VALID, read, ID 3, LEN 0
+   * -
+     - NI_ENT_ADDR
+     - 0x8000_3000
+     -
+   * -
+     - NI_ENT_LINKS
+     - 0x0000_0000
+     - BEATS 0, no successor
+   * - ENTRY 3 to 37
+     - NI_ENT_CTRL
+     - 0x0000_0000
+     - VALID low
+   * - every
+     - NI_SUM_OPEN
+     - 0x0000_0102
+     - READS 2, WRITES 1, EARLY_BEATS 0
+   * - every
+     - NI_SUM_UNTR
+     - 0x0000_0000
+     - UNTRACKED_OPEN 0
+   * - every
+     - NI_SUM_HEADS
+     - 0x0000_8081
+     - RD_HEAD 1, WR_HEAD 0, W_BUSY low
+   * - every
+     - NI_AW_CTRL
+     - 0x0704_3121
+     - VALID, WAIT low, PROT 2, BURST 1, SIZE 3, ID 4, LEN 7
+   * - every
+     - NI_AW_ADDR
+     - 0x8000_4000
+     -
+   * - every
+     - NI_AR_CTRL, NI_W_CTRL
+     - 0x0000_0000
+     - nothing withheld
+
+A walk of port 9 in the same way finds A in entry 5 there, and the read that
+port 9's shell holds back.
+
+.. list-table:: Walk of port 9
+   :header-rows: 1
+   :widths: 14 20 16 50
+
+   * - Capture
+     - Register
+     - Value
+     - Fields
+   * - ENTRY 5
+     - NI_ENT_CTRL
+     - 0x0F03_312B
+     - as A at port 4
+   * -
+     - NI_ENT_ADDR
+     - 0x8000_0000
+     -
+   * -
+     - NI_ENT_LINKS
+     - 0x0000_0010
+     - BEATS 16, no successor
+   * - any other
+     - NI_ENT_CTRL
+     - 0x0000_0000
+     - VALID low
+   * - every
+     - NI_SUM_OPEN
+     - 0x0000_0100
+     - READS 0, WRITES 1
+   * - every
+     - NI_SUM_HEADS
+     - 0x0000_8500
+     - WR_HEAD 5, RD_BUSY and W_BUSY low
+   * - every
+     - NI_AR_CTRL
+     - 0x0303_3121
+     - VALID, WAIT low, PROT 2, BURST 1, SIZE 3, ID 3, LEN 3
+   * - every
+     - NI_AR_ADDR
+     - 0x8000_2000
+     -
+   * - every
+     - NI_AW_CTRL, NI_W_CTRL
+     - 0x0000_0000
+     - nothing withheld
+
+A is open at both ports, so it is at the target and waits for its B. B is
+open at port 4 and is port 9's withheld AR, so it is at the head of the
+NoC's queue towards port 9. Its WAIT is low because port 9's shell has never
+offered it to the target. C is open at port 4 and nowhere else, so it is
+inside the NoC, and the link from entry 1 to entry 2 says it came after B,
+which is the order in which the NoC delivers them. D has not left the DMA.
+Port 9 sees ID 3 because this NoC kept the ID. If the target answers A
+during the walks, ``NI_CHANGE`` moves at port 9 and, once the B has crossed
+the NoC, at port 4 too, and the second walk finds A gone from both ports.
+
+Cost
+~~~~
+
+The read-out is one registered selection per port. The monitor holds nine
+32-bit capture words and the live count, the table gains a direction flag
+and a data-done flag per entry, and the port registers hold the index and
+the withheld AW, AR and W beat. The selection reads the table's flops and
+feeds only these registers, and ``sh_held`` feeds only the port registers,
+so no traffic path gains a gate and the monitor's lookup stages are
+unchanged. The index and capture buses come straight from flops on both
+sides, so ``syn/constraint.sdc`` lists them among the slice inputs with the
+short input delay (see "Budgets").
+
 Shared units
 ------------
 
@@ -436,9 +764,12 @@ way it is made safe.
        ``sh_wb_open_q``)
      - shell run control, ``pr_rdata_s2_q`` of the port registers through
        ``sh_wait``, ``sh_quiescent`` and ``sh_settled``, the stop network's
-       read data through ``sh_settled`` and ``sh_quiescent``
+       read data through ``sh_settled`` and ``sh_quiescent``, the read-out's
+       withheld captures (``pr_ni_*_q``) through ``sh_wait`` and ``sh_held``
      - Tracking takes ``fn_rst_n_clk`` on its reset pins and never samples
        the gate, so it changes only at clock edges (ordinary clocked path).
+       ``sh_held`` is forced low by ``fn_rst_n_clk`` itself and does not see
+       the gate either.
    * - ``fn_rst_n_clk``
      - shell run control (step end, step pick), reset pins of the shell's
        tracking
@@ -645,10 +976,12 @@ fall of the input, "clocked" a flop that takes ``dbg_rst_n_clk`` or
    * - Monitor tracking on ``fn_rst_n_clk``: input stage, pipeline,
        outstanding table, early-write buffer, ``track_live_q``
      - Monitor outputs and lost count (``mon_*``, ``lost_open_q``,
-       ``lost_opened_q``, ``lost_closed_q``), debug reset
+       ``lost_opened_q``, ``lost_closed_q``), the read-out's ``ni_change``,
+       ``ni_captured``, ``ni_w_nonsecure`` and ``ni_track_seen_q``, debug
+       reset
      - The clocked net changes only just after a clock edge, so the clear
        arrives through a path that timing analysis covers. The lost count
-       reads ``track_live_q`` and never the net.
+       and the change count read ``track_live_q`` and never the net.
    * - ``dbg_rst_n_clk``
      - ``dbg_rst_prev_q`` and the new flags ``ent_new_q`` of the outstanding
        table, then ``alloc_old_s2``, all on ``fn_rst_n_clk``
@@ -741,7 +1074,8 @@ Naming
 ------
 
 Modules are named ``nd_<unit>``, and their signals carry the unit prefix
-(``sh_``, ``ev_``, ``enc_``, ``pr_``) and a stage suffix (``_q`` for a flop,
+(``sh_``, ``ev_``, ``enc_``, ``pr_``, and ``ni_`` for the read-out
+wires between the monitor and the port registers) and a stage suffix (``_q`` for a flop,
 ``_s1`` and ``_s2`` for pipeline stages). Parameters and localparams are
 UPPER_CASE, shared widths and fields come from ``rtl/include/nd_defs.vh``
 with the ``ND_`` prefix, and port lists are non-ANSI, with the names in the
