@@ -22,9 +22,11 @@ plan and the interface specification, who saw no RTL. The reviewer worked
 it through saturation, bursty sources, a stop with the funnel full and the
 memory stalled, stop-on-full, freeze, disable, secure withdrawal, queue
 flushes of a functional reset and a fall of ``dbg_en``, and found no fault.
-Every finding below held for the plan or the RTL, and the design carries the
-fix. The last column names the test or run that covers it, as ``unit/test``
-from ``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
+A review of the network interface read-out added R74 to R80. Every finding
+below held for the plan or the RTL, and the design carries the fix, except
+R80, which held for the bench's cross-check and is fixed there. The last
+column names the test or run that covers it, as ``unit/test`` from
+``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
 model and proof runs (``make lint``, ``make elab``, ``make model``,
 ``make formal``).
 
@@ -782,6 +784,80 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        third ``trc_clk`` edge after it).
      - ``top/stream_throughput`` (every width, bursts starting from an empty
        RAM)
+   * - R74
+     - Target port 9 is stopped and settled with an AR from the NoC held
+       back. The withheld VALID was the shell's waiting bit, which is low
+       because downstream ARVALID never rose, so ``NI_AR_CTRL`` showed no
+       request and the head of the NoC's queue towards port 9 was missing
+       from the picture.
+     - serious
+     - VALID is upstream VALID with no handshake on that channel in the
+       capture cycle (``sh_held``). The waiting bit is reported beside it as
+       WAIT.
+     - ``top/ni_walk_all`` (all 16 ports stopped and walked, cross-checked
+       against the NoC model's queues, every queue head towards a stopped
+       target read as withheld)
+   * - R75
+     - A walk was taken as consistent when the allocations read before and
+       after it agreed. While stopped no command allocates, but R beats, B,
+       owed W beats and the coupling cases move BEATS, DATA_DONE, freed
+       entries and the withheld W beat, so a walk that read an entry before
+       a beat and the summary after it passed.
+     - serious
+     - ``NI_CHANGE`` advances for every cycle with a handshake on any of the
+       five channels, and a capture takes the entry, the summary, the
+       withheld requests and its own count in one cycle. Software walks
+       again when the count moved.
+     - ``top/ni_walk_moving``
+   * - R76
+     - Secure W data was shown with ``sec_dbg_en`` low whenever the head of
+       the W order was non-secure. Case A: an untracked secure AW is ahead
+       of the tracked non-secure head, so the beat upstream is the secure
+       write's. Case B: a beat step passes the WLAST of non-secure write A,
+       and the first beat of secure write B is upstream one cycle later,
+       while the lists still name A.
+     - serious
+     - ``NI_W_CTRL.NONSECURE`` is high only for a tracked head with no
+       untracked AW ahead of it, PROT[1] high and no W handshake in cycle
+       C-1. Otherwise DATA and STRB read zero without secure debug.
+     - ``top/ni_secure`` (both cases)
+   * - R77
+     - A functional reset while stopped empties the table and the untracked
+       and early counts without a handshake, so ``NI_CHANGE`` read before and
+       after it agreed, and a walk across the reset mixed entries from
+       before with a summary from after.
+     - serious
+     - ``NI_CHANGE`` advances once at the edge at which the monitor sees its
+       tracking cleared (edge 2, or edge 3 when the clocked net acts late).
+     - ``top/ni_fn_reset``
+   * - R78
+     - The selection shared the monitor's indexed read paths and loaded in
+       a cycle without a lookup. A long read returning a beat every cycle
+       has an R lookup in every cycle, so a capture written during the
+       burst never loaded.
+     - minor
+     - The selection has its own registered path from the table's flops
+       and shares nothing with the lookups.
+     - ``top/ni_long_read``
+   * - R79
+     - Software ordered the entries of one ID by ISSUE time. A read from
+       before a debug reset keeps its ISSUE from the old time base and sorts
+       after a younger read with a small ISSUE from the new one, and
+       commands taken while the reset holds the time base all carry ISSUE 0.
+     - minor
+     - Entries carry OLD, and the order comes from the links (NEXT_ID,
+       NEXT_W) starting at the list heads in ``NI_SUM_HEADS``, which
+       tracking keeps through a debug reset.
+     - ``top/ni_dbg_reset``
+   * - R80
+     - The fabric cross-check of the bench required every transaction that
+       the NoC had delivered to a target to be in that target port's table.
+       A target port with more than 38 open keeps the rest untracked, so the
+       check failed on correct RTL.
+     - minor
+     - The check accepts as many unmatched transactions at a target port as
+       its UNTRACKED_OPEN reads.
+     - ``top/ni_walk_all`` (a target port past 38 open)
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the
