@@ -361,8 +361,9 @@ Unit testbenches
        ``sink_port_dbg_reset``, ``seq_random``, ``seq_counts``,
        ``seq_restart``, ``seq_armed_writes``, ``seq_port_alone``,
        ``seq_stop_long``, ``seq_counter_state``, ``seq_same_cycle``,
-       ``seq_halt_pin``, ``seq_resets``, ``seq_tap``, and the trace port
-       tests listed under "Trace port"
+       ``seq_halt_pin``, ``seq_resets``, ``seq_tap``, the trace port tests
+       listed under "Trace port" and the read-out tests listed under
+       "Network interface read-out"
      - The full-size block in the system bench, each run also checked by
        the Python model. ``passthrough`` compares every handshake of every
        port with the wire copy each cycle for 100,000 cycles with stops
@@ -586,8 +587,8 @@ of a row has its line in ``top.tests``. ``make test`` runs the seeds in the
 third column, and the other lines end in ``regress``, so ``make regress``
 repeats the whole measurement. The figures below come from one
 ``make regress`` run on the current design, each run with the model check:
-3,724 s on six cores (``JOBS=6``) while the two-core CI run used the other
-two, 617 runs passed and none failed. The table gives the worst figure
+5,360 s on four cores (``JOBS=4``) while the two-core CI runs and
+``make gates`` used three of the others, 664 runs passed and none failed. The table gives the worst figure
 over those seeds, as printed by the bench (stop latency, passthrough,
 stream throughput) or by ``nd_check.py`` (sequenced stops, fairness and
 share).
@@ -693,11 +694,13 @@ share).
 
 CI runs one seed of every top-level test, because the system bench takes
 10 to 220 s per run on one core, and two cores must finish the whole of
-``.ci/run`` within the hour. On a fresh clone with an empty HOME under
-``taskset -c 0,1`` and ``JOBS=2``, while ``make regress`` ran on the other
-six cores, it took 3,361 s: ``make test`` 2,684 s, ``make coverage`` 5 s,
-``make mutants`` 668 s, and beside them ``make formal`` 728 s, lint 90 s
-and elab 156 s, 600 passed and 0 failed. That is seed 1, except that
+``.ci/run`` within the hour. They do not yet: on a fresh clone with an
+empty HOME under ``taskset -c 0,1`` and ``JOBS=2``, while ``make regress``
+ran on four other cores for its first 27 minutes, it took 3,782 s:
+``make test`` 2,941 s, ``make coverage`` 4 s, ``make mutants`` 835 s, and
+beside them ``make formal`` 795 s, lint 51 s and elab 199 s, 669 passed and
+0 failed. The system bench's build took 521 s of that, and its 93 runs
+4,300 s of core time. That is seed 1, except that
 ``fairness_weights`` runs seed 12, which failed on an earlier design, and
 ``fairness_mem`` seed 5, the pass closest to the limit. Where the seed
 picks the case, every case runs: ``sink_share_other`` 1 and 2 (share 500
@@ -810,6 +813,190 @@ contains the sink. ``nd_trace_port_checker`` checks the pin protocol
 (consecutive transfers, no idle transfer while the FIFO holds a word at a
 word boundary, ``trc_start`` only on a block's first word, idle pins low)
 and the redaction rules and counters at the reader.
+
+Network interface read-out
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read-out is checked where its parts live and then across the fabric.
+The shell, monitor and regs benches each check their part against their own
+model. The system bench walks stopped ports through APB and the TAP, and the
+reference model predicts every capture. The OpenOCD bench walks a port as a
+debugger would. Expected values come from the logs and from what the benches
+drove, never from another read-out of the design.
+
+``nd_check.py`` predicts every capture from ``ports.log`` and ``cmds.log``.
+An ``NI_INDEX`` write with PREADY in cycle k takes its capture in cycle
+k-2, so the model replays the port's handshakes up to cycle k-4 and holds
+the table, the untracked count, the early beats and the change count as the
+monitor holds them then. Entry numbers are the design's own choice, so the
+model does not predict them. Each valid captured entry must be one of the
+transactions the model holds open and tracked, with its fields, BEATS,
+DATA_DONE, OLD and ISSUE, and an entry number must keep its transaction
+until that transaction completes. Over a walk whose two ``NI_CHANGE`` reads
+agree, the valid entries must be exactly the model's open tracked
+transactions as a set, and following the list heads and the NEXT_ID and
+NEXT_W links must give the model's order per ID and its W order. The
+withheld requests follow from the BLOCK and RAISE lines, with the payload of
+the request's own handshake after the stop, because AXI holds it unchanged
+until then. Every ``NI_CHANGE`` and ``NI_CAP_CHANGE`` read must equal the
+model's count for its cycle, every access must be answered or refused as the
+access rules say, and every address, strobe and data word must be zero where
+the secure rule asks for it with ``sec_dbg_en`` of the request cycle. A TAP
+access has no known bus cycle, so TAP reads are compared only within a walk
+whose ``NI_CHANGE`` reads agree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it does
+   * - ``top/ni_walk_all``
+     - all 16 ports stopped by command under random traffic, half the
+       initiators addressing one target that holds its responses and the
+       other half every target, and every port walked until no
+       ``NI_CHANGE`` moved. The bench cross-checks the walks against its NoC
+       model. Every transaction that an initiator port shows open must be
+       open at its target port, withheld there as the head of the NoC's
+       queue towards it, or further inside the NoC, and every queue head
+       towards a target must read as withheld there. The held target keeps
+       more than 38 open, so the check accepts as many unmatched
+       transactions there as its UNTRACKED_OPEN reads (R74, R80)
+   * - ``top/ni_gran_beat``, ``ni_gran_burst``, ``ni_gran_txn``
+     - a stop at each granularity under random traffic with the responses
+       held, a walk that must be stable and find the port's transactions,
+       then one single step and a walk after it. The responses are let go
+       until the port settles before the step. At burst granularity they
+       are held again for the step, so the walk after it must find the
+       stepped transaction open; at transaction granularity the step ends
+       only with nothing outstanding, so that walk must find no valid
+       entry. The step must pass a request, and ``NI_CHANGE`` must have
+       moved if the port had a handshake around the step
+   * - ``top/ni_walk_moving``
+     - a walk at a burst stop while R beats and owed W beats pass and the
+       target holds B, so the two ``NI_CHANGE`` reads must differ. Then W,
+       B and R are held and the walk is repeated until the reads agree. It
+       must find a write still open (R75). Its NEXT_W links are checked,
+       but on seeds 1 to 3 no write of the repeated walk had a younger write
+       still owing data, so no NEXT_W link was compared there
+   * - ``top/ni_long_read``
+     - captures during 256-beat reads that return a beat every cycle, each
+       of which must load the selected entry (R78)
+   * - ``top/ni_secure``
+     - secure and non-secure entries and withheld requests captured and read
+       with ``sec_dbg_en`` low and then high, and both NONSECURE cases of
+       R76 (an untracked secure AW ahead of a non-secure head, and the first
+       beat of a secure write one cycle after a beat step passed the WLAST
+       of a non-secure one)
+   * - ``top/ni_fn_reset``
+     - a functional reset in the middle of a walk of a stopped port. The
+       table and counts must read empty afterwards and ``NI_CHANGE`` must
+       move once (R77)
+   * - ``top/ni_dbg_reset``
+     - a debug reset with transactions open across it. The old entries must
+       read with OLD set and be ordered by their links, and the model checks
+       that ``NI_CHANGE`` restarted (R79)
+   * - ``top/ni_refused``
+     - every ``NI_*`` offset read while the port runs, ``NI_INDEX`` written
+       while it runs, a few offsets with ``dbg_en`` low, accesses in the
+       cycle of ``rc_continue`` and right after a continue write, and the
+       first accesses after a debug, functional and TAP reset, through APB
+       (PSLVERR) and the TAP (ERROR). After the debug reset ``NI_INDEX``,
+       ``NI_CAP_CHANGE`` and ``NI_ENT_CTRL`` must read zero, and
+       ``NI_INDEX`` must be kept through a functional reset
+   * - ``top/ni_early_w``
+     - write data ahead of its address at stopped ports, with EARLY_BEATS
+       and a withheld W beat whose AW has not passed
+   * - ``top/ni_interleave``
+     - reads of many IDs with interleaved R beats after beat steps, walked
+       once per ID through LIST_ID, with every per-ID read list checked
+       through the links. The port carries no writes
+
+Every walk of these tests also checks every NEXT_ID and NEXT_W link and
+every list head against the bench's own view of the port, and the model
+checks every capture. The W order is checked through NEXT_W only where a
+walk finds two writes still owing data, which the tests print as the count
+of NEXT_W links checked.
+
+Reading the tests against this plan found cases they leave out, which are
+listed under "Read-out cases the top-level tests leave out" among the known
+issues at the end of this document.
+
+The unit benches check the parts in every cycle, which the top level cannot
+do at the rate of APB accesses. The shell bench compares ``sh_held`` with
+upstream VALID and the handshakes on both sides, stopped and running, at
+every granularity, in steps and through both resets. The monitor bench takes
+captures in random cycles under random traffic, overflow and both resets,
+among them captures in the cycle of a handshake, of a completion in the
+compare stage and of the edge at which tracking is cleared, and compares
+each one and ``ni_change`` in every cycle with its model of the table. The
+regs bench drives the shell status, ``dbg_en``, ``sec_dbg_en``, the withheld
+bits and the monitor's capture itself, and checks ``NI_INDEX``, the capture
+strobe, the access rule on every ``NI_*`` offset (including the cycle in
+which the port stops reporting stopped) and the secure rule on every word.
+
+The OpenOCD bench stops its two-port block by command with transactions of
+both masters open and held by its slaves, walks both ports through the TAP
+window from a Tcl script (``NI_CHANGE``, every entry and the summary, then
+``NI_CHANGE`` again), and compares the entries and withheld requests with
+what the bench's masters and slaves hold. After the continue, an access
+must report ERROR.
+
+The bound checkers assert the parts' rules in every unit bench and in all 16
+slices of ``tb_top``. The shell checker asserts that ``sh_held`` is upstream
+VALID without a handshake and low while ``fn_rst_n_clk`` is low. The monitor
+checker asserts that ``ni_change`` follows the counting rule of the
+specification (one per cycle with a handshake in the input stage, one at the
+edge that clears tracking), that the capture changes only in the cycle after
+``ni_capture``, and that a captured invalid entry reads as zero. The table
+checker asserts that a valid selected entry is busy and of the direction it
+shows, that its NEXT_ID link names another busy entry of the same direction
+and its NEXT_W link another busy write, that an invalid selection shows zero
+control and link words, and that READS plus WRITES lie between the busy
+count less two (a B and an R closing in the compare stage) and the busy
+count. The port registers checker asserts the access and secure rules of
+each ``NI_*`` read two cycles after its request, that a refused
+``NI_INDEX`` write takes no capture and leaves the index, and that the
+captured withheld requests change only after a capture. Its cover points
+reach an answered read of every ``NI_*`` register, a refused access while
+running and with ``dbg_en`` low, a refused ``NI_INDEX`` write, a walk whose
+second ``NI_CHANGE`` read differed, a secure entry address read with
+``sec_dbg_en`` low and high, and a withheld W beat read with NONSECURE high
+and low.
+
+A SymbiYosys proof of ``nd_port_regs`` alone proves the access and secure
+rules. The register bus, the shell status, ``dbg_en``, ``sec_dbg_en``, the
+withheld bits, the upstream payloads and the monitor's capture are free. An
+``NI_*`` access must get a hit exactly when the port was stopped with
+``dbg_en`` high in its request cycle, a refused access must return zero and
+change nothing, only an accepted ``NI_INDEX`` write may raise ``ni_capture``,
+an address word must read zero for PROT[1] low without ``sec_dbg_en``, and
+W DATA and STRB must read zero unless NONSECURE or ``sec_dbg_en`` is high.
+The five tasks (``access``, ``entry_addr``, ``command_addr``, ``w_beat`` and
+``cover``) each passed in under 20 s when run alone. Four deliberate test
+bugs were applied by hand, each to a copy of ``rtl/nd_port_regs.v``, and the
+task named beside each was run on the copy. All four failed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Fault in the copy
+     - Task
+     - Failed property
+   * - ``pr_ni_open`` without ``dbg_en``
+     - ``access``
+     - ``as_capture``
+   * - ``pr_ni_aw_secret`` forced low
+     - ``command_addr``
+     - ``as_aw_addr``, at step 4
+   * - ``pr_ni_entry_secret`` from the live ``sec_dbg_en`` instead of that
+       of the request cycle
+     - ``entry_addr``
+     - ``as_entry_addr``
+   * - ``pr_ni_w_nonsecure`` without the monitor's owner flag
+     - ``w_beat``
+     - ``as_w_nonsecure`` and ``as_w_strb``
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -1440,9 +1627,9 @@ check failed on the three units that take ``cfg_filter``.
 Formal proofs
 -------------
 
-The shell, the trace funnel, the trigger sequencer and the trace port's
-clock-crossing FIFO are proven with SymbiYosys, in four files of
-``dv/formal`` with 23 tasks in all. ``make formal`` runs ``dv/formal/run.sh``
+The shell, the trace funnel, the trigger sequencer, the trace port's
+clock-crossing FIFO and the read-out rules of the port registers are proven
+with SymbiYosys, in five files of ``dv/formal`` with 28 tasks in all. ``make formal`` runs ``dv/formal/run.sh``
 in ``build/formal``, which starts every task of every ``.sby`` file,
 ``FORMAL_JOBS`` at a time with one core each. Make sets ``FORMAL_JOBS`` to a
 third of ``JOBS`` when ``JOBS`` is above 5 and to 1 otherwise, because CI
@@ -1462,19 +1649,23 @@ run three times with ``FORMAL_JOBS=2`` and four times with
 ``FORMAL_JOBS=8``, one of them with an empty ``HOME``, each in a fresh
 build folder on two cores shared with other jobs (``taskset -c 2,3``). All
 23 tasks passed in all seven runs, which took 243, 340 and 257 s with two
-jobs and 269, 424, 301 and 259 s with eight.
+jobs and 269, 424, 301 and 259 s with eight, before the five tasks of the
+port registers were added.
 The harnesses read the RTL through ``read_slang`` and use immediate
 assertions over observer registers. The shell's and the funnel's properties
 are also written as concurrent assertions in
 ``dv/checkers/nd_shell_formal_props.sv`` and
 ``dv/checkers/nd_trace_funnel_checker.sv``, which are bound into the RTL in
-the unit testbenches. The FIFO proof is described under "Trace port".
+the unit testbenches. The FIFO proof is described under "Trace port", and
+the proof of the port registers under "Network interface read-out".
 
 Proof results
 ~~~~~~~~~~~~~
 
-In the eight-core CI run of the current tree all 23 tasks passed, and
-``make formal`` took 225 s (499 s in the two-core run). The table lists the tasks in the order in which
+In the last two-core CI run of the current tree all 28 tasks passed, and
+``make formal`` took 795 s beside ``make test``. Eight cores were not
+measured on the current tree (225 s there before the port registers'
+proof). The table lists the tasks in the order in which
 ``run.sh`` prints them. The FIFO tasks ``depth1``, ``depth2`` and ``depth3``
 prove the FIFO at 2, 4 and 8 entries, ``depth1_pdr`` at 2 entries with the
 second engine, and ``cover`` runs at 4 entries.
@@ -1487,6 +1678,11 @@ nd_async_fifo/depth2               prove   4      smtbmc yices
 nd_async_fifo/depth3               prove   4      smtbmc yices
 nd_async_fifo/depth1_pdr           prove   \-     abc pdr
 nd_async_fifo/cover                cover   48     smtbmc yices
+nd_port_regs/access                prove   \-     abc pdr
+nd_port_regs/entry_addr            prove   \-     abc pdr
+nd_port_regs/command_addr          prove   \-     abc pdr
+nd_port_regs/w_beat                prove   \-     abc pdr
+nd_port_regs/cover                 cover   12     smtbmc yices
 nd_shell/handshake                 prove   \-     abc pdr
 nd_shell/complete                  prove   \-     abc pdr
 nd_shell/stop                      prove   \-     abc pdr
@@ -1872,8 +2068,8 @@ are short. Almost all of that time is the C++ build.
 Results
 ~~~~~~~
 
-The status column of ``mutants.tsv`` holds these counts over its 86 rows,
-M01 to M86.
+The status column of ``mutants.tsv`` holds these counts over its 100 rows,
+M01 to M100.
 
 .. list-table::
    :header-rows: 1
@@ -1881,9 +2077,9 @@ M01 to M86.
    * - Status
      - Rows
    * - killed
-     - 74
+     - 87
    * - equivalent
-     - 6 (M27 by eqy, M43, M50, M55, M65 and M84 by sby)
+     - 7 (M27 and M91 by eqy, M43, M50, M55, M65 and M84 by sby)
    * - waived
      - 2 (M24, M34)
    * - survived
@@ -1891,8 +2087,9 @@ M01 to M86.
    * - line-gone
      - 4 (M16, M23, M29, M38)
 
-In the eight-core CI run of the current tree ``make mutants`` took 251 s (655 s in the two-core run)
-and reported no failure.
+In the last two-core CI run of the current tree ``make mutants`` took
+835 s and reported 87 passed and 0 failed (251 s on eight cores before the
+ninth draw).
 
 The rows up to M58 were first measured with ``make mutants`` on the RTL in
 which the debug-domain sources change only at clock edges. When the APB
@@ -1945,6 +2142,22 @@ the pending count and M86 on ``fn_free``. They were run with
 ``run.py --ids M85,M86`` and are killed by ``encoder/idle_quiet_last`` and
 ``encoder/idle_held``. The ``make mutants`` times above were measured
 before this draw.
+
+The ninth draw (``draw.py --add 7 7 --round 9``) was taken over the lines
+of the read-out before they were committed, with ``--since`` naming the
+release 1.2 commit (0caa5af). Of the 94 candidate lines it added M87 to
+M100, seven control and seven data rows, on the monitor's change count and
+capture, the table's selection, the access rule of the port registers, the
+withheld W strobes, two read-out decodes and the shell's withheld AR bit.
+``run.py --ids`` with the thirteen rows that can fail a test gave 13
+killed, 0 survived, twelve by ``monitor/readout``, ``regs/ni_access`` and
+``shell/stop_beat`` failing their compares and M90 by the table checker's
+``a_ni_valid_busy``. M96 and M97 were recorded as survivors when the rows
+were first written, and both are killed by ``regs/ni_access`` on the final
+RTL with their line numbers refreshed. M91 is proven equivalent by
+``dv/mutants/M91.eqy`` (``run.py --ids M91 --prove``). It changes the entry
+that an index out of range selects, and such a selection is never valid, so
+its capture reads as zero either way.
 
 A row counts as line-gone only when its old text is nowhere in its file.
 M08 and M31 had been marked line-gone while their text was still a few lines
@@ -2247,17 +2460,18 @@ the same logs as at ``-O0``, so the difference comes from the counters.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures come from ``make coverage`` in the two-core CI run of the
-current tree, over the data of its ``make test``: 423 passing runs of the
-unit testbenches, the OpenOCD bench and the system bench with every unit
-checker bound, and no failing run.
+These figures come from ``make coverage`` in the last two-core CI run of
+the current tree, over the data of its ``make test``: 446 passing runs of
+the unit testbenches, the OpenOCD bench and the system bench with every
+unit checker bound, and no failing run. The port registers, the monitor's
+table and the shell reach all of their lines and branches.
 
 ==================================  ===========  =====  =======
 Measure                             Covered      Total  Percent
 ==================================  ===========  =====  =======
-lines of ``rtl/*.v``                2,255        2,258  99.9 %
-branches of ``rtl/*.v``             1,012        1,029  98.3 %
-cover points in bound checkers      75           75
+lines of ``rtl/*.v``                2,368        2,371  99.9 %
+branches of ``rtl/*.v``             1,076        1,093  98.4 %
+cover points in bound checkers      103          103
 ==================================  ===========  =====  =======
 
 The figures per file and per bench and the list of points not reached
@@ -2305,7 +2519,7 @@ excluded.
      - ``crc_matrix`` is a constant function. It is called only for the
        ``CRC_ONE`` and ``CRC_TWO`` localparams, so it runs at elaboration and
        never in simulation.
-   * - ``nd_port_regs.v`` 192
+   * - ``nd_port_regs.v`` 218
      - ``default`` of the filter write decode. ``rb_addr[1:0]`` is always
        zero because ``nd_config_regs`` aligns every access, and every
        aligned offset up to ``ND_REG_FLT_ACTION`` has its own item.
@@ -2567,3 +2781,41 @@ base). These are the open points, each with its reason.
        path of one clock, which is pessimistic but not flagged.
    * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
      - 617 lines of logic, most of them the port lists of its instances.
+   * - ``.ci/run`` over the hour on two cores
+     - The target is 60 minutes on two cores. Two runs on the final tests
+       took 3,642 s (beside ``make regress``, ``make gates`` and a
+       testbench build, with one failure in ``make coverage`` that is now
+       fixed) and 3,782 s (beside ``make regress`` for its first 27
+       minutes, 669 passed, 0 failed). The tree before the read-out took
+       3,361 s, and the read-out's twelve system tests take 175 s of core
+       time, its thirteen mutants and five proof tasks more. ``make test`` is bound by the system bench: its build takes
+       about 520 s of the two cores and its 93 runs 4,300 s of core time,
+       while the proofs, lint and elaboration share the same cores.
+   * - Read-out model tolerances
+     - ``nd_ni.py`` accepts an access within one cycle of a stop, continue
+       or ``dbg_en`` change as answered or refused, lets ``NI_CHANGE``
+       restart up to two cycles late after a debug reset, leaves WAIT open
+       in the first cycle of a functional reset, and only counts NEXT_ID
+       and NEXT_W links whose target entry the walk never captured. A TAP
+       access has no known bus cycle, so TAP reads are compared only inside
+       a walk whose ``NI_CHANGE`` reads agree.
+   * - Read-out cases the top-level tests leave out
+     - No capture is taken while a step runs. No fifth early burst is
+       produced at the top level, so EARLY_BEATS is not shown there to leave
+       a dropped burst out. The monitor bench's model counts only stored
+       early beats, and whether its traffic dropped a burst while a capture
+       was compared was not measured. ``sec_dbg_en`` is never changed between a capture and
+       its reads at the top level (the regs bench and the ``entry_addr``
+       proof cover it). The withheld bits in ``ni_fn_reset`` are compared
+       while the bench's masters are in reset too, so ``as_held`` in the
+       shell checker and the shell bench carry that rule. Of the captured
+       registers only ``NI_INDEX`` is read back after a functional reset
+       without a new capture. The read-only ``NI_*`` offsets are never
+       written at the top level, and ``ni_interleave`` carries no writes,
+       so the W order is checked only where another test's walk finds two
+       writes owing data.
+   * - Read-out fields not shown
+     - The count of untracked commands ahead of an entry, the untracked
+       tail of the W order and the early-write bursts' own order are not
+       readable. ``NI_CHANGE`` wraps at 2^32 handshake cycles, so two reads
+       that far apart may agree although the port moved.
