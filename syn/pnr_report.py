@@ -52,6 +52,20 @@ def main():
         if corner not in slack:
             fail("no slack line for the %s corner" % corner)
 
+    # reset release and TAP crossings, nd_named CORNER NAME CHECK SLACK
+    named = {}
+    for line in re.findall(r"^nd_named .*$", corners_log, re.M):
+        fields = line.split()
+        if len(fields) != 5:
+            fail("unparsed line in 7_corners.log: " + line)
+        if fields[4] == "none":
+            fail("no timed %s path at the %s corner" % (fields[2], fields[1]))
+        named[(fields[1], fields[2], fields[3])] = float(fields[4])
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, "reset_release", check) not in named:
+                fail("no reset_release %s line for the %s corner" % (check, corner))
+
     unrouted = int(nets.group(2))
     print("unit %s" % unit)
     print("  standard cells %s, macros %s" % cells.groups())
@@ -60,6 +74,9 @@ def main():
     for corner in CORNERS:
         print("  %s corner: worst setup slack %.3f ns, worst hold slack %.3f ns"
               % ((corner,) + slack[corner]))
+
+    for (corner, name, check), value in sorted(named.items()):
+        print("  %s corner: %s %s slack %.3f ns" % (corner, name, check, value))
 
     problems = []
     if unrouted:
@@ -72,6 +89,9 @@ def main():
             problems.append("negative setup slack at the %s corner" % corner)
         if hold < 0:
             problems.append("negative hold slack at the %s corner" % corner)
+    for (corner, name, check), value in sorted(named.items()):
+        if value < 0:
+            problems.append("negative %s %s slack at the %s corner" % (name, check, corner))
     if problems:
         fail("FAIL: " + ", ".join(problems))
     print("  PASS")

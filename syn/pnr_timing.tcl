@@ -9,6 +9,7 @@ if {![file exists $spef]} {
   error "no extracted parasitics in $spef"
 }
 read_spef $spef
+source [file join [file dirname [info script]] named_paths.tcl]
 
 # cells without fill and tap cells
 set std_cells 0
@@ -47,6 +48,9 @@ foreach corner $::env(CORNERS) {
   set hold [sta::worst_slack_scene [sta::find_scene $corner] min]
   puts [format "nd_slack %s setup %.3f hold %.3f" $corner [sta::time_sta_ui $setup] \
     [sta::time_sta_ui $hold]]
+  foreach line [nd_named_paths $corner] {
+    puts $line
+  }
   report_checks -path_delay max -corner $corner -group_path_count 5 -format end
   report_checks -path_delay min -corner $corner -group_path_count 5 -format end
   report_checks -path_delay max -corner $corner -format full_clock_expanded

@@ -111,9 +111,26 @@ def parse_repair(work):
     return int(final.group(2))
 
 
+def named_line(line, corner, named, where):
+    """nd_named CORNER NAME CHECK SLACK, where none means that nothing was timed."""
+    fields = line.split()
+    if len(fields) != 5 or fields[1] != corner:
+        raise ReportError("unparsed line in %s: %s" % (where, line))
+    if fields[4] == "none":
+        raise ReportError("no timed %s path in %s" % (fields[2], where))
+    named[(corner, fields[2], fields[3])] = float(fields[4])
+
+
+def check_named(named, corner, where):
+    for check in ("setup", "hold"):
+        if (corner, "reset_release", check) not in named:
+            raise ReportError("no reset_release %s line in %s" % (check, where))
+
+
 def parse_timing(work):
     worst = {}
     paths = {}
+    named = {}
     for corner in CORNERS:
         text = read(work / ("sta_%s.log" % corner))
         if re.search(r"^Error", text, re.M):
@@ -131,12 +148,15 @@ def parse_timing(work):
                     raise ReportError("unparsed line in sta_%s.log: %s" % (corner, line))
                 paths.setdefault((corner, fields[2]), []).append(
                     (float(fields[3]), fields[4], fields[5]))
+            elif line.startswith("nd_named "):
+                named_line(line, corner, named, "sta_%s.log" % corner)
+        check_named(named, corner, "sta_%s.log" % corner)
         for check in ("setup", "hold"):
             if not any(key[0] == corner and key[2] == check for key in worst):
                 raise ReportError("no %s slack in sta_%s.log" % (check, corner))
         if (corner, "max") not in paths or (corner, "min") not in paths:
             raise ReportError("no path list in sta_%s.log" % corner)
-    return worst, paths
+    return worst, paths, named
 
 
 def worst_of(worst, corner, check):
@@ -149,7 +169,7 @@ def summary(work, unit):
     seconds, memory = parse_time(work)
     sta_seconds, sta_memory = parse_time(work, "time_sta.txt")
     buffers = parse_repair(work)
-    worst, paths = parse_timing(work)
+    worst, paths, named = parse_timing(work)
     macros = sum(n for name, n in totals.items() if name.startswith("RM_IHPSG13_"))
     flops = sum(n for name, n in totals.items() if FLOP.match(name))
     return {
@@ -165,6 +185,7 @@ def summary(work, unit):
         "buffers": buffers,
         "worst": worst,
         "paths": paths,
+        "named": named,
     }
 
 
@@ -192,6 +213,10 @@ def detail(work, unit):
             print("%-6s %-6s %8s %8s" % (corner, clock,
                                          fmt(run["worst"].get((corner, clock, "setup"))),
                                          fmt(run["worst"].get((corner, clock, "hold")))))
+    print()
+    print("%-6s %-14s %-6s %8s" % ("corner", "paths", "check", "slack"))
+    for (corner, name, check), slack in sorted(run["named"].items()):
+        print("%-6s %-14s %-6s %8.3f" % (corner, name, check, slack))
     for corner in CORNERS:
         for check, label in (("max", "setup"), ("min", "hold")):
             print()

@@ -23,6 +23,7 @@ foreach lib $::env(ND_FAST_LIBS) {
 read_verilog $::env(ND_NETLIST)
 link_design $::env(ND_TOP)
 read_sdc $::env(ND_SDC)
+source [file join [file dirname [info script]] named_paths.tcl]
 
 remove_buffers
 repair_design -pre_placement
@@ -51,6 +52,10 @@ foreach corner {slow fast} {
         puts $out "nd_worst $corner [get_name $clock] [expr {$check eq {max} ? {setup} : {hold}}] none"
       }
     }
+  }
+
+  foreach line [nd_named_paths $corner] {
+    puts $out $line
   }
 
   # ten worst setup and hold paths
