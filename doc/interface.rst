@@ -1431,7 +1431,10 @@ Losses
 After any loss every later record is full, so each one either enters carrying the loss count in
 its TAIL or is dropped and counted in turn. The loss count includes records lost here, untracked
 commands and functional-reset losses from the monitor, and records dropped in the funnel
-(``fn_drop``). It saturates at 2\ :sup:`29` - 1 in the TAIL field.
+(``fn_drop``). It saturates at 2\ :sup:`29` - 1 in the TAIL field. A record that the funnel drops
+gives back the loss count it carried, which the encoder adds to its pending count again
+(``fn_drop_loss``). Once every record of a port has reached the sink, the TAIL counts of its full
+and loss records therefore add up to FN_LOSS of the port, as long as neither saturates.
 
 A pending count normally rides on the next transaction record of the port, which is full. The
 encoder sends it in a standalone loss record (2 words) only when the source is idle. It builds one
@@ -1475,7 +1478,10 @@ Funnel interface timing
 
 ``fn_free`` in a cycle must account for every record pushed before that cycle, and it may
 under-report. ``fn_drop`` reports records the funnel dropped, in the cycle of the drop or one
-cycle later. The record the encoder builds in a cycle with ``fn_drop`` nonzero is full, and so is
+cycle later. ``fn_drop_loss`` is the sum of the TAIL counts that the full and loss records dropped
+in cycle *c* carried, saturated at 2\ :sup:`29` - 1, and is presented in cycle *c* + 1 only. The
+encoder adds it to the pending count like a loss of that cycle, so it rides on a record built from
+cycle *c* + 2 on. The record the encoder builds in a cycle with ``fn_drop`` nonzero is full, and so is
 the first record built after ``sec_dbg_en`` falls. A flush on that fall must therefore happen by
 the end of the first cycle with ``sec_dbg_en`` low and must include a record pushed in that cycle.
 Then no compact record ever refers to a record the funnel dropped.
@@ -1555,7 +1561,11 @@ The last rule keeps compact records from referring to a dropped base while
 the encoder learns of the drop. Every dropped record is reported on
 ``fn_drop[p]`` from the next cycle on, at most 15 per cycle, with the rest in
 the following cycles. Records delivered plus records lost always equal the
-records offered.
+records offered. The loss counts that dropped full and loss records carried
+go back to the encoder on ``fn_drop_loss[p]`` in the cycle after the drop.
+Compact records carry a time delta there and give nothing back. A record
+whose first word has been loaded for the sink is never dropped, so its count
+reaches the stream.
 
 Secure withdrawal
 ~~~~~~~~~~~~~~~~~
