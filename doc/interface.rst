@@ -535,7 +535,9 @@ A step on a settled port picks its unit in the first cycle (from the step
 cycle on) in which an eligible channel has VALID raised upstream while
 withheld. The write side and the read side take turns. After a step that
 admitted a write the read side is tried first, after a read the write side,
-and after a stop the write side.
+and after a stop the write side. The turn changes when a step picks its unit,
+whether or not the unit passes (for example a step ended by a functional reset
+before its AW handshake counts as a write).
 
 ===========  ==========================================  ===========
 Granularity  Write side, in order                        Read side
@@ -546,6 +548,9 @@ Beat         a W beat whose own AW has passed, then an   AR
 Burst        AW                                          AR
 Transaction  AW                                          AR
 ===========  ==========================================  ===========
+
+At burst and transaction granularity a step opens only the AW, and its W burst
+passes by the stopping table (W owed, or the AW waiting).
 
 A step ends at the clock edge after the cycle in which its unit has passed and
 the port is settled at the step's granularity.
@@ -747,7 +752,8 @@ Matching
 
 A beat matches filter f when the filter is enabled, ``dbg_en`` is high and
 every enabled condition holds for the beat's address and data and for its
-transaction's ID, direction and AxPROT. A secure transaction (AxPROT[1] low)
+transaction's ID, direction and AxPROT. The data compare takes all 64 bits of the beat under
+FLT_MASK, whatever WSTRB says. A secure transaction (AxPROT[1] low)
 never matches a filter with ``ADDR_EN`` or ``DATA_EN`` set while
 ``sec_dbg_en`` is low.
 
@@ -781,7 +787,8 @@ held. Each later beat of that burst is stored while fewer than 256 beats are
 held, and otherwise the burst is marked dropped. A burst that finds no slot is
 dropped whole. The AW of a dropped burst is untracked. An AW frees its burst's
 slot at its handshake, and the beats of that burst can be reused by W beats
-from the following cycle on.
+from the following cycle on. A burst that is dropped after some of its beats
+were stored keeps those beats and its slot until its AW frees them.
 
 A smaller buffer (``WAHEAD_BEATS`` a power of two from 16 to 128) follows the
 same rules with its own size in place of 256, so an early burst longer than
@@ -965,7 +972,8 @@ Cycle counts
 ~~~~~~~~~~~~
 
 The total cycle count adds one in every cycle with ``dbg_en`` high. The busy count adds one in
-every such cycle that has a W or R data beat handshake (``mon_beat``). Both are 48 bits wide and
+every cycle in which ``mon_beat`` presents a W or R data beat handshake, when ``dbg_en`` was
+high both in the handshake cycle and in the cycle in which ``mon_beat`` presents it. Both are 48 bits wide and
 saturate.
 
 Latency statistics
@@ -1486,6 +1494,9 @@ the first record built after ``sec_dbg_en`` falls. A flush on that fall must the
 the end of the first cycle with ``sec_dbg_en`` low and must include a record pushed in that cycle.
 Then no compact record ever refers to a record the funnel dropped.
 
+``ev_idle`` is low while a completion or a nonzero match count is on the event unit's inputs and
+for the two cycles after a completion that updates a latency statistic or the CRC.
+
 ``enc_idle`` is high when the queue is empty, no record is on the funnel port and no completion is
 on the inputs.
 
@@ -1724,7 +1735,9 @@ protects unread data as described above.
 
 A ``trace_trigger`` pulse while the sink is enabled sets STATUS.TRIGGERED.
 From the next cycle the sink counts the words it takes from the funnel (pads
-are not counted). Once SNK_POST_TRIG words are counted, it completes the
+are not counted). Words that it took before the trigger and still holds in its
+two-word queue are written after the trigger and are not counted. Once
+SNK_POST_TRIG words are counted, it completes the
 record in progress, pads the open burst in memory mode, sets STATUS.FROZEN
 and takes no more words until a clear. Further trigger pulses are ignored
 until the clear. A count of 0 freezes at the next record boundary.
@@ -2284,8 +2297,8 @@ Framing (pad words up to a block end), the sync request every 1,024 words
 written, the trace trigger with the post-trigger count, FLUSH (no effect, as
 in buffer mode), ENABLE and CLEAR keep their meaning. Clearing ENABLE stops
 taking words after the record in progress, and the staged words drain.
-After the post-trigger count the sink freezes the same way, and the staged
-words drain.
+After the post-trigger count, which counts words as in the other modes, the
+sink freezes the same way, and the staged words drain.
 
 .. list-table::
    :header-rows: 1
@@ -2480,7 +2493,8 @@ Summary. READS and WRITES count the valid entries of each direction.
 UNTRACKED_OPEN is the number of untracked commands still open (the monitor's
 own count, reads until the last R beat and writes until the B). EARLY_BEATS is
 the number of W beats stored in the early-write buffer for bursts whose AW has
-not come (beats of dropped bursts are not stored and not counted). RD_HEAD and
+not come (beats that arrive after their burst was dropped are not stored and
+not counted, and those stored before the drop count until the AW). RD_HEAD and
 WR_HEAD are the oldest tracked read and write of ID LIST_ID, valid when
 RD_BUSY and WR_BUSY are high. W_HEAD is the oldest tracked write in the W
 order, valid when W_BUSY is high.
@@ -2606,7 +2620,10 @@ first tie. An access is never interrupted.
 Every access takes five cycles from grant to response. For a write whose APB
 transfer completes (PREADY high) in cycle k, the register bus carries it in cycle
 k-3, the register holds the new value from cycle k-2, the effective ``dbg_en``
-follows in cycle k-1, and an ``RC_CMD`` stop blocks the shells from cycle k. The request is on the bus in the
+follows in cycle k-1, and an ``RC_CMD`` stop blocks the shells from cycle k. A read that
+completes in cycle k returns the value of cycle k-3, the bus cycle of the request, for the
+registers from 0x0000 to 0x01FF and from 0x0500 to 0x05FF, and the value of cycle k-2 for the
+funnel, sink, port and event-unit registers. The request is on the bus in the
 cycle after the grant, every target answers two cycles later, and the ORed answer is
 registered once. For APB this means a transfer whose setup phase finds the bus free ends
 with PREADY in the sixth access cycle (five wait states): the payload is held at the end of
@@ -2622,9 +2639,9 @@ bus to a TAP access waits four more cycles.
      - The payload (PADDR, PWRITE, PWDATA, PSTRB, PPROT) is held at the first edge with
        PSEL high, and the transfer waits for the bus from the next edge at which PSEL and
        PENABLE are high. The requester shares the debug reset, so its outputs can change
-       at the fall, and a payload held at that edge is never granted. A transfer that was
-       already in its access phase when the debug reset ended is served as if its setup
-       phase were cycle L+2 (PREADY in cycle L+8).
+       at the fall, and a payload held at that edge is never granted. A transfer whose
+       setup phase is in cycle L+1 or earlier, the first cycle after a debug reset
+       included, is served as if its setup phase were cycle L+2 (PREADY in cycle L+8).
    * - PADDR
      - 16-bit byte address. Bits 1:0 are ignored.
    * - PSTRB
@@ -2715,7 +2732,8 @@ All registers below are cleared by the debug reset only. Unused offsets read as 
 
 The effective enables are dbg_en = DBG_EN and dbgen, and sec_dbg_en = SEC_EN and spiden
 and dbg_en. Both are flop outputs. dbg_en follows a DBG_CTRL write two cycles after the
-bus cycle of the write, and a change of the dbgen pin three cycles after it is sampled. DBG_CTRL, both
+bus cycle of the write. A change of the dbgen or spiden pin in cycle *c* reaches dbg_en and
+sec_dbg_en in cycle *c* + 3 (two synchronizer flops, then the enable flop). DBG_CTRL, both
 enables and the pin synchronizers are cleared just after edge 1 of a debug reset, and
 FN_RST_REQ at edge 2 (see "Clocks and resets").
 
@@ -2961,7 +2979,8 @@ Rules:
   enable, dbg_en or the reset goes away gives no stop.
 * With dbg_en low no stop, continue, step, halt request, interrupt or trace trigger
   leaves the network, sources and commands are dropped, and the stopped state and the
-  halt requests are cleared. The shells see dbg_en low and release a stop themselves.
+  halt requests are cleared. halt_req and irq are low from the cycle after the first
+  cycle with dbg_en low. The shells see dbg_en low and release a stop themselves.
   Sticky status bits are kept.
 * The debug reset clears the network at its fall, except for the flops that the shells,
   the sink and the block's outputs sample: the merge and fan-out flops of stop, continue,
@@ -3019,7 +3038,8 @@ Rules:
      - 4
      - W1C
      - 0
-     - A trace trigger has fired
+     - A trace trigger has fired. Set at the end of the merge cycle of the trigger
+       (cycle 4). A trigger in the cycle of a write that clears the bit keeps it.
    * - 0x118
      - RC_STOP_SRC
      - 15:0 / 19:16 / 20 / 21 / 22
