@@ -40,6 +40,22 @@ the size at which `make gates` runs the top level.
 
 Every run starts from a clean folder and then times the netlist at the slow and the fast corner in one OpenROAD session (`synth_timing.tcl`). Before timing, the netlist is buffered the way the flow does it. The synthesis buffers are removed, as at the floorplan step, and `repair_design -pre_placement` buffers every net past the library's fan-out, slew and capacitance limits, as after placement. Unbuffered, a flop that selects a wide table read drives over a thousand pins through one net, which alone showed tens of nanoseconds. The buffers from synthesis are long chains of the smallest buffer, and with them the funnel showed over five nanoseconds of extra delay. There are no wire parasitics before placement, so wires add no delay. Every pin is timed, resets included.
 
+The raw reset, halt and debug request pins are cut only in the designs that
+hold their synchronizers (the top level and the `regs` and `stop` wrappers).
+In every other unit `dbg_rst_n` is the synchronizer's pin net, released at a
+`clk` edge, so it gets the input delays of a `clk` input and the recovery and
+removal checks of the flops it resets are timed. `clk` and `tck` are related
+by exceptions and not by a clock group, because a clock group would drop the
+max delays of the crossing. Hold is cut in both directions, the TAP's request
+toggle and payload (tck to clk) and its acknowledge toggle and response (clk
+to tck) get one `clk` period, and every other path between the two clocks is
+cut.
+
+Both timing steps print, per corner, the worst recovery and removal check
+(`reset_release`) and the worst path of each TAP crossing (`tap_request`,
+`tap_response`) on `nd_named` lines, and the report scripts fail when one of
+them is missing or has no timed path.
+
 | File in `build/synth/<unit>` | Contents |
 |---|---|
 | `results/ihp-sg13g2/<unit>/base/1_2_yosys.v` | synthesized netlist |
