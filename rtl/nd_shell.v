@@ -211,18 +211,21 @@ module nd_shell #(
   wire sh_cand_aw = s_awvalid & sh_block_aw;
   wire sh_cand_w = s_wvalid & sh_block_w;
   wire sh_cand_ar = s_arvalid & sh_block_ar;
-  // A beat step takes a W beat only once its own AW has passed. With data
-  // ahead it takes that AW alone, because a slave may hold the beat for it.
-  wire sh_write_pick_w = sh_rule_beat & sh_cand_w & ~sh_w_ahead;
-  wire sh_write_pick_aw = ~sh_write_pick_w & sh_cand_aw & ~(sh_rule_beat & sh_w_owed);
+  // A beat step takes a W beat only while W is owed, so only once its own AW
+  // has passed, and an AW only while no W is owed. With data ahead it takes
+  // that AW alone, because a slave may hold the beat for it. A W beat whose
+  // AW has not passed is no candidate, and above beat granularity a step
+  // takes only an AW, whose burst then passes by the stopping rules.
+  wire sh_write_pick_w = sh_rule_beat & sh_cand_w & sh_w_owed;
+  wire sh_write_pick_aw = sh_cand_aw & ~(sh_rule_beat & sh_w_owed);
   wire sh_take_ar = sh_cand_ar & (sh_read_turn_q | ~(sh_write_pick_w | sh_write_pick_aw));
   wire sh_pick_ar = sh_pick_en & sh_take_ar;
   wire sh_pick_w = sh_pick_en & ~sh_take_ar & sh_write_pick_w;
   wire sh_pick_aw = sh_pick_en & ~sh_take_ar & sh_write_pick_aw;
   wire sh_picked = sh_pick_w | sh_pick_aw | sh_pick_ar;
 
-  // a beat step takes the AW and first W beat of one write together
-  wire sh_set_aw = sh_pick_aw | (sh_pick_w & ~sh_write_open);
+  // A W beat is picked only while W is owed, so only a picked AW opens AW,
+  // and a beat step takes the AW and first W beat of one write together.
   wire sh_set_w = sh_pick_w | (sh_pick_aw & sh_rule_beat & ~sh_w_ahead);
   wire sh_need_any = sh_need_aw_q | sh_need_w_q | sh_need_ar_q;
   wire sh_step_done = sh_step_q & ~sh_armed_q & ~sh_need_any & sh_settle_step;
@@ -337,7 +340,7 @@ module nd_shell #(
           sh_step_q <= 1'b1;
         end
         sh_armed_q   <= sh_pick_en & ~sh_picked;
-        sh_need_aw_q <= (sh_need_aw_q & ~sh_aw_hs) | sh_set_aw;
+        sh_need_aw_q <= (sh_need_aw_q & ~sh_aw_hs) | sh_pick_aw;
         sh_need_w_q  <= (sh_need_w_q & ~sh_w_hs) | sh_set_w;
         sh_need_ar_q <= (sh_need_ar_q & ~sh_ar_hs) | sh_pick_ar;
         if (sh_picked) begin
