@@ -65,7 +65,7 @@ module nd_shell_formal_props (
   // transfer counters on both sides
   int up_wr, up_rd, up_pair, dn_wr, dn_rd, dn_pair, dn_wl_nob;
   logic up_open, dn_open;
-  logic dn_aw_wait, dn_w_wait, dn_ar_wait;
+  logic dn_aw_wait, dn_w_wait, dn_ar_wait, up_aw_wait;
 
   always_ff @(posedge clk or negedge fn_rst_n_gate) begin
     if (!fn_rst_n_gate) begin
@@ -81,6 +81,7 @@ module nd_shell_formal_props (
       dn_aw_wait <= 1'b0;
       dn_w_wait <= 1'b0;
       dn_ar_wait <= 1'b0;
+      up_aw_wait <= 1'b0;
     end else begin
       up_wr   <= up_wr + int'(aw_hs_s) - int'(b_hs_s);
       up_rd   <= up_rd + int'(ar_hs_s) - int'(rl_hs_s);
@@ -94,6 +95,7 @@ module nd_shell_formal_props (
       dn_aw_wait <= m_awvalid && !m_awready;
       dn_w_wait  <= m_wvalid && !m_wready;
       dn_ar_wait <= m_arvalid && !m_arready;
+      up_aw_wait <= s_awvalid && !s_awready;
     end
   end
 
@@ -335,6 +337,14 @@ module nd_shell_formal_props (
   ap_step_needs_command :
   assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
       step_rise |-> rc_step && sh_stopped);
+
+  // A beat step admits a W beat whose own AW has not passed only as the first
+  // beat of the AW it picked, which was raised upstream and withheld at the
+  // last edge.
+  ap_beat_step_w_after_aw :
+  assert property (@(posedge clk) disable iff (!fn_rst_n_gate || !dbg_rst_n_clk)
+      (sh_step_pending && win_check && gran_q == GRAN_BEAT && w_hs_m
+       && (dn_open ? dn_pair < 0 : dn_pair <= 0)) |-> dn_pair == 0 && up_aw_wait);
 
 endmodule
 

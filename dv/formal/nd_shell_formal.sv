@@ -428,6 +428,12 @@ module nd_shell_formal (
       as_close_done_settled :
       assert (!(step_end && win_close_q) || settled_at((win_new_q > gran_q) ? win_new_q : gran_q));
       as_step_needs_command : assert (!step_rise || (rc_step && sh_stopped));
+      // A beat step admits a W beat whose own AW has not passed only as the
+      // first beat of the AW it picked, which was raised upstream and withheld
+      // at the last edge.
+      as_beat_step_w_after_aw :
+      assert (!(sh_step_pending && win_check && gran_q == ND_GRAN_BEAT && w_hs_m
+          && (dn_open ? dn_pair < 0 : dn_pair <= 0)) || (dn_pair == 0 && up_aw_wait));
     end
   end
 `endif
@@ -443,6 +449,8 @@ module nd_shell_formal (
       cover (sh_step_pending && win_check && gran_q == ND_GRAN_BURST && w_lone);
       cv_beat_step_pair :
       cover (sh_step_pending && win_check && gran_q == ND_GRAN_BEAT && pair_unit);
+      cv_beat_step_w_first :
+      cover (sh_step_pending && win_check && gran_q == ND_GRAN_BEAT && wf_hs && !aw_hs_m && dn_pair == 0);
       cv_close_step :
       cover (step_end && win_close_q && gran_q == ND_GRAN_BEAT && win_new_q == ND_GRAN_BURST);
       cv_stop_data_ahead :

@@ -304,6 +304,13 @@ begin
   if running then return; endif;
 
   if step = S_OPEN then
+    -- A W beat passes ahead of its own AW only while that AW is raised,
+    -- because the step took the AW, and at beat granularity only as its
+    -- first beat
+    if c = C_W & !wq[k].aw then
+      assert aw_up & aw_head() = k & (stop_gran != G_BEAT | wq[k].wb = 0)
+        "step admitted a W beat ahead of its AW";
+    endif;
     if c = C_AR then
       ob_units := ob_units + 1;
     elsif c = C_W & stop_gran = G_BEAT & wq[k].wb > 0 then
@@ -676,14 +683,18 @@ endruleset;
 
 -- shell picks the unit of a step among the raised upstream VALIDs
 
+-- At beat granularity the write side takes a W beat only while W is owed,
+-- then an AW if no W is owed: with its first W beat when no write is open,
+-- alone while data is ahead. Above beat granularity it takes an AW with its
+-- burst. A W beat whose AW has not passed is no candidate.
 function step_pick(): pick_t;
 begin
   if stop_gran = G_BEAT then
     if w_up & (pair_diff > 0 | (w_open & pair_diff >= 0)) then return P_W; endif;
-    if (aw_up | w_up) & !w_open & pair_diff = 0 then return P_PAIR; endif;
+    if aw_up & !w_open & pair_diff = 0 then return P_PAIR; endif;
     if aw_up & pair_diff < 0 then return P_AW; endif;
     if aw_up & !AW_WAITS_FOR_OWED_W then return P_PAIR; endif;
-  elsif aw_up | w_up then
+  elsif aw_up then
     return P_WR;
   endif;
   if ar_up then return P_AR; endif;

@@ -473,7 +473,8 @@ module tb_shell;
   // request channel in every cycle and the status outputs.
   int ref_en, ref_gran_cfg, ref_stopped, ref_gran, ref_gran_after;
   int ref_read_turn;
-  int held_first_w = 0;  // step picks that passed over a W beat whose AW had not passed
+  int held_first_w = 0;  // step picks that passed over a W beat of data ahead of its address
+  int held_unsent_w = 0;  // and over a first W beat with no write open, whose AW had not passed
   int ref_step, ref_close, ref_armed, ref_adm_aw, ref_adm_w, ref_adm_ar;
   int ref_pend_aw, ref_pend_w, ref_pend_ar;
   int ref_aw_count, ref_w_write, ref_w_beat, ref_wr_out, ref_rd_out;
@@ -534,12 +535,17 @@ module tb_shell;
     ref_rd_out = 0;
   endtask
 
-  // Step pick among the withheld candidates. The write side tries W, then
-  // AW, and never a W beat whose own AW has not passed. The sides take turns.
-  task automatic ref_pick(bit cand_aw, bit cand_w, bit cand_ar, bit beat, bit owed, bit ahead, bit open_write);
+  // Step pick among the withheld candidates, from the granularity table of
+  // the interface rules. At beat granularity the write side tries a W beat
+  // whose own AW has passed (W owed), then an AW if no W is owed, with its
+  // first W beat unless data is ahead. A W beat whose AW has not passed is
+  // neither. Above beat granularity the write side is the AW. The sides take
+  // turns.
+  task automatic ref_pick(bit cand_aw, bit cand_w, bit cand_ar, bit beat, bit owed, bit ahead);
     bit pick_aw, pick_w, pick_ar;
-    pick_w = beat && cand_w && !ahead;
+    pick_w = beat && cand_w && owed;
     if (beat && cand_w && ahead) held_first_w++;
+    if (beat && cand_w && !owed && !ahead) held_unsent_w++;
     pick_aw = !pick_w && cand_aw && !(beat && owed);
     pick_ar = cand_ar && (ref_read_turn || !(pick_w || pick_aw));
     if (pick_ar) begin
@@ -548,10 +554,7 @@ module tb_shell;
     end
     ref_armed = !(pick_w || pick_aw || pick_ar);
     if (!ref_armed) ref_read_turn = !pick_ar;
-    if (pick_w) begin
-      ref_adm_w = 1;
-      if (!open_write) ref_adm_aw = 1;
-    end
+    if (pick_w) ref_adm_w = 1;
     if (pick_aw) begin
       ref_adm_aw = 1;
       if (beat && !ahead) ref_adm_w = 1;
@@ -679,8 +682,7 @@ module tb_shell;
           if (ref_adm_w && w_hs) ref_adm_w = 0;
           if (ref_adm_ar && ar_hs) ref_adm_ar = 0;
           if (ref_armed || step_acc) begin
-            ref_pick(s_awvalid && ref_blk_aw, s_wvalid && ref_blk_w, s_arvalid && ref_blk_ar, beat, owed, ahead,
-                     open_write);
+            ref_pick(s_awvalid && ref_blk_aw, s_wvalid && ref_blk_w, s_arvalid && ref_blk_ar, beat, owed, ahead);
           end
         end
       end
@@ -1489,11 +1491,14 @@ module tb_shell;
     expect_state(1, 0, 1, "F1 after the step");
     expect_held(0, 1, 0, "F1 after the step");
 
-    // next step takes B1 with AW_B, the slave holds B1 until AW_B comes
+    // With no write open B1 is no candidate of the next step, which waits
+    // for AW_B and takes it with B1
     log_clear();
     pulse(0, 0, 1);
     tick(4);
     expect_log("", "F1 step of write B before AW_B");
+    expect_state(1, 1, 0, "F1 step of write B waiting for AW_B");
+    expect_held(0, 1, 0, "F1 step of write B waiting for AW_B");
     allow(2, 2, 0);
     tick(6);
     expect_log("AWB+B1", "F1 step of write B");
@@ -1741,6 +1746,111 @@ module tb_shell;
     expect_state(1, 0, 1, "F6 settled");
     expect_held(1, 1, 1, "F6 settled");
     step_and_check(GRAN_BURST, 50);
+    mc_drain();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // A step on a settled port with a first W beat raised ahead of its AW and
+  // no write open. That beat is no candidate of the write side at any
+  // granularity (at beat granularity the write side takes a W beat only
+  // while W is owed, and an AW with its first beat, above it only an AW), so
+  // the step takes the read raised after the beat, and the beat and its AW
+  // stay withheld until the next step. In the second form nothing else is
+  // raised, and the step waits for the AW and takes it with its beat, or at
+  // burst and transaction granularity with its whole burst. The slave is
+  // ready on every channel.
+
+  // write k's unit of one step: AW and first beat together at beat
+  // granularity, AW then the whole burst above it
+  function automatic string write_unit(int k, int gran);
+    string unit;
+    unit = $sformatf("AW%s+%s1", write_name(k), write_name(k));
+    if (gran == GRAN_BEAT) return unit;
+    unit = $sformatf("AW%s", write_name(k));
+    for (int b = 0; b <= wr_len[k]; b++) unit = {unit, " ", write_name(k), $sformatf("%0d", b + 1)};
+    return unit;
+  endfunction
+
+  // the beats of write k that beat steps still owe after its first, one step each
+  task automatic step_owed_beats(int k, string what);
+    for (int b = 1; b <= wr_len[k]; b++) begin
+      log_clear();
+      expect_held(0, 1, 0, $sformatf("%s, %s%0d raised", what, write_name(k), b + 1));
+      pulse(0, 0, 1);
+      wait_step_done(20);
+      expect_log($sformatf("%s%0d", write_name(k), b + 1), $sformatf("%s, step of an owed beat", what));
+      expect_state(1, 0, 1, $sformatf("%s, after the step of an owed beat", what));
+    end
+  endtask
+
+  task automatic test_step_w_before_aw(int gran);
+    string what;
+    longint w_raised;
+    int window;
+    what = $sformatf("granularity %0d", gran);
+    directed = 1;
+    mc_writes({1, next_rand(rng_ctrl) % 3}, 1);
+    allow(0, 0, 0);
+    cfg_gran = gran;
+    tick(2);
+    pulse(1, 0, 0);
+    tick(10);
+    expect_state(1, 0, 1, {what, ", stopped with no write open"});
+
+    // A1 (AWLEN 1) raised and held, the read two cycles later, the step ten after that
+    log_clear();
+    allow(0, 1, 0);
+    sync();
+    w_raised = cycle;
+    tick(1);
+    allow(0, 1, 1);
+    tick(11);
+    expect_held(0, 1, 1, {what, ", A1 and the read raised"});
+    expect_log("", {what, ", A1 and the read raised"});
+    pulse(0, 0, 1);
+    wait_step_done(40);
+    expect_log("R0", {what, ", step with A1 ahead of AW_A and the read raised"});
+    expect_state(1, 0, 1, {what, ", after the step of the read"});
+    expect_held(0, 1, 0, {what, ", after the step of the read"});
+    if (gran == GRAN_BEAT && held_unsent_w == 0) fail({what, ": no pick passed over A1"});
+
+    // AW_A about 200 cycles after A1, both stay withheld
+    while (cycle < w_raised + 200) sync();
+    allow(1, 2, 1);
+    tick(10);
+    expect_log("R0", {what, ", AW_A raised after the step"});
+    expect_held(1, 1, 0, {what, ", AW_A raised after the step"});
+    expect_state(1, 0, 1, {what, ", AW_A raised after the step"});
+
+    // the next step takes write A's unit
+    log_clear();
+    pulse(0, 0, 1);
+    wait_step_done(40);
+    expect_log(write_unit(0, gran), {what, ", step of write A"});
+    expect_state(1, 0, 1, {what, ", after the step of write A"});
+    if (gran == GRAN_BEAT) step_owed_beats(0, what);
+
+    // second form: B1 alone, the AW comes inside the step window
+    pulse(0, 1, 0);
+    tick(10);
+    pulse(1, 0, 0);
+    tick(10);
+    expect_state(1, 0, 1, {what, ", second form, stopped"});
+    log_clear();
+    allow(1, 3, 1);
+    tick(2 + next_rand(rng_ctrl) % 4);
+    expect_held(0, 1, 0, {what, ", second form, B1 raised"});
+    pulse(0, 0, 1);
+    window = 2 + next_rand(rng_ctrl) % 8;
+    tick(window);
+    expect_log("", $sformatf("%s, second form, %0d cycles into the step with only B1 raised", what, window));
+    expect_state(1, 1, 0, {what, ", second form, step waiting for AW_B"});
+    expect_held(0, 1, 0, {what, ", second form, step waiting for AW_B"});
+    allow(2, 2 + wr_len[1] + 1, 1);
+    wait_step_done(40);
+    expect_log(write_unit(1, gran), {what, ", second form, step of write B"});
+    expect_state(1, 0, 1, {what, ", second form, after the step of write B"});
+    if (gran == GRAN_BEAT) step_owed_beats(1, {what, ", second form"});
     mc_drain();
   endtask
 
@@ -2306,6 +2416,9 @@ module tb_shell;
       "mc_f4": test_mc_f4();
       "mc_f5": test_mc_f5();
       "mc_f6": test_mc_f6();
+      "beat_step_w_before_aw": test_step_w_before_aw(GRAN_BEAT);
+      "burst_step_w_before_aw": test_step_w_before_aw(GRAN_BURST);
+      "txn_step_w_before_aw": test_step_w_before_aw(GRAN_TXN);
       "dbg_reset_edge": test_dbg_reset_edge();
       "fn_reset_edge": test_fn_reset_edge();
       default: fail({"unknown test ", test_name});
