@@ -182,6 +182,11 @@ def review(inputs, strict=False):
         if inputs.complete and inputs.fn_loss is not None:
             carried = sum(rec.tail for rec in by_port[port] if rec.kind in (r.TYPE_FULL, r.TYPE_LOSS))
             idle = inputs.possible[port][-1] if inputs.possible[port] else None
+
+            # A count given back by a dropped record must not ride on two records.
+            if carried > inputs.fn_loss[port]:
+                found.append((0, "port %d TAIL counts of full and loss records at most FN_LOSS %d"
+                              % (port, inputs.fn_loss[port]), "%d carried" % carried))
             failure, checked = check_reported(port, inputs.fn_loss[port], carried, idle, inputs.drained)
             found.append(failure)
             if checked:

@@ -27,6 +27,14 @@ WAIT_AW = 1
 WAIT_W = 2
 WAIT_AR = 4
 
+# HELD bits of shell.log: VALID raised upstream and withheld
+HELD_AW = 1
+HELD_W = 2
+HELD_AR = 4
+
+WRITE_SIDE = "write"
+READ_SIDE = "read"
+
 
 def gran_of(value):
     return GRAN_TXN if value >= GRAN_TXN else value
@@ -50,6 +58,9 @@ class Step:
         self.unit_at = None
         self.unit_done = False
         self.handshakes = []
+        self.pick = None
+        self.pick_at = None
+        self.turn = WRITE_SIDE
 
 
 class PortState:
@@ -88,6 +99,21 @@ class PortState:
             return False
         return True
 
+    def w_owed(self):
+        return self.aw > self.w_bursts
+
+    def pick(self, gran, held, turn):
+        """Unit a step on a settled port takes from the withheld VALIDs of one cycle, or None."""
+        write = None
+        if gran == GRAN_BEAT and held & HELD_W and self.w_owed():
+            write = "W"
+        elif held & HELD_AW and (gran != GRAN_BEAT or not self.w_owed()):
+            write = "AW"
+        read = "AR" if held & HELD_AR else None
+        if write and read:
+            return write if turn == WRITE_SIDE else read
+        return write or read
+
     def wait_bits(self):
         bits = self.wait & 7
         bits |= int(self.open_write()) << 3
@@ -104,6 +130,8 @@ class ShellStatus:
         self.gran = [[(0, 0)] for _ in range(NUM_PORTS)]
         self.handshakes = [[] for _ in range(NUM_PORTS)]
         self.waits = [[] for _ in range(NUM_PORTS)]
+        self.held = [[] for _ in range(NUM_PORTS)]
+        self.held_logged = False
         self.queries = []
         self.values = [dict() for _ in range(NUM_PORTS)]
         self.steps = []
@@ -116,6 +144,9 @@ class ShellStatus:
                 fields = line.split()
                 if len(fields) == 4 and fields[2] == "WAIT":
                     self.waits[int(fields[1], 16)].append((int(fields[0]), int(fields[3], 16)))
+                elif len(fields) == 4 and fields[2] == "HELD":
+                    self.held[int(fields[1], 16)].append((int(fields[0]), int(fields[3], 16)))
+                    self.held_logged = True
         for fields in chk.port_lines:
             if fields[1] in ("snk", "top") or fields[2] == "BLOCK":
                 continue
@@ -158,16 +189,20 @@ class ShellStatus:
             observed.setdefault(cycle, []).append(op)
         for cycle, bits in self.waits[port]:
             effects.setdefault(cycle + 1, []).append(("WAIT", bits))
+        held_at = dict(self.held[port])
         wanted = set()
         for cycle, _, _ in self.queries:
             wanted.update(range(cycle - READ_WINDOW, cycle + 1))
-        cycles = set(effects) | set(observed) | wanted | step_cycles
+        cycles = set(effects) | set(observed) | wanted | step_cycles | set(held_at)
         for start, end in windows:
             cycles.update((start, end))
         step = None
         latched = 0
         window_index = 0
+        held = 0
+        turn = WRITE_SIDE
         for cycle in sorted(cycles):
+            held = held_at.get(cycle, held)
             for op, value in effects.get(cycle, []):
                 if op == "AW":
                     state.aw += 1
@@ -192,6 +227,7 @@ class ShellStatus:
             if stopped and cycle == windows[window_index][0]:
                 latched = gran_of(value_at(self.gran[port], cycle - 1, 0))
                 step = None
+                turn = WRITE_SIDE
 
             # step command of this cycle
             if (cycle in step_cycles and cycle not in others and stopped and windows[window_index][0] < cycle
@@ -200,8 +236,17 @@ class ShellStatus:
                 new = gran_of(value_at(self.gran[port], cycle - 1, 0))
                 closing = new != latched or not state.settled_condition(latched)
                 step = Step(port, cycle, closing, max(new, latched))
+                step.turn = turn
                 latched_after = new
                 self.steps.append(step)
+
+            # A step on a settled port picks its unit in the first cycle from its own on in which
+            # an eligible channel is withheld. The other side goes first on the next step.
+            if self.held_logged and step is not None and not step.closing and step.pick is None:
+                step.pick = state.pick(step.gran, held, step.turn)
+                if step.pick is not None:
+                    step.pick_at = cycle
+                    turn = READ_SIDE if step.pick in ("AW", "W") else WRITE_SIDE
 
             # request handshakes of this cycle
             for op in observed.get(cycle, []):
@@ -258,10 +303,35 @@ class ShellStatus:
             if data & mask != want:
                 self.failures.append((cycle, "%04x = %x (under mask %x)" % (addr, want, mask), "%x" % (data & mask)))
 
+    def check_pick(self, step):
+        """The first handshakes a step admits against the unit the specification picks."""
+        chk = self.chk
+        if not step.handshakes:
+            return
+        first = step.handshakes[0][0]
+        ops = [op for cycle, op in step.handshakes if cycle == first]
+        seen = " ".join("%s@%d" % (op, cycle) for cycle, op in step.handshakes)
+        if step.pick is None:
+            self.failures.append((step.cycle, "port %d step admits nothing while no eligible channel is withheld"
+                                  % step.port, seen))
+            return
+        chk.count("step picks")
+        if step.pick == "AR":
+            good = ops == ["AR"]
+        elif step.pick == "W":
+            good = ops == ["W"]
+        else:
+            good = "AW" in ops and "AR" not in ops
+        if not good:
+            self.failures.append((step.cycle, "port %d step picks %s in cycle %d (%s side first)"
+                                  % (step.port, step.pick, step.pick_at, step.turn), seen))
+
     def check_steps(self):
         chk = self.chk
         for step in self.steps:
             ops = [op for _, op in step.handshakes]
+            if self.held_logged and not step.closing:
+                self.check_pick(step)
             if step.closing:
                 chk.count("closing steps")
                 if "AR" in ops:

@@ -1457,6 +1457,58 @@ class ShellStatusCheck(unittest.TestCase):
         status, out = self.run_status(cmds, self.PORTS)
         self.assertNotEqual(status, 0, out)
         self.assertIn("0140 = feff", out)
+class StepPick(unittest.TestCase):
+    """Port 0 stopped alone at beat granularity, a first W beat raised long before its AW and a read behind it."""
+
+    CMDS = [
+        "0 TEST hand 1",
+        "1 DBGEN 1",
+        "1 SPIDEN 0",
+        "3 RST DBG 1",
+        "16 APBW 0008 00000001 f 2 0",
+        "100 APBW 0104 00000001 f 2 0",
+        "104 APBW 0108 00000001 f 2 0",
+        "110 APBW 0100 00000001 f 2 0",
+        "150 APBW 0100 00000004 f 2 0",
+        "250 APBW 0100 00000004 f 2 0",
+        "350 APBW 0100 00000002 f 2 0",
+        "500 END",
+    ]
+    # W of AW 01 withheld from 120, AR 02 from 122, AW 01 and AR 03 from 200
+    HELD = ["120 0 HELD 2", "122 0 HELD 6"]
+    READ_FIRST = ["151 0 AR 02 00004000 00 3 1 2", "160 0 R 02 0000000000000001 0 1"]
+    WRITE_NEXT = ["251 0 AW 01 00001000 01 3 1 2", "251 0 W 0000000000000002 ff 0"]
+    REST = ["352 0 W 0000000000000003 ff 1", "352 0 AR 03 00006000 00 3 1 2", "360 0 B 01 0",
+            "362 0 R 03 0000000000000004 0 1"]
+
+    def run_pick(self, ports, held):
+        return ShellStatusCheck.run_status(self, self.CMDS, by_cycle(ports), by_cycle(held))
+
+    def test_read_passes_while_the_w_has_no_aw(self):
+        held = self.HELD + ["151 0 HELD 2", "200 0 HELD 7", "251 0 HELD 6", "352 0 HELD 0"]
+        status, out = self.run_pick(self.READ_FIRST + self.WRITE_NEXT + self.REST, held)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked step picks: 2", out)
+
+    def test_w_ahead_of_its_aw_fails(self):
+        ports = ["151 0 W 0000000000000002 ff 0", "251 0 AW 01 00001000 01 3 1 2",
+                 "352 0 W 0000000000000003 ff 1", "352 0 AR 02 00004000 00 3 1 2", "360 0 B 01 0",
+                 "362 0 R 02 0000000000000001 0 1"]
+        held = self.HELD + ["151 0 HELD 4", "200 0 HELD 5", "251 0 HELD 4", "352 0 HELD 0"]
+        status, out = self.run_pick(ports, held)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("port 0 step picks AR in cycle 150 (write side first)", out)
+
+    def test_read_side_after_a_read_fails(self):
+        ports = self.READ_FIRST + ["251 0 AR 03 00006000 00 3 1 2", "352 0 AW 01 00001000 01 3 1 2",
+                                   "352 0 W 0000000000000002 ff 0", "353 0 W 0000000000000003 ff 1",
+                                   "360 0 B 01 0", "362 0 R 03 0000000000000004 0 1"]
+        held = self.HELD + ["151 0 HELD 2", "200 0 HELD 7", "251 0 HELD 3", "352 0 HELD 0"]
+        status, out = self.run_pick(ports, held)
+        self.assertNotEqual(status, 0, out)
+        self.assertIn("port 0 step picks AW in cycle 250 (write side first)", out)
+
+
 def run_logs(cmds, ports, test="hand"):
     """nd_check on hand-written logs without a trace, verbose."""
     with tempfile.TemporaryDirectory() as logdir:
@@ -2653,6 +2705,13 @@ class LossRecords(unittest.TestCase):
         failures, _ = nd_loss.review(inputs, strict=True)
         self.assertTrue(any("ports 3 not shown" in f[2] for f in failures), failures)
         self.assertEqual(nd_loss.review(inputs)[0], [])
+
+    def test_review_counted_twice(self):
+        # a count given back by a dropped record and carried again on top of its first copy
+        failures, _ = nd_loss.review(self.inputs(1))
+        self.assertEqual(len(failures), 1, failures)
+        self.assertIn("at most FN_LOSS 1", failures[0][1])
+        self.assertIn("2 carried", failures[0][2])
 
     def test_weights(self):
         cmds = [line.split() for line in ("10 APBW 0204 00040000 4 2 0", "20 APBW 0200 00000000 f 2 0",

@@ -1361,6 +1361,8 @@
           "loss_mem_stall": test_loss_mem_stall();
           "loss_fnreset": test_loss_fnreset();
           "loss_dbgreset": test_loss_dbgreset();
+          "loss_sec_flush": test_loss_sec_flush();
+          "step_w_before_aw": test_step_w_before_aw();
           default: begin
             bit found;
             ni_run_test(test_name, found);

@@ -5,6 +5,7 @@
 
   int fd_shell = 0;
   logic [2:0] shell_wait_prev[P];
+  logic [2:0] shell_held_prev[P];
 
   longint unsigned corner_aw[P];
   longint unsigned corner_w[P];
@@ -43,7 +44,10 @@
   task automatic shell_log_open();
     fd_shell = $fopen({log_dir, "/shell.log"}, "w");
     if (fd_shell == 0) fail($sformatf("cannot open %s/shell.log", log_dir));
-    for (int p = 0; p < P; p++) shell_wait_prev[p] = '0;
+    for (int p = 0; p < P; p++) begin
+      shell_wait_prev[p] = '0;
+      shell_held_prev[p] = '0;
+    end
   endtask
 
   // bring-up with the shell log and fresh counts, debug on
@@ -85,6 +89,7 @@
   always @(posedge clk) begin
     for (int p = 0; p < P; p++) begin
       logic [2:0] waiting;
+      logic [2:0] held;
       logic [5:0] id;
       if (a_m_awvalid[p] && a_m_awready[p]) corner_aw[p]++;
       if (a_m_wvalid[p] && a_m_wready[p]) corner_w[p]++;
@@ -116,6 +121,12 @@
                    a_m_awvalid[p] && !a_m_awready[p]};
         if (waiting != shell_wait_prev[p]) $fdisplay(fd_shell, "%0d %1h WAIT %1h", now(), p, waiting);
         shell_wait_prev[p] = waiting;
+
+        // VALID raised upstream and withheld, for the step pick
+        held = {a_s_arvalid[p] && !a_m_arvalid[p], a_s_wvalid[p] && !a_m_wvalid[p],
+                a_s_awvalid[p] && !a_m_awvalid[p]};
+        if (held != shell_held_prev[p]) $fdisplay(fd_shell, "%0d %1h HELD %1h", now(), p, held);
+        shell_held_prev[p] = held;
       end
     end
     if (corner_watch_port >= 0) begin

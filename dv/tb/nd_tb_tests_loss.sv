@@ -445,3 +445,61 @@
     loss_buffer_finish();
     loss_checks(port, quiet_at, busy_until);
   endtask
+
+  // ------------------------------------------------------------------
+  // loss_sec_flush: secure debug withdrawn again and again while the saturated FIFOs hold tagged
+  // records next to records that carry loss counts
+
+  localparam int LOSS_SEC_ROUNDS = 6;
+
+  task automatic loss_sec_debug(input bit on);
+    bit err;
+    log_cmd($sformatf("MARK sec_%s", on ? "on" : "off"));
+    u_apb.write_prot(ND_REG_DBG_CTRL, on ? 32'h3 : 32'h1, 3'b001, err);
+    if (err) fail("secure DBG_CTRL write got PSLVERR");
+  endtask
+
+  task automatic test_loss_sec_flush();
+    int port;
+    int unsigned quiet_at;
+    int unsigned busy_until;
+    int unsigned sec_total;
+    logic [31:0] sec_drops[P];
+    loss_rec_t recs[$];
+    logic [31:0] fn_loss[P];
+    loss_bring_up(-1, port);
+    for (int i = 0; i < NUM_INIT; i++) init_cfg[i].secure_pct = 40;
+    set_spiden(1'b1);
+    wait_cycles(5);
+    loss_sec_debug(1'b1);
+    loss_buffer_start();
+    traffic_enable(1'b1);
+    wait_cycles(LOSS_WARMUP / 2);
+
+    // The fall lands at a random phase each time, so with 16 sources pushing some round is
+    // likely to meet a tagged push in its own cycle.
+    for (int k = 0; k < LOSS_SEC_ROUNDS; k++) begin
+      wait_cycles(200 + $urandom_range(300));
+      loss_sec_debug(1'b0);
+      wait_cycles(20 + $urandom_range(100));
+      loss_sec_debug(1'b1);
+    end
+    wait_cycles(300);
+    loss_quiet(port, quiet_at);
+    wait_cycles(LOSS_BUSY);
+    busy_until = now();
+    log_cmd("MARK drain");
+    loss_buffer_finish();
+
+    sec_total = 0;
+    for (int p = 0; p < P; p++) begin
+      reg_read(ND_REG_FN_SEC_DROP + 16'(4 * p), sec_drops[p]);
+      sec_total += sec_drops[p];
+    end
+    $display("%s: %0d withdrawals of secure debug, %0d records dropped for them", test_name, LOSS_SEC_ROUNDS,
+             sec_total);
+    if (sec_total == 0) fail("no record was dropped for a secure withdrawal");
+    loss_parse(recs);
+    loss_accounting(recs, fn_loss);
+    for (int p = 0; p < P; p++) loss_check_port(recs, p, fn_loss[p], p == port, quiet_at, busy_until);
+  endtask

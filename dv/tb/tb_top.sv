@@ -755,6 +755,7 @@ module tb_top
 `include "nd_tb_tests_loss.sv"
 `include "nd_tb_ni.sv"
 `include "nd_tb_tests_ni.sv"
+`include "nd_tb_tests_step.sv"
 
   // capture device on the trace port, logging to trc_words.log beside the other logs
   wire [31:0] capture_cycle = cyc + 1;
