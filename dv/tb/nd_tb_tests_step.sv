@@ -60,6 +60,8 @@
                      step_show(now_counts), step_show(base), aw, w, ar));
   endtask
 
+  localparam int STEP_TIMEOUT = 1000;
+
   task automatic step_wait_settled(input int port, input string what);
     wait_reg(ND_REG_RC_SETTLED, 32'(1) << port, 32'(1) << port, 4000, what);
   endtask
@@ -70,10 +72,22 @@
                            input string what);
     step_counts_t base;
     logic [31:0] value;
+    int unsigned issued;
     base = step_counts(port);
     log_cmd($sformatf("MARK %s", what));
     reg_write(ND_REG_RC_CMD, 32'h4);
-    wait_reg(ND_REG_RC_STEP_PENDING, 32'(1) << port, 32'h0, 4000, what);
+    issued = now();
+
+    // a step that stays pending is reported with what it let through
+    do begin
+      wait_cycles(10);
+      reg_read(ND_REG_RC_STEP_PENDING, value);
+    end while (value[port] && now() < issued + STEP_TIMEOUT);
+    if (value[port]) begin
+      fail($sformatf("%s: step on port %0d still pending %0d cycles after cycle %0d, passed %s since %s, withholds %b (AR W AW)",
+                     what, port, STEP_TIMEOUT, issued, step_show(step_counts(port)), step_show(base), step_held(port)));
+      return;
+    end
     step_wait_settled(port, what);
     wait_cycles(20);
     step_expect(port, base, aw, w, ar, what);
@@ -176,6 +190,7 @@
     reg_write(ND_REG_RC_STEP_MASK, 32'(1) << port);
     $display("step_w_before_aw: port %0d, target %0d", port, t);
 
-    for (int g = 0; g < 3 && !fail_seen; g++) step_round(port, t, 2'(g), g);
+    // each seed starts at another granularity and goes through all three
+    for (int k = 0; k < 3 && !fail_seen; k++) step_round(port, t, 2'((seed - 1 + k) % 3), k);
     traffic_drain(2000);
   endtask
