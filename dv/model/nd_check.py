@@ -1002,6 +1002,7 @@ class TraceChecker:
         enables = [c for c, on in chk.dbg_changes if on]
         last_ref = -1
         last_full = -1
+        owed = 0
         for record in records:
             if not synced:
                 if record.kind != r.TYPE_FULL:
@@ -1025,7 +1026,7 @@ class TraceChecker:
                 lo = model_losses_lo + len(certain)
                 hi = model_losses_hi + len(near) + len(possible)
                 stream_losses += record.tail
-                self._settle_losses(port, record, cycle, stream_losses, lo, hi)
+                owed = self._settle_losses(port, record, cycle, stream_losses, lo, hi, owed)
                 excess = stream_losses - model_losses_hi
                 from_events = min(excess, len(possible))
                 self._consume(pending, certain, possible, from_events)
@@ -1077,7 +1078,7 @@ class TraceChecker:
                 lo = model_losses_lo + len(certain)
                 hi = model_losses_hi + len(possible)
                 stream_losses += record.tail
-                self._settle_losses(port, record, txn.done, stream_losses, lo, hi)
+                owed = self._settle_losses(port, record, txn.done, stream_losses, lo, hi, owed)
 
                 # Losses above the skipped transactions are events the record carries. A later
                 # event stays for the records after this one.
@@ -1162,11 +1163,27 @@ class TraceChecker:
                     del pending[index]
                     break
 
-    def _settle_losses(self, port, record, cycle, total, lo, hi):
+    def _flushed_before(self, cycle):
+        """A record of this cycle may be built in the cycle after a secure flush."""
+        return any(c - 2 * LOSS_WINDOW <= cycle <= c + LOSS_WINDOW for c, on in self.chk.sec_changes if not on)
+
+    def _settle_losses(self, port, record, cycle, total, lo, hi, owed=0):
+        """Checks a record's cumulative loss count and returns the count still owed to later records.
+
+        The counts that records dropped in a secure flush carried come back on fn_drop_loss one
+        cycle after the drop and ride on records built from the cycle after that. A record built
+        in between may fall short by them, and the records after it make up the difference.
+        """
         self.chk.count("loss counts")
-        if not lo - self.slack <= total <= hi:
-            self.fail(cycle, "port %d cumulative losses in [%d, %d]" % (port, lo, hi),
+        late = total < lo - self.slack and self._flushed_before(cycle)
+        if late:
+            self.chk.count("loss counts short after a secure flush")
+        elif not lo - self.slack <= total <= hi + owed:
+            self.fail(cycle, "port %d cumulative losses in [%d, %d]" % (port, lo, hi + owed),
                       "%d after %s" % (total, record.describe()))
+        if late:
+            return owed + lo - total
+        return max(0, owed - max(0, total - hi))
 
     def _cycle_of(self, record, enc):
         if record.kind == r.TYPE_FULL:

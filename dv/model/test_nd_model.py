@@ -1457,6 +1457,35 @@ class ShellStatusCheck(unittest.TestCase):
         status, out = self.run_status(cmds, self.PORTS)
         self.assertNotEqual(status, 0, out)
         self.assertIn("0140 = feff", out)
+class SecureFlushCounts(unittest.TestCase):
+    """Cumulative loss counts of one port around a secure withdrawal in cycle 100."""
+
+    def checker(self):
+        counts = {}
+        chk = types.SimpleNamespace(sec_changes=[(40, True), (100, False)],
+                                    count=lambda what, n=1: counts.__setitem__(what, counts.get(what, 0) + n))
+        return c.TraceChecker(chk), counts
+
+    def test_short_next_to_the_flush_is_made_up_later(self):
+        trace, counts = self.checker()
+        record = r.Record(kind=r.TYPE_FULL, port=3, time=103, tail=2, length=1, latency=5)
+        owed = trace._settle_losses(3, record, 103, 5, 8, 10)
+        self.assertEqual((owed, trace.failures), (3, []))
+        self.assertEqual(counts["loss counts short after a secure flush"], 1)
+        owed = trace._settle_losses(3, record, 160, 13, 10, 10, owed)
+        self.assertEqual((owed, trace.failures), (0, []))
+
+    def test_short_elsewhere_or_over_fails(self):
+        trace, _ = self.checker()
+        record = r.Record(kind=r.TYPE_FULL, port=3, time=160, tail=2, length=1, latency=5)
+        trace._settle_losses(3, record, 160, 5, 8, 10)
+        self.assertEqual(len(trace.failures), 1)
+        self.assertIn("cumulative losses in [8, 10]", trace.failures[0][1])
+        trace._settle_losses(3, record, 170, 14, 10, 10, 3)
+        self.assertEqual(len(trace.failures), 2)
+        self.assertIn("in [10, 13]", trace.failures[1][1])
+
+
 class StepPick(unittest.TestCase):
     """Port 0 stopped alone at beat granularity, a first W beat raised long before its AW and a read behind it."""
 

@@ -454,7 +454,8 @@
 
   task automatic loss_sec_debug(input bit on);
     bit err;
-    log_cmd($sformatf("MARK sec_%s", on ? "on" : "off"));
+    if (on) log_cmd("MARK sec_on");
+    else log_cmd("MARK sec_off");
     u_apb.write_prot(ND_REG_DBG_CTRL, on ? 32'h3 : 32'h1, 3'b001, err);
     if (err) fail("secure DBG_CTRL write got PSLVERR");
   endtask
