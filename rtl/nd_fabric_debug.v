@@ -354,6 +354,7 @@ module nd_fabric_debug #(
   wire [NUM_PORTS*ND_LOSS_INC_W-1:0] enc_loss_inc;
   wire [NUM_PORTS*ND_FIFO_FREE_W-1:0] fn_free;
   wire [NUM_PORTS*ND_LOSS_INC_W-1:0] fn_drop;
+  wire [NUM_PORTS*ND_REC_TAIL_W-1:0] fn_drop_loss;
   wire fn_valid;
   wire [ND_REC_WORD_W-1:0] fn_data;
   wire fn_sop;
@@ -502,6 +503,7 @@ module nd_fabric_debug #(
           .snk_sync_req     (snk_sync_req),
           .fn_free          (fn_free[p*ND_FIFO_FREE_W+:ND_FIFO_FREE_W]),
           .fn_drop          (fn_drop[p*ND_LOSS_INC_W+:ND_LOSS_INC_W]),
+          .fn_drop_loss     (fn_drop_loss[p*ND_REC_TAIL_W+:ND_REC_TAIL_W]),
           .enc_rec_valid    (enc_rec_valid[p]),
           .enc_rec_data     (enc_rec_data[p*ND_REC_BUS_W+:ND_REC_BUS_W]),
           .enc_rec_nwords_m1(enc_rec_nwords_m1[p*2+:2]),
@@ -561,6 +563,7 @@ module nd_fabric_debug #(
       .enc_loss_inc     (enc_loss_inc),
       .fn_free          (fn_free),
       .fn_drop          (fn_drop),
+      .fn_drop_loss     (fn_drop_loss),
       .fn_valid         (fn_valid),
       .fn_data          (fn_data),
       .fn_sop           (fn_sop),

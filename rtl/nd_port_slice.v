@@ -115,6 +115,7 @@ module nd_port_slice #(
     snk_sync_req,
     fn_free,
     fn_drop,
+    fn_drop_loss,
     enc_rec_valid,
     enc_rec_data,
     enc_rec_nwords_m1,
@@ -249,6 +250,7 @@ module nd_port_slice #(
   input snk_sync_req;
   input [ND_FIFO_FREE_W-1:0] fn_free;
   input [ND_LOSS_INC_W-1:0] fn_drop;
+  input [ND_REC_TAIL_W-1:0] fn_drop_loss;
   output enc_rec_valid;
   output [ND_REC_BUS_W-1:0] enc_rec_data;
   output [1:0] enc_rec_nwords_m1;
@@ -482,6 +484,7 @@ module nd_port_slice #(
       .snk_sync_req        (snk_sync_req),
       .fn_free             (fn_free),
       .fn_drop             (fn_drop),
+      .fn_drop_loss        (fn_drop_loss),
       .enc_rec_valid       (enc_rec_valid),
       .enc_rec_data        (enc_rec_data),
       .enc_rec_nwords_m1   (enc_rec_nwords_m1),

@@ -23,6 +23,7 @@ module nd_trace_encoder (
     snk_sync_req,
     fn_free,
     fn_drop,
+    fn_drop_loss,
     enc_rec_valid,
     enc_rec_data,
     enc_rec_nwords_m1,
@@ -48,6 +49,8 @@ module nd_trace_encoder (
   localparam integer QUIET_W = 5;
   localparam [QUIET_W-1:0] QUIET_HOLD = 5'd16;
   localparam [TAIL_W-1:0] TAIL_MAX = {TAIL_W{1'b1}};
+  // a pending count, a count given back by the funnel and this cycle's losses, before saturation
+  localparam integer SUM_W = TAIL_W + 2;
   localparam [LOSS_W-1:0] LOSS_INC_MAX = {LOSS_W{1'b1}};
   localparam integer RUN_LAST_VALUE = ND_SYNC_PERIOD - 1;
   localparam [RUN_W-1:0] RUN_LAST = RUN_LAST_VALUE[RUN_W-1:0];
@@ -90,6 +93,7 @@ module nd_trace_encoder (
   input snk_sync_req;
   input [FREE_W-1:0] fn_free;
   input [LOSS_W-1:0] fn_drop;
+  input [TAIL_W-1:0] fn_drop_loss;
   output enc_rec_valid;
   output [ND_REC_BUS_W-1:0] enc_rec_data;
   output [1:0] enc_rec_nwords_m1;
@@ -265,17 +269,20 @@ module nd_trace_encoder (
       {6'd0, mon_untracked_lost} + (mon_fnrst_lost_valid ? {1'd0, mon_fnrst_lost_count} : 8'd0);
   wire [7:0] enc_local_lost = enc_seen_lost + {7'd0, enc_drop};
   wire [8:0] enc_tail_seen = {1'b0, enc_seen_lost} + {5'd0, fn_drop};
-  wire enc_loss_event = enc_drop | (enc_tail_seen != 9'd0);
+  // the count of a record the funnel dropped comes back like a loss of this cycle
+  wire [TAIL_W:0] enc_tail_in = {{(TAIL_W - 8) {1'b0}}, enc_tail_seen} + {1'b0, fn_drop_loss};
+  wire enc_loss_event = enc_drop | (enc_tail_seen != 9'd0) | (|fn_drop_loss);
 
   // loss count carried in TAIL, saturating
   // The push decision settles late in the cycle, so the count is summed for both outcomes and
   // picked by it afterwards.
-  wire [TAIL_W:0] enc_sum_pushed = {1'b0, enc_full ? {TAIL_W{1'b0}} : enc_loss_q} +
-      {{(TAIL_W - 8) {1'b0}}, enc_tail_seen};
-  wire [TAIL_W:0] enc_sum_held = {1'b0, enc_push_loss ? {TAIL_W{1'b0}} : enc_loss_q} +
-      {{(TAIL_W - 8) {1'b0}}, enc_tail_seen} + {{TAIL_W{1'b0}}, enc_build};
-  wire [TAIL_W:0] enc_loss_sum = enc_push_txn ? enc_sum_pushed : enc_sum_held;
-  wire [TAIL_W-1:0] enc_loss_next = enc_loss_sum[TAIL_W] ? TAIL_MAX : enc_loss_sum[TAIL_W-1:0];
+  wire [SUM_W-1:0] enc_sum_pushed = {2'b0, enc_full ? {TAIL_W{1'b0}} : enc_loss_q} +
+      {1'b0, enc_tail_in};
+  wire [SUM_W-1:0] enc_sum_held = {2'b0, enc_push_loss ? {TAIL_W{1'b0}} : enc_loss_q} +
+      {1'b0, enc_tail_in} + {{(SUM_W - 1) {1'b0}}, enc_build};
+  wire [SUM_W-1:0] enc_loss_sum = enc_push_txn ? enc_sum_pushed : enc_sum_held;
+  wire [TAIL_W-1:0] enc_loss_next = (|enc_loss_sum[SUM_W-1:TAIL_W]) ? TAIL_MAX :
+      enc_loss_sum[TAIL_W-1:0];
 
   // record words
   wire [WORD_W-1:0] enc_txn_header = {

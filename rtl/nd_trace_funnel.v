@@ -16,6 +16,7 @@ module nd_trace_funnel #(
     enc_loss_inc,
     fn_free,
     fn_drop,
+    fn_drop_loss,
     fn_valid,
     fn_data,
     fn_sop,
@@ -48,6 +49,7 @@ module nd_trace_funnel #(
   input [NUM_PORTS*ND_LOSS_INC_W-1:0] enc_loss_inc;
   output [NUM_PORTS*ND_FIFO_FREE_W-1:0] fn_free;
   output [NUM_PORTS*ND_LOSS_INC_W-1:0] fn_drop;
+  output [NUM_PORTS*ND_REC_TAIL_W-1:0] fn_drop_loss;
   output fn_valid;
   output [ND_REC_WORD_W-1:0] fn_data;
   output fn_sop;
@@ -78,9 +80,12 @@ module nd_trace_funnel #(
   localparam integer PASS_W = ND_WEIGHT_W + 1;
   localparam integer DROP_W = PTR_W + 2;
   localparam integer CNT_W = 32;
+  localparam integer TAIL_W = ND_REC_TAIL_W;
+  localparam integer CARRY_W = ND_FN_CARRY_W;
   localparam integer WREG_NUM = 4;
   localparam [ND_LOSS_INC_W-1:0] DROP_MAX = {ND_LOSS_INC_W{1'b1}};
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+  localparam [TAIL_W-1:0] TAIL_MAX = {TAIL_W{1'b1}};
   localparam [PASS_W-1:0] PASS_FIRST = {{(PASS_W - 1) {1'b0}}, 1'b1};
   localparam [XPTR_W-1:0] FIFO_DEPTH = ND_FIFO_WORDS[XPTR_W-1:0];
 
@@ -310,6 +315,8 @@ module nd_trace_funnel #(
       reg [CNT_W-1:0] loss_cnt_q;
       reg [CNT_W-1:0] rec_cnt_q;
       reg [CNT_W-1:0] sec_cnt_q;
+      reg [CARRY_W-1:0] carry_q;
+      reg [TAIL_W-1:0] drop_loss_q;
 
       wire push_valid = enc_rec_valid[gs];
       wire [ND_REC_BUS_W-1:0] push_data = enc_rec_data[gs*ND_REC_BUS_W+:ND_REC_BUS_W];
@@ -351,6 +358,32 @@ module nd_trace_funnel #(
       wire [XPTR_W-1:0] rptr_nxt = rptr_q + {{(XPTR_W - 1) {1'b0}}, load};
       wire [XPTR_W-1:0] free_nxt = FIFO_DEPTH - (wptr_nxt - rptr_nxt);
 
+      // Loss counts. Full and loss records carry one in TAIL, compact records a time delta.
+      // carry_q sums the counts of the records pushed and not yet started. A push adds its count
+      // when it enters and gives it back when it is dropped. A start (load_sop, always of the
+      // record at rptr_q) takes that record's count out, and a flush gives back the rest,
+      // together with the count of the push it drops, so carry_add has one bit more than
+      // carry_q. load_sop settles late, so both sums are formed and picked by it afterwards.
+      wire [ND_REC_TYPE_W-1:0] push_type = push_data[ND_REC_TYPE_LSB+:ND_REC_TYPE_W];
+      wire [ND_REC_TYPE_W-1:0] head_type = src_head_word[gs][ND_REC_TYPE_LSB+:ND_REC_TYPE_W];
+      wire push_counted = (push_type == ND_REC_FULL) | (push_type == ND_REC_LOSS);
+      wire head_counted = (head_type == ND_REC_FULL) | (head_type == ND_REC_LOSS);
+      wire [TAIL_W-1:0] push_tail = push_counted ? push_word[0][ND_REC_TAIL_LSB+:TAIL_W] :
+           {TAIL_W{1'b0}};
+      wire [TAIL_W-1:0] head_tail = head_counted ? src_head_word[gs][ND_REC_TAIL_LSB+:TAIL_W] :
+           {TAIL_W{1'b0}};
+      wire carry_push = push_ok | (push_valid & flush);
+      wire [CARRY_W:0] carry_add = {1'b0, carry_q} +
+           {{(CARRY_W + 1 - TAIL_W) {1'b0}}, carry_push ? push_tail : {TAIL_W{1'b0}}};
+      wire [CARRY_W-1:0] carry_start = carry_add[CARRY_W-1:0] -
+           {{(CARRY_W - TAIL_W) {1'b0}}, head_tail};
+      wire [CARRY_W:0] carry_left = load_sop ? {1'b0, carry_start} : carry_add;
+      wire [CARRY_W-1:0] carry_nxt = flush ? {CARRY_W{1'b0}} : carry_left[CARRY_W-1:0];
+      wire [CARRY_W:0] drop_loss_sum = flush ? carry_left :
+           {{(CARRY_W + 1 - TAIL_W) {1'b0}}, push_drop ? push_tail : {TAIL_W{1'b0}}};
+      wire [TAIL_W-1:0] drop_loss_nxt = (|drop_loss_sum[CARRY_W:TAIL_W]) ? TAIL_MAX :
+           drop_loss_sum[TAIL_W-1:0];
+
       genvar gw;
       for (gw = 0; gw < ND_REC_MAX_WORDS; gw = gw + 1) begin : g_word
         assign push_word[gw] = push_data[gw*ND_REC_WORD_W+:ND_REC_WORD_W];
@@ -391,10 +424,14 @@ module nd_trace_funnel #(
           gate_q <= 1'b0;
           rep_q <= {DROP_W{1'b0}};
           free_q <= FIFO_DEPTH;
+          carry_q <= {CARRY_W{1'b0}};
+          drop_loss_q <= {TAIL_W{1'b0}};
         end else begin
           wptr_q <= wptr_nxt;
           rptr_q <= rptr_nxt;
           free_q <= free_nxt;
+          carry_q <= carry_nxt;
+          drop_loss_q <= drop_loss_nxt;
           rep_q  <= rep_q - {{(DROP_W - ND_LOSS_INC_W) {1'b0}}, rep_out} + drop_count;
           if (flush) begin
             gptr_q <= wptr_nxt;
@@ -450,6 +487,7 @@ module nd_trace_funnel #(
       assign src_sec_cnt[gs*CNT_W+:CNT_W] = sec_cnt_q;
       assign fn_free[gs*ND_FIFO_FREE_W+:ND_FIFO_FREE_W] = free_q;
       assign fn_drop[gs*ND_LOSS_INC_W+:ND_LOSS_INC_W] = rep_out;
+      assign fn_drop_loss[gs*TAIL_W+:TAIL_W] = drop_loss_q;
     end
   endgenerate
 

@@ -131,6 +131,9 @@ localparam integer ND_BLOCK_WORDS = 64;
 localparam integer ND_FIFO_WORDS = 16;
 localparam integer ND_FIFO_FREE_W = 5;
 localparam integer ND_LOSS_INC_W = 4;
+// Loss counts (TAIL) of the full and loss records a source holds, summed: its FIFO holds at most
+// ND_FIFO_WORDS records (one word each), each with a count of at most 2^ND_REC_TAIL_W - 1
+localparam integer ND_FN_CARRY_W = ND_REC_TAIL_W + $clog2(ND_FIFO_WORDS);
 localparam integer ND_WEIGHT_W = 8;
 
 // Trace buffer
