@@ -5,6 +5,7 @@ module nd_trace_encoder_checker (
     input logic [3:0] port_index,
     input logic sec_dbg_en,
     input logic [4:0] fn_free,
+    input logic [28:0] fn_drop_loss,
     input logic enc_rec_valid,
     input logic [255:0] enc_rec_data,
     input logic [1:0] enc_rec_nwords_m1,
@@ -88,6 +89,14 @@ module nd_trace_encoder_checker (
   a_idle :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) enc_idle |-> !enc_rec_valid);
 
+  // a count the funnel gives back is pending from the next cycle on (saturated at most), and the
+  // next record is full
+  a_drop_loss_pending :
+  assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      fn_drop_loss != 0 |=> loss_count >= $past(
+      fn_drop_loss
+  ) && need_full);
+
   // standalone loss record only from an idle source
   a_loss_idle :
   assert property (@(posedge clk) disable iff (!dbg_rst_n)
@@ -123,6 +132,9 @@ module nd_trace_encoder_checker (
   cover property (@(posedge clk) disable iff (!dbg_rst_n)
       push_full && (sync_q || sync_req) && !first_q && !need_full);
 
+  c_drop_loss :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) fn_drop_loss != 0);
+
   c_redacted :
   cover property (@(posedge clk) disable iff (!dbg_rst_n)
       enc_rec_valid && rtype != 4'd3 && header[13]);
@@ -135,6 +147,7 @@ bind nd_trace_encoder nd_trace_encoder_checker u_trace_encoder_checker (
     .port_index(port_index),
     .sec_dbg_en(sec_dbg_en),
     .fn_free(fn_free),
+    .fn_drop_loss(fn_drop_loss),
     .enc_rec_valid(enc_rec_valid),
     .enc_rec_data(enc_rec_data),
     .enc_rec_nwords_m1(enc_rec_nwords_m1),

@@ -3,7 +3,9 @@ module nd_trace_funnel_checker #(
     parameter int NUM_PORTS  = 16,
     parameter int FIFO_WORDS = 16,
     parameter int LOSS_INC_W = 4,
-    parameter int WEIGHT_W   = 8
+    parameter int WEIGHT_W   = 8,
+    parameter int TAIL_W     = 29,
+    parameter int CARRY_W    = 33
 ) (
     input logic clk,
     input logic dbg_rst_n,
@@ -11,6 +13,8 @@ module nd_trace_funnel_checker #(
     input logic [NUM_PORTS*2-1:0] enc_rec_nwords_m1,
     input logic [NUM_PORTS*5-1:0] fn_free,
     input logic [NUM_PORTS*LOSS_INC_W-1:0] fn_drop,
+    input logic [NUM_PORTS*TAIL_W-1:0] fn_drop_loss,
+    input logic [NUM_PORTS*256-1:0] enc_rec_data,
     input logic fn_valid,
     input logic [63:0] fn_data,
     input logic fn_sop,
@@ -43,6 +47,12 @@ module nd_trace_funnel_checker #(
   localparam int SRC_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int PTR_W = $clog2(FIFO_WORDS);
   localparam int XPTR_W = PTR_W + 1;
+  localparam logic [TAIL_W-1:0] TailMax = '1;
+
+  // Full (2) and loss (3) records carry a loss count in TAIL (63:35), compact ones a time delta
+  function automatic longint count_of(logic [63:0] word);
+    return (word[3:0] == 4'd2 || word[3:0] == 4'd3) ? longint'(word[63:35]) : 0;
+  endfunction
 
   logic chk_in_rec;
   always_ff @(posedge clk or negedge dbg_rst_n) begin
@@ -76,13 +86,17 @@ module nd_trace_funnel_checker #(
   assert property (@(posedge clk) disable iff (!dbg_rst_n)
     fn_valid && fn_sop |-> (fn_eop == (fn_data[9:8] == 2'd0)));
 
+  // The encoders push only records that fit fn_free. A bench that pushes others on purpose, to
+  // test the drop of a record that does not fit, clears fits_rule.
+  bit fits_rule = 1'b1;
+
   // free space never claims more than the FIFO
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_src
     a_free :
     assert property (@(posedge clk) disable iff (!dbg_rst_n) fn_free[p*5+:5] <= 5'd16);
     a_fits :
     assert property (@(posedge clk) disable iff (!dbg_rst_n)
-      enc_rec_valid[p] |-> ({3'd0, enc_rec_nwords_m1[p*2+:2]} < fn_free[p*5+:5]));
+      enc_rec_valid[p] && fits_rule |-> ({3'd0, enc_rec_nwords_m1[p*2+:2]} < fn_free[p*5+:5]));
   end
 
   a_idle :
@@ -189,8 +203,13 @@ module nd_trace_funnel_checker #(
     logic [PTR_W+1:0] rep;
     logic [4:0] free;
     logic [1:0] len_mem[FIFO_WORDS];
+    logic [63:0] word_mem[FIFO_WORDS];
     logic [FIFO_WORDS-1:0] sec_mem;
     logic nxt_mine, cur_mine;
+    logic [CARRY_W-1:0] carry;
+    logic [CARRY_W:0] drop_loss_sum;
+    logic [TAIL_W-1:0] drop_loss;
+    logic push_ok;
 
     assign wptr = nd_trace_funnel.g_src[s].wptr_q;
     assign rptr = nd_trace_funnel.g_src[s].rptr_q;
@@ -200,8 +219,13 @@ module nd_trace_funnel_checker #(
     assign rep = nd_trace_funnel.g_src[s].rep_q;
     assign free = nd_trace_funnel.g_src[s].free_q;
     assign sec_mem = nd_trace_funnel.g_src[s].src_sec_mem;
+    assign carry = nd_trace_funnel.g_src[s].carry_q;
+    assign drop_loss_sum = nd_trace_funnel.g_src[s].drop_loss_sum;
+    assign push_ok = nd_trace_funnel.g_src[s].push_ok;
+    assign drop_loss = fn_drop_loss[s*TAIL_W+:TAIL_W];
     for (genvar w = 0; w < FIFO_WORDS; w++) begin : g_word
       assign len_mem[w] = nd_trace_funnel.g_src[s].src_len_mem[w];
+      assign word_mem[w] = nd_trace_funnel.g_src[s].src_mem[w];
     end
 
     assign used = wptr - rptr;
@@ -212,17 +236,20 @@ module nd_trace_funnel_checker #(
 
     // walk the waiting records from the grant pointer
     int chain_span, chain_length, chain_records, chain_secure;
+    logic [FIFO_WORDS-1:0] head;
     always_comb begin
       logic [XPTR_W-1:0] position;
       chain_span = int'(XPTR_W'(wptr - gptr));
       chain_length = 0;
       chain_records = 0;
       chain_secure = 0;
+      head = '0;
       position = gptr;
       for (int step = 0; step < FIFO_WORDS; step++) begin
         if (chain_length < chain_span) begin
           chain_records += 1;
           chain_secure += int'(sec_mem[position[PTR_W-1:0]]);
+          head[position[PTR_W-1:0]] = 1'b1;
           chain_length += int'(len_mem[position[PTR_W-1:0]]) + 1;
           position += XPTR_W'(len_mem[position[PTR_W-1:0]]) + 1'b1;
         end
@@ -275,7 +302,65 @@ module nd_trace_funnel_checker #(
     a_rep :
     assert property (@(posedge clk) disable iff (!dbg_rst_n)
       int'(rep) <= FIFO_WORDS + 3 && (!fn_sec_en_q || rep <= 16));
+
+    // Loss counts. Counts of full and loss records offered = counts of those started towards
+    // the sink (taken, or first word in the output stage) + counts given back + carry held.
+    longint count_in, count_sunk, count_back, count_out, push_count, sum_prev, held_prev;
+    logic dropped_prev;
+    assign push_count = enc_rec_valid[s] ? count_of(enc_rec_data[s*256+:64]) : 0;
+    assign count_out = (out_valid_q && fn_sop && out_src_q == SRC_W'(s)) ? count_of(fn_data) : 0;
+    always_ff @(posedge clk or negedge dbg_rst_n) begin
+      if (!dbg_rst_n) begin
+        count_in <= 0;
+        count_sunk <= 0;
+        count_back <= 0;
+        sum_prev <= 0;
+        held_prev <= 0;
+        dropped_prev <= 1'b0;
+      end else begin
+        count_in <= count_in + push_count;
+        if (fn_valid && snk_ready) count_sunk <= count_sunk + count_out;
+        count_back <= count_back + longint'(drop_loss_sum);
+        sum_prev <= longint'(drop_loss_sum);
+        held_prev <= longint'(carry) + push_count;
+        dropped_prev <= src_flush[s] || (push_count != 0 && !push_ok);
+      end
+    end
+
+    // carry_q sums the counts of the records not started: the waiting grant and those behind it,
+    // over the FIFO slots that hold their first words
+    longint held_count;
+    always_comb begin
+      held_count = 0;
+      for (int w = 0; w < FIFO_WORDS; w++) begin
+        if (head[w] || (nxt_mine && nxt_start_q[PTR_W-1:0] == PTR_W'(w))) begin
+          held_count += count_of(word_mem[w]);
+        end
+      end
+    end
+    a_carry :
+    assert property (@(posedge clk) disable iff (!dbg_rst_n) longint'(carry) == held_count);
+    a_count_balance :
+    assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      count_in == count_sunk + count_out + count_back + longint'(carry));
+    // the cycle after the drop, saturated, and only then
+    a_drop_loss_sat :
+    assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      longint'(drop_loss) == (sum_prev > longint'(TailMax) ? longint'(TailMax) : sum_prev));
+    a_drop_loss_zero :
+    assert property (@(posedge clk) disable iff (!dbg_rst_n) drop_loss != '0 |-> dropped_prev);
+    // at most the counts the source held and pushed the cycle before
+    a_drop_loss_held :
+    assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      longint'(drop_loss) <= held_prev);
+    // a count comes back together with the drop report, so the next record is full
+    a_drop_loss_report :
+    assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      drop_loss != '0 |-> fn_drop[s*LOSS_INC_W+:LOSS_INC_W] != '0);
   end
+
+  c_drop_loss :
+  cover property (@(posedge clk) disable iff (!dbg_rst_n) |fn_drop_loss);
 
 endmodule
 
@@ -283,7 +368,9 @@ bind nd_trace_funnel nd_trace_funnel_checker #(
     .NUM_PORTS (NUM_PORTS),
     .FIFO_WORDS(ND_FIFO_WORDS),
     .LOSS_INC_W(ND_LOSS_INC_W),
-    .WEIGHT_W  (ND_WEIGHT_W)
+    .WEIGHT_W  (ND_WEIGHT_W),
+    .TAIL_W    (ND_REC_TAIL_W),
+    .CARRY_W   (ND_FN_CARRY_W)
 ) u_checker (
     .clk              (clk),
     .dbg_rst_n        (dbg_rst_n),
@@ -291,6 +378,8 @@ bind nd_trace_funnel nd_trace_funnel_checker #(
     .enc_rec_nwords_m1(enc_rec_nwords_m1),
     .fn_free          (fn_free),
     .fn_drop          (fn_drop),
+    .fn_drop_loss     (fn_drop_loss),
+    .enc_rec_data     (enc_rec_data),
     .fn_valid         (fn_valid),
     .fn_data          (fn_data),
     .fn_sop           (fn_sop),

@@ -26,9 +26,13 @@ module nd_trace_funnel_formal (
   localparam int PTR_W = $clog2(FIFO_WORDS);
   localparam int XPTR_W = PTR_W + 1;
   localparam int SLOT_W = 12;
+  localparam int TAIL_W = ND_REC_TAIL_W;
+  localparam int CARRY_W = ND_FN_CARRY_W;
+  localparam logic [TAIL_W-1:0] TAIL_MAX = '1;
 
   logic [NUM_SOURCES*ND_FIFO_FREE_W-1:0] fn_free;
   logic [ NUM_SOURCES*ND_LOSS_INC_W-1:0] fn_drop;
+  logic [ NUM_SOURCES*TAIL_W-1:0] fn_drop_loss;
   logic fn_valid, fn_sop, fn_eop, fn_secure, fn_idle, rb_hit;
   logic [63:0] fn_data;
   logic [31:0] rb_rdata;
@@ -46,6 +50,7 @@ module nd_trace_funnel_formal (
       .enc_loss_inc(enc_loss_inc),
       .fn_free(fn_free),
       .fn_drop(fn_drop),
+      .fn_drop_loss(fn_drop_loss),
       .fn_valid(fn_valid),
       .fn_data(fn_data),
       .fn_sop(fn_sop),
@@ -85,6 +90,12 @@ module nd_trace_funnel_formal (
   assign flush = dut.src_flush;
   assign weight_write = (rb_valid && rb_write) || dut.rb_wr_s1;
   assign weight_sum = SLOT_W'(weight[0]) + SLOT_W'(weight[1]);
+
+  // Full (2) and loss (3) records carry a loss count in TAIL, compact ones a time delta
+  function automatic logic [TAIL_W-1:0] count_of(input logic [63:0] word);
+    return (word[3:0] == ND_REC_FULL || word[3:0] == ND_REC_LOSS) ?
+        word[ND_REC_TAIL_LSB+:TAIL_W] : '0;
+  endfunction
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
     logic [ND_WEIGHT_W-1:0] raw;
@@ -201,6 +212,9 @@ module nd_trace_funnel_formal (
     logic [1:0] len_mem[FIFO_WORDS];
     logic [FIFO_WORDS-1:0] sec_mem;
     logic [XPTR_W-1:0] chain_records, chain_secure;
+    logic [63:0] word_mem[FIFO_WORDS];
+    logic [FIFO_WORDS-1:0] head;
+    logic [CARRY_W-1:0] held_count;
     logic nxt_mine, cur_mine;
     logic [XPTR_W-1:0] nxt_end;
 
@@ -210,6 +224,7 @@ module nd_trace_funnel_formal (
     assign sec_mem = dut.g_src[s].src_sec_mem;
     for (genvar w = 0; w < FIFO_WORDS; w++) begin : g_word
       assign len_mem[w] = dut.g_src[s].src_len_mem[w];
+      assign word_mem[w] = dut.g_src[s].src_mem[w];
     end
 
     assign used = wptr - rptr;
@@ -226,13 +241,26 @@ module nd_trace_funnel_formal (
       chain_length = '0;
       chain_records = '0;
       chain_secure = '0;
+      head = '0;
       position = gptr;
       for (int step = 0; step < FIFO_WORDS; step++) begin
         if (chain_length < {1'b0, chain_span}) begin
           chain_records += 1'b1;
           chain_secure += XPTR_W'(sec_mem[position[PTR_W-1:0]]);
+          head[position[PTR_W-1:0]] = 1'b1;
           chain_length += (XPTR_W + 1)'(len_mem[position[PTR_W-1:0]]) + 1'b1;
           position += XPTR_W'(len_mem[position[PTR_W-1:0]]) + 1'b1;
+        end
+      end
+    end
+
+    // Loss counts of the records not started, summed over the FIFO slots that hold the first
+    // word of the waiting grant or of a record behind it
+    always_comb begin
+      held_count = '0;
+      for (int w = 0; w < FIFO_WORDS; w++) begin
+        if (head[w] || (nxt_mine && nxt_start[PTR_W-1:0] == PTR_W'(w))) begin
+          held_count += CARRY_W'(count_of(word_mem[w]));
         end
       end
     end
@@ -242,6 +270,46 @@ module nd_trace_funnel_formal (
     logic [7:0] held;
     assign held = 8'(dut.g_src[s].ungranted_q) + 8'(nxt_mine) + 8'(out_valid && out_src == s)
         + 8'(dut.g_src[s].rep_q);
+
+    // Loss counts of full and loss records: offered = started towards the sink (taken, or first
+    // word in the output stage) + given back (before saturation) + held in carry_q, modulo
+    // 2^BAL_W. as_carry makes carry_q exact.
+    localparam int BAL_W = CARRY_W;
+    logic [BAL_W-1:0] count_in, count_sunk, count_back, count_out, push_count;
+    logic [CARRY_W:0] sum_prev;
+    logic dropped_prev;
+    logic [TAIL_W-1:0] drop_loss;
+
+    assign drop_loss = fn_drop_loss[s*TAIL_W+:TAIL_W];
+    assign push_count = enc_rec_valid[s] ? BAL_W'(count_of(enc_rec_data[s*256+:64])) : '0;
+    assign count_out = (out_valid && dut.out_sop_q && out_src == s) ? BAL_W'(count_of(fn_data)) : '0;
+
+    always_ff @(posedge clk) begin
+      if (init) begin
+        count_in <= '0;
+        count_sunk <= '0;
+        count_back <= '0;
+        sum_prev <= '0;
+        dropped_prev <= 1'b0;
+      end else begin
+        count_in <= count_in + push_count;
+        if (fn_valid && snk_ready) count_sunk <= count_sunk + count_out;
+        count_back <= count_back + BAL_W'(dut.g_src[s].drop_loss_sum);
+        sum_prev <= dut.g_src[s].drop_loss_sum;
+        dropped_prev <= flush[s] || (push_count != '0 && !dut.g_src[s].push_ok);
+      end
+    end
+
+    always_comb begin
+      if (!init) begin
+        as_carry : assert (dut.g_src[s].carry_q == held_count);
+        as_count_balance :
+        assert (count_in == count_sunk + count_out + count_back + BAL_W'(dut.g_src[s].carry_q));
+        as_drop_loss_sat :
+        assert (drop_loss == ((sum_prev > (CARRY_W + 1)'(TAIL_MAX)) ? TAIL_MAX : sum_prev[TAIL_W-1:0]));
+        as_drop_loss_zero : assert (drop_loss == '0 || dropped_prev);
+      end
+    end
 
     always_comb begin
       if (!init) begin
@@ -275,6 +343,10 @@ module nd_trace_funnel_formal (
         cv_flush : cover (flush[s] && balance[s] > 1);
         cv_full_drop : cover (fn_drop[s*ND_LOSS_INC_W+:ND_LOSS_INC_W] != 0 && !flush[s]);
         cv_idle_after_traffic : cover (fn_idle && seen[s]);
+        cv_drop_loss_start :
+        cover (flush[s] && dut.g_src[s].load_sop && dut.g_src[s].drop_loss_sum != '0);
+        cv_drop_loss_cancel : cover (dut.g_src[s].cancel && dut.g_src[s].drop_loss_sum != '0);
+        cv_drop_loss_sat : cover (fn_drop_loss[s*TAIL_W+:TAIL_W] == TAIL_MAX);
       end
     end
 `endif
