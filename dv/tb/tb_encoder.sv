@@ -10,6 +10,7 @@ module tb_encoder;
   localparam longint unsigned Mask48 = 64'hFFFF_FFFF_FFFF;
   localparam int FifoWords = ND_FIFO_WORDS;
   localparam int Watchdog = 400000;
+  localparam longint TailMax = (64'd1 << ND_REC_TAIL_W) - 1;
 
   // DUT signals
   logic clk = 1'b0;
@@ -31,6 +32,7 @@ module tb_encoder;
   logic snk_sync_req = 1'b0;
   logic [ND_FIFO_FREE_W-1:0] fn_free;
   logic [ND_LOSS_INC_W-1:0] fn_drop;
+  logic [ND_REC_TAIL_W-1:0] fn_drop_loss;
   wire enc_rec_valid;
   wire [ND_REC_BUS_W-1:0] enc_rec_data;
   wire [1:0] enc_rec_nwords_m1;
@@ -69,6 +71,7 @@ module tb_encoder;
       .snk_sync_req(snk_sync_req),
       .fn_free(fn_free),
       .fn_drop(fn_drop),
+      .fn_drop_loss(fn_drop_loss),
       .enc_rec_valid(enc_rec_valid),
       .enc_rec_data(enc_rec_data),
       .enc_rec_nwords_m1(enc_rec_nwords_m1),
@@ -105,6 +108,8 @@ module tb_encoder;
   int pop_period;  // the funnel takes words only in every pop_period-th cycle
   int fifo_keep;  // and only while its FIFO holds more words than this
   bit episodes;  // overflowing bursts, each followed by a planned quiet stretch
+  int p_inject;  // per mille, a count given back on fn_drop_loss beyond the funnel model's own
+  bit inject_big;  // injected counts near 2^29, so that the pending count saturates
 
   // traced completions in order, write first within a cycle
   typedef struct {
@@ -163,6 +168,7 @@ module tb_encoder;
   bit prev_sync;
   longint unsigned prev_time;
   int prev_fn_drop;
+  longint prev_drop_loss;
   int prev_input_lost;
 
   // accounting
@@ -175,6 +181,17 @@ module tb_encoder;
   longint fn_drop_total = 0;
   longint known_losses = 0;  // every loss the encoder must have counted by now
   longint reported = 0;  // sum of TAIL over full and loss records
+  // Counts given back on fn_drop_loss: the funnel model's, for the full and loss records its
+  // flushes dropped, and injected ones. The encoder counts both as losses, so known_losses and
+  // eager_lost include them.
+  longint returned_model = 0;
+  longint injected_total = 0;
+  longint sink_tail = 0;  // TAIL of the full and loss records that left the funnel model
+  longint cleared_tail = 0;  // TAIL of those a debug reset removed from the funnel model
+  longint sat_away = 0;  // counts lost to the saturation of the pending count
+  longint funnel_sat = 0;  // counts lost to the saturation of fn_drop_loss
+  int inject_left = 0;
+  longint wide_sums = 0;  // cycles in which the encoder's loss sum needed bit 30
   longint loss_inc_total = 0;
   longint delivered = 0;
   longint window_txn = 0;
@@ -210,6 +227,9 @@ module tb_encoder;
   bit flush_r = 0;
   int whole_r = 0;
   int late_drop_r = 0;
+  longint back_now = 0;  // TAIL of the full and loss records the flush of this cycle drops
+  logic [ND_REC_TAIL_W-1:0] drop_loss_r = '0;
+  assign fn_drop_loss = drop_loss_r;
   assign fn_free = free_r;
   assign fn_drop = drop_late ? ND_LOSS_INC_W'(late_drop_r) :
       flush_r ? ND_LOSS_INC_W'(whole_r + int'(enc_rec_valid)) : '0;
@@ -401,11 +421,17 @@ module tb_encoder;
       if (has_data && w[nwords-1] != (redacted ? 64'd0 : e.data))
         fail($sformatf("data word %h expected %h", w[nwords-1], redacted ? 64'd0 : e.data));
 
-      // loss count: all losses so far must be reported once this record is in
-      if (full) reported += longint'(h[ND_REC_TAIL_LSB+:ND_REC_TAIL_W]);
-      if (reported + discarded != known_losses)
-        fail($sformatf("losses reported %0d and cleared %0d, known %0d", reported, discarded,
-                       known_losses));
+      // loss count: all losses so far must be reported once this record is in, up to the
+      // saturation of the count
+      if (full) begin
+        longint tail = longint'(h[ND_REC_TAIL_LSB+:ND_REC_TAIL_W]);
+        longint due = known_losses - reported - discarded - sat_away;
+        if (due > TailMax && tail == TailMax) sat_away += due - TailMax;
+        reported += tail;
+      end
+      if (reported + discarded + sat_away != known_losses)
+        fail($sformatf("losses reported %0d, cleared %0d and saturated away %0d, known %0d", reported,
+                       discarded, sat_away, known_losses));
 
       if (test_name == "period" && full != (m_since_full == 0 || m_since_full == 256))
         fail($sformatf("full record after %0d compact ones", m_since_full - 1));
@@ -455,12 +481,18 @@ module tb_encoder;
     fifo_count += nwords;
   endtask
 
+  // Full and loss records carry a loss count in TAIL, compact records a time delta
+  function automatic longint count_of(logic [63:0] h);
+    return (h[3:0] == ND_REC_FULL || h[3:0] == ND_REC_LOSS) ? longint'(h[ND_REC_TAIL_LSB+:ND_REC_TAIL_W]) : 0;
+  endfunction
+
   // Decode one record as a reader of the trace would, from its words alone.
   task automatic decode(frec_t r);
     logic [63:0] h = r.words[0];
     int rtype = int'(h[3:0]);
     longint unsigned t;
     logic [31:0] a;
+    if (rtype == ND_REC_LOSS || rtype == ND_REC_FULL) sink_tail += longint'(h[ND_REC_TAIL_LSB+:ND_REC_TAIL_W]);
     if (rtype == ND_REC_LOSS) begin
       d_time_base = r.words[1][47:0];
       return;
@@ -488,6 +520,7 @@ module tb_encoder;
       if (fifo.size() != 0 && fifo[0].popped != 0) keep = 1;
       while (fifo.size() > keep) begin
         fifo_count -= fifo[fifo.size()-1].nwords;
+        back_now += count_of(fifo[fifo.size()-1].words[0]);
         void'(fifo.pop_back());
       end
     end else if (pop && fifo.size() != 0) begin
@@ -561,6 +594,7 @@ module tb_encoder;
   bit busy_now = 0;
   bit loss_due = 0;  // idle with a count pending in the ending cycle, so a loss record follows
   longint loss_due_tail = 0;
+  longint loss_due_raw = 0;
   int loss_due_quiet_end = 0;
   int loss_due_empty_from = 0;
   bit loss_due_bounded = 0;
@@ -622,17 +656,19 @@ module tb_encoder;
       else bound_equal++;
     end
     if (is_loss) episode_loss_record(tail);
+    if (is_loss && loss_due_raw > TailMax) sat_away += loss_due_raw - TailMax;
     if (built_prev && !(enc_rec_valid && !is_loss)) eager_lost++;
 
     fifo_empty = fn_free == ND_FIFO_FREE_W'(FifoWords) && !enc_rec_valid;
     if (!fifo_empty) empty_from = -1;
     else if (empty_from < 0) empty_from = cyc;
-    pending = eager_lost - reported - discarded;
+    pending = eager_lost - reported - discarded - sat_away;
     if (pending == 0) pending_from = -1;
     else if (pending_from < 0) pending_from = cyc;
     idle = dbg_rst_n && pending > 0 && quiet_run >= QuietHold && mq.size() == 0;
     loss_due = idle && fifo_empty;
-    loss_due_tail = pending;
+    loss_due_tail = pending > TailMax ? TailMax : pending;
+    loss_due_raw = pending;
     loss_due_quiet_end = last_busy + QuietHold + 1;
     loss_due_empty_from = empty_from;
     loss_due_bounded = pending_from >= 0 && pending_from <= later(loss_due_quiet_end, empty_from);
@@ -661,7 +697,8 @@ module tb_encoder;
 
   // A debug reset clears the count, the queue and the funnel.
   task automatic debug_reset_model();
-    discarded = eager_lost - reported;
+    discarded = eager_lost - reported - sat_away;
+    foreach (fifo[i]) cleared_tail += count_of(fifo[i].words[0]);
     mq.delete();
     fifo.delete();
     fifo_count = 0;
@@ -802,7 +839,7 @@ module tb_encoder;
           end
           "idle_dbgreset": begin
             if (episode_count % 2 == 1 && fifo_count > 0 && !loss_due) begin
-              if (eager_lost - reported - discarded > 0) dbg_cleared++;
+              if (eager_lost - reported - discarded - sat_away > 0) dbg_cleared++;
               dbg_rst_n <= 1'b0;
               dbg_reset_left = $urandom_range(4, 2);
               episode_expected = 0;
@@ -818,7 +855,7 @@ module tb_encoder;
         // The reset falls in the next cycle, which is its cycle 0, with the monitor's count.
         p_cpl = 0;
         episode_fn_reset = 1;
-        kept_count = eager_lost - reported - discarded;
+        kept_count = eager_lost - reported - discarded - sat_away;
         flush_mark = lost_flush;
         input_mark = input_lost_total;
         fn_reset_left = $urandom_range(6, 1);
@@ -835,7 +872,7 @@ module tb_encoder;
     // an untracked loss in the cycle the first loss record is built
     if (inject_loss && episode_records == 0 && episode_phase == PhaseDrain && !loss_due &&
         dbg_rst_n && quiet_run >= QuietHold && mq.size() == 0 && fifo_count == 0 &&
-        eager_lost - reported - discarded > 0) begin
+        eager_lost - reported - discarded - sat_away > 0) begin
       mon_untracked_lost <= 2'd1;
       inject_loss = 0;
       injected++;
@@ -878,12 +915,12 @@ module tb_encoder;
         m_addr_known = 0;
         m_first = 1;
         m_since_full = 0;
-      end else if (prev_input_lost + prev_fn_drop != 0) begin
+      end else if (prev_input_lost + prev_fn_drop + prev_drop_loss != 0) begin
         m_addr_known = 0;
       end
-      if (prev_input_lost + prev_fn_drop != 0) m_need_full = 1;
+      if (prev_input_lost + prev_fn_drop + prev_drop_loss != 0) m_need_full = 1;
       if (prev_sync || (prev2_sec && !prev_sec)) m_sync = !pushed_full || m_sync;
-      known_losses += prev_input_lost + prev_fn_drop;
+      known_losses += prev_input_lost + prev_fn_drop + prev_drop_loss;
       fn_drop_total += prev_fn_drop;
       if (!dbg_rst_n) debug_reset_model();
 
@@ -953,9 +990,11 @@ module tb_encoder;
       // remember this cycle's inputs for the record built in it
       input_lost = int'(mon_untracked_lost) + (mon_fnrst_lost_valid ? int'(mon_fnrst_lost_count) : 0);
       input_lost_total += input_lost;
-      eager_lost += input_lost + drop_now;
+      eager_lost += input_lost + drop_now + longint'(fn_drop_loss);
+      if (dut.enc_loss_sum[ND_REC_TAIL_W+1]) wide_sums++;
       prev_input_lost = input_lost;
       prev_fn_drop = drop_now;
+      prev_drop_loss = longint'(fn_drop_loss);
       prev_dbg_en = dbg_en;
       prev2_sec = prev_sec;
       prev_sec = sec_dbg_en;
@@ -965,6 +1004,7 @@ module tb_encoder;
 
       // funnel for the ending cycle, then its state for the next one
       late_drop = flush_now ? fifo_whole + int'(enc_rec_valid) : 0;
+      back_now = 0;
       for (int i = 0; i < pop_words; i++)
         funnel_edge(!flush_now && (draining || ($urandom_range(99) < p_pop && fifo_count > fifo_keep &&
                                                  cyc % pop_period == 0)));
@@ -1029,6 +1069,23 @@ module tb_encoder;
       flush_r <= flush_now;
       whole_r <= fifo_whole;
       late_drop_r <= late_drop;
+      // Counts of the records the flush dropped come back in the next cycle. Further counts are
+      // injected only in cycles without one, each burst of them 1 to 3 cycles long.
+      returned_model += back_now > TailMax ? TailMax : back_now;
+      funnel_sat += back_now > TailMax ? back_now - TailMax : 0;
+      if (p_inject > 0 && inject_left == 0 && !draining && $urandom_range(999) < p_inject)
+        inject_left = $urandom_range(3, 1);
+      if (inject_left > 0 && back_now == 0 && dbg_rst_n) begin
+        longint inject;
+        if (!inject_big) inject = $urandom_range(1000, 1);
+        else if ($urandom_range(1)) inject = TailMax;
+        else inject = TailMax - $urandom_range(1 << 27);
+        inject_left--;
+        injected_total += inject;
+        drop_loss_r <= ND_REC_TAIL_W'(inject);
+      end else begin
+        drop_loss_r <= ND_REC_TAIL_W'(back_now > TailMax ? TailMax : back_now);
+      end
     end else begin
       quiet_run = dbg_rst_n ? quiet_run + 1 : 0;
     end
@@ -1081,6 +1138,8 @@ module tb_encoder;
     pop_period = 1;
     fifo_keep = 0;
     episodes = 0;
+    p_inject = 0;
+    inject_big = 0;
     case (test_name)
       "random": ;
       "basic": lossless_setup();
@@ -1155,6 +1214,27 @@ module tb_encoder;
         p_dbg_off = 0;
         p_jump = 0;
       end
+      "drop_loss": begin
+        // many records carry counts and are flushed from the funnel FIFO, which gives them back
+        p_cpl = 40;
+        p_pop = 60;
+        p_flush = 20;
+        p_untracked = 30;
+        p_fnrst_lost = 5;
+        p_sec_flip = 10;
+        p_inject = 5;
+      end
+      "drop_loss_sat": begin
+        // counts near 2^29 given back, in bursts, so that the pending count saturates and its sum
+        // needs 31 bits
+        p_cpl = 40;
+        p_pop = 30;
+        p_flush = 20;
+        p_untracked = 200;
+        p_sec_flip = 5;
+        p_inject = 10;
+        inject_big = 1;
+      end
       "saturate_loss": begin
         episodes = 1;
         p_traced = 100;
@@ -1190,6 +1270,7 @@ module tb_encoder;
     prev_sync = 0;
     prev_time = 0;
     prev_fn_drop = 0;
+    prev_drop_loss = 0;
     prev_input_lost = 0;
     d_time_base = 0;
     d_addr_base = 0;
@@ -1222,12 +1303,27 @@ module tb_encoder;
     if (loss_inc_total != skips + input_lost_total)
       fail($sformatf("enc_loss_inc total %0d != lost %0d + input losses %0d", loss_inc_total, skips,
                      input_lost_total));
-    if (reported + discarded != known_losses)
-      fail($sformatf("TAIL total %0d + cleared %0d != losses %0d", reported, discarded, known_losses));
+    if (reported + discarded + sat_away != known_losses)
+      fail($sformatf("TAIL total %0d + cleared %0d + saturated away %0d != losses %0d", reported, discarded,
+                     sat_away, known_losses));
+    // Every count that entered the funnel reached the sink, was given back, or was removed by a
+    // debug reset; so the TAIL counts at the sink add up to the losses, less those cleared or
+    // saturated away.
+    if (sink_tail + returned_model + funnel_sat + cleared_tail != reported)
+      fail($sformatf("TAIL at the sink %0d + given back %0d (+ %0d saturated) + cleared in the funnel %0d != TAIL pushed %0d",
+                     sink_tail, returned_model, funnel_sat, cleared_tail, reported));
+    if (sink_tail + cleared_tail + discarded + sat_away + funnel_sat != known_losses - returned_model)
+      fail($sformatf("TAIL at the sink %0d + cleared %0d + %0d + saturated away %0d + %0d != losses %0d",
+                     sink_tail, cleared_tail, discarded, sat_away, funnel_sat, known_losses - returned_model));
     if (eager_lost != known_losses)
       fail($sformatf("losses counted as they happened %0d, from the records %0d", eager_lost,
                      known_losses));
     if (lossless && (skips != 0 || records_loss != 0)) fail($sformatf("%0d losses in a lossless run", skips));
+    if (test_name == "drop_loss" && (returned_model < 100 || sat_away != 0))
+      fail($sformatf("%0d counts given back, %0d saturated away", returned_model, sat_away));
+    if (test_name == "drop_loss_sat" && (wide_sums < 10 || sat_away == 0 || returned_model == 0))
+      fail($sformatf("%0d sums past 2^30, %0d saturated away, %0d given back", wide_sums, sat_away,
+                     returned_model));
     if (records_txn < 100) fail($sformatf("only %0d transaction records", records_txn));
     if (test_name == "period" && records_txn < 600) fail("too few records for the period check");
     if ((test_name == "saturate" || test_name == "loss") && (skips == 0 || records_loss == 0 && test_name == "loss"))
@@ -1260,6 +1356,8 @@ module tb_encoder;
     $display("traced=%0d records=%0d full=%0d loss_records=%0d skipped=%0d input_lost=%0d fn_drop=%0d delivered=%0d",
              traced_total, records_txn, records_full, records_loss, skips, input_lost_total,
              fn_drop_total, delivered);
+    $display("given_back=%0d injected=%0d sink_tail=%0d cleared_tail=%0d saturated_away=%0d/%0d wide_sums=%0d",
+             returned_model, injected_total, sink_tail, cleared_tail, sat_away, funnel_sat, wide_sums);
     $display("fn_resets=%0d flush_cycles=%0d lost_entry=%0d lost_flush=%0d flush_full=%0d",
              fn_resets, flush_cycles, lost_entry, lost_flush, flush_full);
     $display("episodes=%0d bound_quiet_last=%0d bound_drain_last=%0d bound_equal=%0d held=%0d port_blocked=%0d",

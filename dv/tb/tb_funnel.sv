@@ -6,6 +6,9 @@ module tb_funnel;
   localparam int REC_BUS_W = 256;
   localparam int WINDOW = 8192;
   localparam int MAX_CYCLES = 400000;
+  localparam int TAIL_W = 29;
+  localparam longint TAIL_MAX = (64'd1 << TAIL_W) - 1;
+  localparam int FIFO_WORDS = 16;
 
   typedef struct {
     int unsigned seq;
@@ -30,6 +33,7 @@ module tb_funnel;
   logic [P*4-1:0] enc_loss_inc = '0;
   wire [P*5-1:0] fn_free;
   wire [P*4-1:0] fn_drop;
+  wire [P*TAIL_W-1:0] fn_drop_loss;
   wire fn_valid;
   wire [63:0] fn_data;
   wire fn_sop;
@@ -59,6 +63,7 @@ module tb_funnel;
       .enc_loss_inc     (enc_loss_inc),
       .fn_free          (fn_free),
       .fn_drop          (fn_drop),
+      .fn_drop_loss     (fn_drop_loss),
       .fn_valid         (fn_valid),
       .fn_data          (fn_data),
       .fn_sop           (fn_sop),
@@ -89,6 +94,8 @@ module tb_funnel;
   int loss_pct = 0;
   int min_len = 1;
   int max_len = 4;
+  int over_pct = 0;        // pushes that ignore fn_free and may not fit
+  int loss_rec_pct = 0;    // loss records (type 3, two words) among the pushes
   int weight[P];
   bit gen_stop = 1'b0;
   bit fair_check = 1'b0;
@@ -120,6 +127,34 @@ module tb_funnel;
   int cum[P][$];
   int fails = 0;
 
+  // Loss counts given back: the TAIL of every full and loss record dropped in a cycle, summed and
+  // saturated, is expected on fn_drop_loss in the next cycle. occ is the bench's own count of
+  // the words each FIFO holds, which decides whether a push fits.
+  int occ[P];
+  longint back_push[P];    // counts of the pushes dropped in the previous cycle
+  longint back_total[P];
+  longint back_seen[P];
+  // how often each kind of drop gave a count back (a test checks it reached every kind)
+  longint n_back_flush = 0;
+  longint n_back_fall_push = 0;
+  longint n_back_sec = 0;
+  longint n_back_full = 0;
+  longint n_back_sat = 0;
+  longint n_back_start = 0;
+  longint n_back_cancel = 0;
+
+  function automatic longint count_of(logic [63:0] word);
+    return (word[3:0] == 4'd2 || word[3:0] == 4'd3) ? longint'(word[63:35]) : 0;
+  endfunction
+
+  // A waiting grant cancelled by a flush, read from the DUT only to count that the test reached it
+  logic [P-1:0] dut_cancel;
+  for (genvar g = 0; g < P; g++) begin : g_probe
+    assign dut_cancel[g] = dut.g_src[g].cancel;
+  end
+  logic [P-1:0] cancel_prev = '0;
+  always @(posedge clk) cancel_prev <= dut_cancel;
+
   task automatic fail(string msg);
     if (fails == 0) begin
       $display("RESULT FAIL %s seed=%0d cycle=%0d %s", test_name, seed, cycle, msg);
@@ -146,6 +181,9 @@ module tb_funnel;
       fall = sec_prev && !sec_dbg_en;
       hs = fn_valid && snk_ready;
       new_word = fn_valid && (!prev_valid || prev_hs);
+
+      // Output: a new word was loaded in the previous cycle
+      if (new_word) occ[fn_sop ? int'(fn_data[7:4]) : cur_src]--;
 
       // Output: visibility of a new record
       if (new_word && fn_sop) begin
@@ -195,16 +233,24 @@ module tb_funnel;
       end
 
       // Flush of the previous cycle, now that the started record is known
-      if (flush_armed) begin
-        for (int s = 0; s < P; s++) begin
+      for (int s = 0; s < P; s++) begin
+        longint back;
+        longint back_flush;
+        back_flush = 0;
+        if (flush_armed) begin
           int n;
+          bit started;
           n = 0;
+          // a record of this source started in the flush cycle, so it is kept
+          started = new_word && fn_sop && int'(fn_data[7:4]) == s && flush_pending[s].size() > 0;
           foreach (q[s][k]) begin
             if (!q[s][k].visible && !q[s][k].dropped && (q[s][k].push_cycle < cycle)) begin
               foreach (flush_pending[s][m]) begin
                 if (flush_pending[s][m] == q[s][k].seq) begin
                   q[s][k].dropped = 1'b1;
                   n++;
+                  occ[s] -= q[s][k].len;
+                  back_flush += count_of(q[s][k].words[0]);
                 end
               end
             end
@@ -213,9 +259,29 @@ module tb_funnel;
           model_sec_drop[s] += n;
           if (n > 0) gate[s] = 1'b1;
           flush_pending[s].delete();
+          if (back_flush > 0) n_back_flush++;
+          if (back_flush > 0 && started) n_back_start++;
+          if (back_flush > 0 && cancel_prev[s]) n_back_cancel++;
         end
-        flush_armed = 1'b0;
+
+        // Counts given back for the drops of the previous cycle
+        back = back_flush + back_push[s];
+        if (back > TAIL_MAX) begin
+          back = TAIL_MAX;
+          n_back_sat++;
+        end
+        if (longint'(fn_drop_loss[s*TAIL_W+:TAIL_W]) != back) begin
+          fail($sformatf("source %0d: fn_drop_loss %0d, expected %0d for the drops of cycle %0d", s,
+                         fn_drop_loss[s*TAIL_W+:TAIL_W], back, cycle - 1));
+        end
+        back_total[s] += back;
+        back_seen[s] += longint'(fn_drop_loss[s*TAIL_W+:TAIL_W]);
+        back_push[s] = 0;
+        if (int'(fn_free[s*5+:5]) > FIFO_WORDS - occ[s]) begin
+          fail($sformatf("source %0d: fn_free %0d with %0d words held", s, fn_free[s*5+:5], occ[s]));
+        end
       end
+      flush_armed = 1'b0;
 
       // Bubble check
       if (!fn_valid && (cycle > last_fall + 8)) begin
@@ -254,6 +320,7 @@ module tb_funnel;
           bit flushed;
           bit drop_sec;
           bit drop_gate;
+          bit drop_full;
           r.len = int'(enc_rec_nwords_m1[s*2+:2]) + 1;
           for (int w = 0; w < 4; w++) r.words[w] = enc_rec_data[s*REC_BUS_W+w*WORD_W+:WORD_W];
           r.seq = r.words[0][63:35];
@@ -268,13 +335,21 @@ module tb_funnel;
           flushed = flushed || (fall && r.sec);
           drop_sec = r.sec && !sec_dbg_en;
           drop_gate = gate[s] && r.compact;
-          if (flushed || drop_sec || drop_gate) begin
+          drop_full = r.len > FIFO_WORDS - occ[s];
+          if (flushed || drop_sec || drop_gate || drop_full) begin
             model_drop[s]++;
             if (flushed || drop_sec) model_sec_drop[s]++;
             gate[s] = 1'b1;
+            back_push[s] += count_of(r.words[0]);
+            if (count_of(r.words[0]) > 0) begin
+              if (flushed && fall) n_back_fall_push++;
+              else if (drop_sec) n_back_sec++;
+              else if (drop_full) n_back_full++;
+            end
           end else begin
             accepted[s]++;
             q[s].push_back(r);
+            occ[s] += r.len;
             if (!r.compact) gate[s] = 1'b0;
           end
         end
@@ -303,13 +378,20 @@ module tb_funnel;
         len = $urandom_range(max_len, min_len);
         enc_loss_inc[s*4+:4] <= (!gen_stop && (loss_pct > 0) && ($urandom_range(99) < loss_pct)) ?
             4'($urandom_range(15, 1)) : 4'd0;
-        if (!gen_stop && src_on[s] && (len <= credit) && ($urandom_range(99) < src_pct[s])) begin
+        if (!gen_stop && src_on[s] && (len <= credit || (over_pct > 0 && $urandom_range(99) < over_pct)) &&
+            ($urandom_range(99) < src_pct[s])) begin
           bit sec;
           bit compact;
+          bit loss_rec;
           sec = $urandom_range(99) < secure_pct;
           compact = $urandom_range(99) < compact_pct;
+          loss_rec = !compact && loss_rec_pct > 0 && $urandom_range(99) < loss_rec_pct;
+          if (loss_rec) begin
+            len = 2;
+            sec = 1'b0;
+          end
           for (int w = 0; w < 4; w++) words[w] = {$urandom, $urandom};
-          words[0][3:0] = compact ? 4'd1 : 4'd2;
+          words[0][3:0] = compact ? 4'd1 : (loss_rec ? 4'd3 : 4'd2);
           words[0][7:4] = 4'(s);
           words[0][9:8] = 2'(len - 1);
           words[0][10] = sec;
@@ -397,6 +479,10 @@ module tb_funnel;
       if (drop_seen[s] != model_drop[s]) begin
         fail($sformatf("source %0d: fn_drop reported %0d, model %0d", s, drop_seen[s],
                        model_drop[s]));
+      end
+      if (back_seen[s] != back_total[s] || back_push[s] != 0) begin
+        fail($sformatf("source %0d: fn_drop_loss gave back %0d, model %0d", s, back_seen[s],
+                       back_total[s]));
       end
       rb_expect(16'h0280 + 16'(4 * s), 32'(delivered[s]), $sformatf("FN_RECORDS[%0d]", s));
       rb_expect(16'h0240 + 16'(4 * s), 32'(model_drop[s] + loss_sum[s]), $sformatf("FN_LOSS[%0d]", s));
@@ -524,6 +610,45 @@ module tb_funnel;
           for (int s = 0; s < P; s++) total += model_sec_drop[s];
           if (total == 0) fail("no record was dropped on withdrawal, the test did not exercise it");
           $display("secure drops: %0d", total);
+        end
+      end
+      "drop_loss": begin
+        // Full and loss records dropped by every cause give their counts back: waiting records
+        // flushed on withdrawal (also a waiting grant, and beside a record that starts in the
+        // flush cycle), tagged records pushed in the fall cycle or after it, and records that do
+        // not fit. Sources 8 to 15 carry counts near 2^29, so two of them saturate the sum.
+        secure_pct = 30;
+        compact_pct = 35;
+        loss_rec_pct = 20;
+        over_pct = 15;
+        dut.u_checker.fits_rule = 1'b0;
+        for (int s = 0; s < P; s++) begin
+          src_pct[s] = $urandom_range(100, 30);
+          weight[s] = $urandom_range(4, 1);
+          if (s >= 8) seq_next[s] = (1 << TAIL_W) - (1 << 20) - $urandom_range(1000);
+        end
+        gen_stop = 1'b1;
+        set_weights();
+        gen_stop = 1'b0;
+        for (int round = 0; round < 12; round++) begin
+          wait_cycles($urandom_range(1500, 300));
+          // every other withdrawal with a stalled sink, so the FIFOs are full and pushes do not fit
+          ready_pct = (round % 2 == 0) ? 0 : 100;
+          wait_cycles($urandom_range(100, 20));
+          sec_dbg_en <= 1'b0;
+          wait_cycles($urandom_range(100, 5));
+          ready_pct = 70;
+          wait_cycles($urandom_range(1000, 200));
+          sec_dbg_en <= 1'b1;
+        end
+        drain();
+        check_accounts();
+        $display("counts given back: flush %0d (start %0d, cancel %0d), fall push %0d, secure %0d, full %0d, saturated %0d",
+                 n_back_flush, n_back_start, n_back_cancel, n_back_fall_push, n_back_sec, n_back_full,
+                 n_back_sat);
+        if (n_back_flush == 0 || n_back_start == 0 || n_back_cancel == 0 || n_back_fall_push == 0 ||
+            n_back_sec == 0 || n_back_full == 0 || n_back_sat == 0) begin
+          fail("a kind of drop never gave a count back, the test did not exercise it");
         end
       end
       "regs": begin
