@@ -22,9 +22,11 @@ plan and the interface specification, who saw no RTL. The reviewer worked
 it through saturation, bursty sources, a stop with the funnel full and the
 memory stalled, stop-on-full, freeze, disable, secure withdrawal, queue
 flushes of a functional reset and a fall of ``dbg_en``, and found no fault.
-A review of the network interface read-out added R74 to R80. Every finding
-below held for the plan or the RTL, and the design carries the fix, except
-R80, which held for the bench's cross-check and is fixed there. The last
+A review of the network interface read-out added R74 to R80. A reading of
+the RTL and the constraints against the specification and the sign-off rules
+after release 1.2 added R81 to R84. Every finding below held for the plan,
+the RTL or the constraints, and the design carries the fix, except R80,
+which held for the bench's cross-check and is fixed there. The last
 column names the test or run that covers it, as ``unit/test`` from
 ``dv/tests/cases`` (run by ``make test``), or the lint, elaboration,
 model and proof runs (``make lint``, ``make elab``, ``make model``,
@@ -858,6 +860,57 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - The check accepts as many unmatched transactions at a target port as
        its UNTRACKED_OPEN reads.
      - ``top/ni_walk_all`` (a target port past 38 open)
+   * - R81
+     - A port stopped at beat granularity, a first W beat raised and held
+       with its AW still to come, an AR raised two cycles later and then a
+       step. The step picked the W beat, opened its AW too, passed the beat
+       downstream ahead of its address, kept the AR withheld and stayed
+       pending until the AW came. The shell bench's own pick had the same
+       rule, so the random tests agreed with it.
+     - serious
+     - A beat step picks a W beat only while W is owed. The bench, the
+       Murphi models and the step proof follow the specification's table,
+       and the proof and checker assert that a step passes a W beat ahead
+       of its AW only as the first beat of an AW that is raised.
+     - ``shell/beat_step_w_before_aw``, ``shell/burst_step_w_before_aw``,
+       ``shell/txn_step_w_before_aw``, ``top/step_w_before_aw``,
+       ``make formal`` (shell step task), ``make model``
+   * - R82
+     - A full record carrying a loss count N waits in its funnel FIFO with a
+       record that has the secure tag, and secure debug is withdrawn. The
+       flush counted the dropped records on ``fn_drop``, but N was gone, so
+       the TAIL counts of the port fell short of FN_LOSS (492 against 538
+       after 13 withdrawals). A tagged push in the falling cycle and a
+       record that did not fit lost their counts the same way.
+     - serious
+     - The funnel keeps the sum of the counts of its records not yet
+       started and gives back those of every dropped full or loss record
+       on ``fn_drop_loss`` in the next cycle. The encoder adds them to its
+       pending count.
+     - ``funnel/drop_loss``, ``encoder/drop_loss``,
+       ``encoder/drop_loss_sat``, ``top/loss_sec_flush``, ``make formal``
+       (funnel)
+   * - R83
+     - The SDC cut every port named ``dbg_rst_n``. In the funnel, sink,
+       monitor, event unit, encoder, port registers and port slice that
+       port is the synchronizer's pin net, so the recovery and removal
+       checks of their flops were never timed in their layouts and
+       syntheses.
+     - minor
+     - The raw pins are cut only in the designs that hold their
+       synchronizers. Elsewhere ``dbg_rst_n`` is a timed ``clk`` input, and
+       the timing steps report the worst recovery and removal check.
+     - ``make pnr`` and ``make synth`` (``reset_release`` lines)
+   * - R84
+     - ``clk`` and ``tck`` were one asynchronous clock group, which also
+       removed the TAP's request and response payload paths from timing. A
+       payload bit routed the long way could make a TAP write land at the
+       wrong register.
+     - minor
+     - The clocks are related by exceptions: hold cut, one ``clk`` period
+       on the toggles and the payload in both directions, the rest cut.
+     - ``make pnr UNIT=regs`` and ``make synth`` (``tap_request`` and
+       ``tap_response`` lines)
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the
