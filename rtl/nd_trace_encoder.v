@@ -269,17 +269,19 @@ module nd_trace_encoder (
       {6'd0, mon_untracked_lost} + (mon_fnrst_lost_valid ? {1'd0, mon_fnrst_lost_count} : 8'd0);
   wire [7:0] enc_local_lost = enc_seen_lost + {7'd0, enc_drop};
   wire [8:0] enc_tail_seen = {1'b0, enc_seen_lost} + {5'd0, fn_drop};
-  // the count of a record the funnel dropped comes back like a loss of this cycle
-  wire [TAIL_W:0] enc_tail_in = {{(TAIL_W - 8) {1'b0}}, enc_tail_seen} + {1'b0, fn_drop_loss};
   wire enc_loss_event = enc_drop | (enc_tail_seen != 9'd0) | (|fn_drop_loss);
 
   // loss count carried in TAIL, saturating
-  // The push decision settles late in the cycle, so the count is summed for both outcomes and
-  // picked by it afterwards.
-  wire [SUM_W-1:0] enc_sum_pushed = {2'b0, enc_full ? {TAIL_W{1'b0}} : enc_loss_q} +
-      {1'b0, enc_tail_in};
-  wire [SUM_W-1:0] enc_sum_held = {2'b0, enc_push_loss ? {TAIL_W{1'b0}} : enc_loss_q} +
-      {1'b0, enc_tail_in} + {{(SUM_W - 1) {1'b0}}, enc_build};
+  // The count of a record the funnel dropped comes back like a loss of this cycle. It is added
+  // to the pending count first, because this cycle's own losses and the push decision settle
+  // late, so the late terms see only a mux and one short-operand adder. Both outcomes of the
+  // push are summed and picked afterwards.
+  wire [TAIL_W:0] enc_loss_kept = {1'b0, enc_loss_q} + {1'b0, fn_drop_loss};
+  wire [TAIL_W:0] enc_loss_back = {1'b0, fn_drop_loss};
+  wire [SUM_W-1:0] enc_sum_pushed = {1'b0, enc_full ? enc_loss_back : enc_loss_kept} +
+      {{(SUM_W - 9) {1'b0}}, enc_tail_seen};
+  wire [SUM_W-1:0] enc_sum_held = {1'b0, enc_push_loss ? enc_loss_back : enc_loss_kept} +
+      {{(SUM_W - 9) {1'b0}}, enc_tail_seen} + {{(SUM_W - 1) {1'b0}}, enc_build};
   wire [SUM_W-1:0] enc_loss_sum = enc_push_txn ? enc_sum_pushed : enc_sum_held;
   wire [TAIL_W-1:0] enc_loss_next = (|enc_loss_sum[SUM_W-1:TAIL_W]) ? TAIL_MAX :
       enc_loss_sum[TAIL_W-1:0];
