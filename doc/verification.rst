@@ -42,13 +42,18 @@ Unit testbenches
        ``gran_change``, ``joint_slave``, ``early_write``, ``joint_early``,
        ``same_cycle``, ``fn_reset``, ``dbg_reset``, ``dbg_reset_edge``,
        ``fn_reset_edge``, ``target_open``, ``random_all``, ``mc_f1`` to
-       ``mc_f6``
+       ``mc_f6``, ``beat_step_w_before_aw``, ``burst_step_w_before_aw``,
+       ``txn_step_w_before_aw``
      - Wire identity with stops disabled. Stops and steps at every
        granularity under random traffic, checked against the bench's model
        of what the shell may and must admit, with a unit count per step.
        Slaves that wait for both AWVALID and WVALID, write data ahead of its
        address (also with a burst-granularity stop), beat steps on
-       interleaved read IDs, granularity changes while stopped, stop,
+       interleaved read IDs, a first W beat raised about 200 cycles ahead
+       of its AW on a stopped, settled port (the step takes a read raised
+       after it, or waits for the AW and takes it with its first beat, or
+       at burst and transaction granularity with its whole burst),
+       granularity changes while stopped, stop,
        continue and step in one cycle, functional and debug resets in
        mid-traffic with a handshake in the first cycle after release. The
        bench drives the raw reset inputs through two ``nd_rst_sync``
@@ -140,7 +145,8 @@ Unit testbenches
        ``secure``, ``securelate``, ``sync``, ``timejump``, ``fnreset``,
        ``fnreset_edge``, ``random``, ``idle_quiet_last``,
        ``idle_drain_last``, ``idle_held``, ``idle_fnreset``,
-       ``idle_dbgreset``, ``saturate_loss``
+       ``idle_dbgreset``, ``saturate_loss``, ``drop_loss``,
+       ``drop_loss_sat``
      - Every record decoded by an independent decoder: time and address
        reconstruction, a full record every 256, loss records and counts,
        records plus losses equal traced completions, saturated FIFOs that
@@ -164,12 +170,23 @@ Unit testbenches
        ``idle_dbgreset`` reset with a count pending. ``saturate_loss``
        pauses between bursts for longer than the quiet time but never lets
        the FIFO run empty, and no loss record may appear before the end.
+       The bench's funnel gives back on ``fn_drop_loss`` the counts of the
+       records its flushes drop, and every test checks that the TAIL
+       counts reaching the sink, plus those given back, cleared by a debug
+       reset or lost to saturation, equal the losses. ``drop_loss``
+       injects small give-backs and ``drop_loss_sat`` counts near
+       2\ :sup:`29` that drive the pending sum past 2\ :sup:`30`.
    * - funnel
      - ``regs``, ``fair_equal``, ``fair_weights``, ``weights_random``,
-       ``bursty_stall``, ``one_word``, ``secure_withdraw``
+       ``bursty_stall``, ``one_word``, ``secure_withdraw``, ``drop_loss``
      - Whole records in order per source, no interleaving, no bubble, the 5 %
        fairness target in every 8,192-cycle window (equal weights and 1 to
        4), delivered plus lost equals offered, secure withdrawal.
+       ``fn_drop_loss`` is compared every cycle with the bench's own model
+       of the FIFO, and ``drop_loss`` drops full and loss records by every
+       cause (a withdrawal flush, a flush beside a record that starts in
+       that cycle, a cancelled grant, a tagged push in and after the fall
+       cycle, a record that does not fit, saturation).
    * - sink
      - ``regs``, ``buf_basic``, ``buf_wrap``, ``buf_stop``, ``post_trig``,
        ``enable_no_clear``, ``secure_lock``, ``mem_basic``, ``mem_share``, ``mem_refill_stall``,
@@ -361,7 +378,8 @@ Unit testbenches
        ``sink_port_dbg_reset``, ``seq_random``, ``seq_counts``,
        ``seq_restart``, ``seq_armed_writes``, ``seq_port_alone``,
        ``seq_stop_long``, ``seq_counter_state``, ``seq_same_cycle``,
-       ``seq_halt_pin``, ``seq_resets``, ``seq_tap``, the trace port tests
+       ``seq_halt_pin``, ``seq_resets``, ``seq_tap``, ``step_w_before_aw``,
+       ``loss_sec_flush``, the trace port tests
        listed under "Trace port" and the read-out tests listed under
        "Network interface read-out"
      - The full-size block in the system bench, each run also checked by
@@ -419,7 +437,15 @@ Unit testbenches
        the count pending and then restarts it, ``loss_mem_stall`` stalls
        the memory port in memory mode and then releases it, and
        ``loss_fnreset`` and ``loss_dbgreset`` apply each reset with a count
-       pending in mid-traffic. The ``sink_share_*`` tests write the ring
+       pending in mid-traffic. ``loss_sec_flush`` withdraws secure debug
+       six times under saturating traffic with 40 % secure transactions,
+       then lets the fabric drain, and every port's TAIL counts of full and
+       loss records must add up to FN_LOSS. ``step_w_before_aw`` stops one
+       port, raises a first W beat about 200 cycles ahead of its AW and an
+       AR after it, and steps at beat, burst and transaction granularity
+       (seed 1 starts at beat, 2 at burst, 3 at transaction). The model
+       predicts the unit of every step from the Steps table and the turn.
+       The ``sink_share_*`` tests write the ring
        against the DDR model with random AWREADY, WREADY and B delays and
        three stalls of 1,100 to 2,000 cycles with WVALID raised, and count
        the W beats in every sliding 1,024-cycle window at the default share
@@ -1543,6 +1569,9 @@ one unit per step                   an observer counts units independently of
                                     whole W burst otherwise). It must reach
                                     exactly one, and the port must be settled
                                     when the step ends
+no W ahead of an unraised AW        a step passes a W beat ahead of its AW
+                                    only while that AW is raised, at beat
+                                    granularity only as its first beat
 stopped port settles                liveness: once the debugger sends nothing
                                     more, a settled state without a pending
                                     step is reachable from every stopped state
@@ -1575,8 +1604,8 @@ FAIL line per model and exits nonzero on any error.
 ================  ========  ===========  ========
 Model             States    Rules fired  Run time
 ================  ========  ===========  ========
-nd_shell_write    255,486   1,444,686    7 s
-nd_shell_read     160,692   934,137      3 s
+nd_shell_write    250,344   1,416,306    7 s
+nd_shell_read     155,832   906,831      3 s
 ================  ========  ===========  ========
 
 To be sure that the checks can fail, the write model was also run with each
@@ -1586,7 +1615,7 @@ of these rules broken on purpose, and each run failed:
 Broken rule                                                  Failure found
 ==========================================================  =================================
 beat step may pick AW while a W beat is still owed           step admitted more than one unit
-beat step may pick a W beat whose AW has not passed          AW handshake outside the step unit
+beat step may pick a W beat whose AW has not passed          step admitted a W beat ahead of its AW
 W not kept open for a waiting AW                             stopped port settles (liveness)
 AW kept open only for the first W beat of the next write     stopped port settles (liveness)
 AW kept open only for a waiting first W beat                 stopped port settles (liveness)
@@ -1771,18 +1800,23 @@ step               a step on a settled port admits exactly one unit
                    command and its whole W burst; transaction: the
                    same, then nothing until quiescent), a step that
                    follows a granularity change admits no new unit,
-                   and every step ends settled
+                   every step ends settled, and a beat step passes a
+                   W beat whose AW has not passed only as the first
+                   beat of an AW raised and withheld at the last edge
 cover              the corner cases above are reachable
 =================  =================================================
 
 Trace funnel
 ~~~~~~~~~~~~
 
-The funnel is proven with two sources and FIFOs of four words, the smallest
-that still holds a four-word record. ``run.sh`` writes a copy of
-``nd_defs.vh`` with ``ND_FIFO_WORDS`` set to 4 into ``build/formal/proof_size``
-and the funnel tasks read that copy, so every other definition is the
-product one. Record pushes, lengths, secure tags, loss increments, sink
+The funnel is proven with two sources, FIFOs of four words, the smallest
+that still holds a four-word record, and 4-bit loss counts in TAIL.
+``run.sh`` writes a copy of ``nd_defs.vh`` with ``ND_FIFO_WORDS`` and
+``ND_REC_TAIL_W`` set to 4 into ``build/formal/proof_size`` and the funnel
+tasks read that copy, so every other definition is the product one. At
+29 bits yices left the induction step of the loss-count invariants
+undecided after 15 minutes (8 bits after 9 minutes), and the funnel checker
+holds the same invariants at 29 bits in every simulation. Record pushes, lengths, secure tags, loss increments, sink
 READY, ``sec_dbg_en`` and the register bus are free, and so are the weights
 (any value from 0 to 255). The debug reset is applied only at the start.
 At the product FIFO size of 16 words the induction step of ``count`` did not
@@ -1800,7 +1834,12 @@ offered. Per source, the records offered minus the records delivered and the
 drops reported on ``fn_drop`` equal the records still inside the funnel (not
 yet granted, granted and waiting, in the output stage, or dropped and not
 yet reported). That difference is never negative and is zero whenever
-``fn_idle`` is high.
+``fn_idle`` is high. Per source it also shows that the loss counts of the
+full and loss records offered equal those of the records started towards
+the sink plus those given back on ``fn_drop_loss`` plus ``carry_q``, that
+``carry_q`` is the sum of the counts of the records not yet started, and
+that ``fn_drop_loss`` is the saturated sum of the cycle before and zero
+otherwise.
 
 Neither goal is inductive on its own, and abc pdr did not decide them (it
 reached frame 152 in 25 minutes). We therefore added invariants that tie
@@ -2068,8 +2107,8 @@ are short. Almost all of that time is the C++ build.
 Results
 ~~~~~~~
 
-The status column of ``mutants.tsv`` holds these counts over its 100 rows,
-M01 to M100.
+The status column of ``mutants.tsv`` holds these counts over its 105 rows,
+M01 to M105.
 
 .. list-table::
    :header-rows: 1
@@ -2077,7 +2116,7 @@ M01 to M100.
    * - Status
      - Rows
    * - killed
-     - 87
+     - 90
    * - equivalent
      - 7 (M27 and M91 by eqy, M43, M50, M55, M65 and M84 by sby)
    * - waived
@@ -2085,7 +2124,7 @@ M01 to M100.
    * - survived
      - 0
    * - line-gone
-     - 4 (M16, M23, M29, M38)
+     - 6 (M16, M23, M29, M38, M103, M105)
 
 In the last two-core CI run of the current tree ``make mutants`` took
 835 s and reported 87 passed and 0 failed (251 s on eight cores before the
@@ -2158,6 +2197,19 @@ RTL with their line numbers refreshed. M91 is proven equivalent by
 ``dv/mutants/M91.eqy`` (``run.py --ids M91 --prove``). It changes the entry
 that an index out of range selects, and such a selection is never valid, so
 its capture reads as zero either way.
+
+The tenth draw was taken over the lines changed since the interface's
+give-back rule (commit c506735) by the two fixes of the step pick and of
+the loss counts of dropped records. ``draw.py --add 2 2 --round 10`` over
+the 23 candidate lines of the funnel and encoder added M102 to M105 (drawn
+as M101 to M104 and numbered on after the shell's row). For the shell the
+draw could not target the changed pick line alone, so M101 was added on that
+line with the operator list of ``draw.py``. ``run.py --ids`` killed all
+five: M101 by ``shell/beat_step_w_before_aw``, M102 by the funnel checker's
+``a_count_balance`` in ``funnel/drop_loss``, M103 and M104 by the encoder
+checker and M105 by the encoder bench's own count check. The encoder's sums
+were then reordered for timing, which removed the lines of M103 and M105,
+so they are line-gone and no row has been drawn over the reordered lines.
 
 A row counts as line-gone only when its old text is nowhere in its file.
 M08 and M31 had been marked line-gone while their text was still a few lines
@@ -2564,6 +2616,45 @@ base). These are the open points, each with its reason.
        no RTL change is made, and the layout's hold repair inserts the delay
        (see the sink layout). Every other path of the block meets setup and
        hold at both corners before placement.
+   * - Funnel synthesis at full size misses setup
+     - ``make synth UNIT=funnel`` gives -0.671 ns of setup slack at the slow
+       corner (+3.728 ns fast). The path starts at one source's
+       ``enc_rec_valid`` input, which the unit's SDC gives 3.5 ns of input
+       delay, selects that source's flush into the cancel of another
+       source's waiting grant, and ends in that source's saturating
+       FN_SEC_DROP counter. Before the loss give-back the unit had +1.861
+       ns. In the whole block the input comes from an encoder flop and
+       ``make synth`` meets setup (+0.663 ns on ``clk``). No RTL change was
+       tried yet. A fix would sum the counter for both values of the
+       cancel and pick by it afterwards.
+   * - Runs on the RTL before the encoder's sums were reordered
+     - ``make gates``, whole-block ``make synth`` and the funnel's layout
+       ran on a tree whose encoder added the given-back count after this
+       cycle's losses, and whose funnel differed from the current one in a
+       comment only. The reordered encoder was proven equivalent to that
+       one with Yosys (``equiv_make``, ``equiv_simple -seq 2``,
+       ``equiv_induct``, all 4,989 equivalence cells proven).
+   * - Loss give-back at the top level
+     - ``loss_sec_flush`` cannot aim a tagged full record at the cycle in
+       which secure debug falls. It relies on six falls at random phase
+       under saturating traffic with 40 % secure transactions, and the
+       funnel bench's ``drop_loss`` covers that cycle. The trace model
+       accepts a full or loss record from 8 cycles before to 4 cycles after
+       a fall of secure debug that lacks a given-back count, if the records
+       after it make the count up.
+   * - Protocol model at burst granularity
+     - The Murphi write model lets W pass while a picked AW is raised
+       upstream but not yet offered downstream, where the RTL waits until
+       the AW has passed or waits downstream. The model is looser than the
+       RTL there.
+   * - Reordered encoder lines without mutants
+     - M103 and M105 lost their lines when the encoder's sums were
+       reordered for timing, and no row has been drawn over the new lines.
+   * - Further seeds not run on the current design
+     - ``make regress`` last ran on the design before the step-pick and
+       loss give-back fixes (664 passed, 0 failed). The seeds 2 and 3 of
+       ``step_w_before_aw`` and ``loss_sec_flush`` and every other regress
+       line have not been run on the current design.
    * - Reset crossings left with one sampling flop
      - Every flop that a flop outside the debug reset samples, and every
        output that the debug reset clears, now changes only just after a
@@ -2708,10 +2799,11 @@ base). These are the open points, each with its reason.
        for steps that start on a settled port, and the pick order is not
        proven. The proofs run with 3-bit open counts.
    * - Funnel proof size and assumptions
-     - The funnel is proven with two sources and four-word FIFOs. At the
-       product size of 16 words the induction step of ``count`` did not
-       finish in 10 minutes, so at that size the invariants are only checked
-       in simulation. The service bound starts again at every register
+     - The funnel is proven with two sources, four-word FIFOs and 4-bit
+       loss counts. At the product size of 16 words the induction step of
+       ``count`` did not finish in 10 minutes, and at 29-bit (and 8-bit)
+       loss counts the loss-count invariants were undecided, so at those
+       sizes the invariants are only checked in simulation. The service bound starts again at every register
        write, and the debug reset is applied only at the start.
    * - Early-write buffer corner
      - An AW claiming its early data in the same cycle as a new early beat

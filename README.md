@@ -132,12 +132,13 @@ traffic. Every figure is the worst over all seeds run, which are seeds 1
 to 12 for each test unless the row says otherwise. CI (`make test`) runs
 one seed of every test name, and a few more where a seed once failed or
 came closest to a limit (for example `fairness_weights` 12 and
-`fairness_mem` 5), 93 top-level runs in all. The other seeds that the
+`fairness_mem` 5), 95 top-level runs in all. The other seeds that the
 tables quote are lines of `dv/tests/cases/top.tests` that end in `regress`
-and run in `make regress` (217 lines). Every figure in the tables below
-comes from one `make regress` run on the current design: 5,360 s on four
-cores while the two-core CI runs and `make gates` used three of the others,
-664 passed, 0 failed, no known failure.
+and run in `make regress` (221 lines). The figures of the next table come
+from one `make regress` run on the design before the step-pick and loss
+give-back fixes: 5,360 s on four cores, 664 passed, 0 failed, no known
+failure. `make regress` has not been run on the current design, whose new
+tests are named in the closure and implementation tables below.
 
 | Figure | Target | Measured, worst over all seeds | Make target (test) |
 |---|---|---|---|
@@ -168,14 +169,14 @@ Closure checks:
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,368 of 2,371), 98.4 % of branches (1,076 of 1,093), 103 of 103 cover points (the 28 new ones reach an answered read of every read-out register, each kind of refused access, a walk that `NI_CHANGE` rejected and a secure address and W beat read both ways), over the 446 runs with coverage of `make test` in the last two-core CI run, all passing | `make coverage` |
-| Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding, the stop task also for every VALID a stopped shell raises downstream | `make formal` |
-| Funnel proofs | proven | service bound and record accounting proven by k-induction at depth 1, two sources and four-word FIFOs | `make formal` |
+| Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding, the stop task also for every VALID a stopped shell raises downstream, the step task also that a beat step passes a W beat ahead of its AW only as the first beat of an AW raised and withheld | `make formal` |
+| Funnel proofs | proven | service bound, record accounting and the balance of loss counts (offered = started towards the sink + given back on `fn_drop_loss` + held) proven by k-induction at depth 1, two sources, four-word FIFOs and 4-bit loss counts (at 29 and 8 bits the loss-count step was undecided, and the funnel checker holds the same invariants at 29 bits in simulation) | `make formal` |
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Read-out access and secure rules proof | proven | `nd_port_regs` alone with a free register bus, shell status, enables, withheld bits, payloads and capture: an `NI_*` access is answered exactly when the port was stopped with `dbg_en` high in its request cycle, a refused one returns zero and changes nothing, only an accepted `NI_INDEX` write captures, and secure addresses, strobes and data read zero without `sec_dbg_en`; four tasks proven by abc pdr and a cover task (smtbmc, depth 12) that reaches an answered and a refused access, a capture with all three requests withheld and secure words shown and hidden, each task under 20 s alone; four deliberate test bugs in copies of the RTL each fail their task | `make formal` |
-| Mutants | every mutant killed, at most two waived | M87 to M100 are the fourteen deliberate test bugs drawn over the read-out's lines (`draw.py --add 7 7 --round 9` over the lines changed since release 1.2, 94 candidate lines): 13 killed, twelve by the compares of the monitor, regs and shell benches and M90 by the table checker's `a_ni_valid_busy`, and M91 proven equivalent (`python3 dv/mutants/run.py --ids M91 --prove`). M96 and M97 were first recorded as survivors and are killed on the final RTL. In all, 87 rows killed, 7 proven equivalent (M27, M43, M50, M55, M65, M84, M91), 2 waived (M24, M34) and 4 line-gone (M16, M23, M29, M38), as in `doc/verification.rst`; four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them | `make mutants` |
+| Mutants | every mutant killed, at most two waived | M101 to M105 are the deliberate test bugs of the tenth draw over the lines of the step-pick and loss give-back fixes: all five killed (M101 by `shell/beat_step_w_before_aw`, M102 to M105 by the funnel and encoder checkers and benches), and M103 and M105 then lost their lines when the encoder's sums were reordered for timing. M87 to M100 are the read-out's rows. In all, 90 rows killed, 7 proven equivalent (M27, M43, M50, M55, M65, M84, M91), 2 waived (M24, M34) and 6 line-gone (M16, M23, M29, M38, M103, M105), as in `doc/verification.rst`; four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them | `make mutants` |
 | CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | **missed on two cores**: 3,782 s (63 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while `make regress` loaded four other cores for its first 27 minutes: `make test` 2,941 s (447 passed, 0 failed), `make coverage` 4 s, `make mutants` 835 s (87 passed), and beside them `make formal` 795 s (28 proofs), lint 51 s and elab 199 s; 669 passed, 0 failed. An earlier run of the same tests with more load beside it took 3,642 s and failed only `make coverage`, whose exclusion had kept the line number of the filter write decode from before the read-out (now fixed). Eight cores were not measured on the current tree | `.ci/run` |
-| Shell protocol model | no violation, no hang | pass, 255,486 and 160,692 states | `make model` |
+| Shell protocol model | no violation, no hang | pass, 250,344 and 155,832 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
 at full size, and its slack is timed before placement after the flow's
@@ -187,24 +188,24 @@ Slack is in ns.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Port slice size | at most 118,000 cells | 114,846 cells (106,164 before the read-out) | `make cells` |
-| Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,643,559 cells and 2 macros, 365,088 flops, 53.4 mm2; synthesis 608 s and 7.0 GB, timing step 1,348 s and 13.8 GB, both pinned to two cores while other jobs loaded the machine (the first timing step was stopped by the machine running out of memory beside two layouts and two testbench builds, and was run again on the same netlist with `ND_TIMING_ONLY=1`); `clk` setup +0.663 slow, +3.201 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +12.528 slow, +12.684 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
+| Port slice size | at most 118,000 cells | 115,086 cells (114,846 before the loss give-back) | `make cells` |
+| Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,550,574 cells and 2 macros, 366,080 flops, 53.2 mm2; synthesis 806 s and 9.4 GB, timing step 2,293 s and 13.9 GB, pinned to two cores while layouts, `make gates` and testbench builds loaded the machine; `clk` setup +0.663 slow, +3.279 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +9.485 slow, +10.030 fast; release of the debug reset (recovery and removal) setup +8.847 slow, +9.745 fast, hold +0.571 slow, +0.237 fast; TAP request payload and toggle (`tck` to `clk`) +9.791 slow, +10.154 fast, response (`clk` to `tck`) +9.485 slow, +10.030 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement). Run on the RTL before the encoder's loss sums were reordered for timing, which `yosys` `equiv_simple` proved equivalent | `make synth` |
 | Port slice, full size | no negative slack | 212,474 cells, 21,398 flops (the outstanding table 132,295 cells, the port registers 8,142, the shell 434); synthesis 379 s and 0.54 GB, timing step 95 s; setup +1.838 slow, +2.874 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
-| Funnel, full size | no negative slack | 159,581 cells, 19,586 flops; setup +1.861 slow, +4.794 fast; hold +0.360 slow, +0.175 fast | `make synth UNIT=funnel` |
-| Sink with both macros and the trace port | no negative slack | 9,090 cells and 2 macros, 1,540 flops (the port with its FIFO, synchronizers and clock buffer at least 2,710 cells and 533 flops, the FIFO alone 689 cells and 270 flops); `clk` setup +0.490 slow, +5.179 fast; `trc_clk` setup +8.379 slow, +9.561 fast; port pins against `trc_clk_out` +1.424 slow, +1.582 fast; hold +0.288 slow, +0.123 fast on `trc_clk`, and -0.434 slow, -0.152 fast on `clk` at the macros' data inputs only | `make synth UNIT=sink` |
-| Monitor, full size | no negative slack | 160,027 cells, 13,889 flops; setup +2.170 slow, +6.104 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=monitor` |
-| Register block with TAP, full size | no negative slack | 1,749 cells, 477 flops; setup +5.854 slow, +6.468 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
+| Funnel, full size | no negative slack | **missed**: 184,423 cells, 20,578 flops; setup -0.671 slow, +3.728 fast; hold +0.335 slow, +0.142 fast. The failing path runs from one source's `enc_rec_valid` input (3.5 ns input delay) through the cancel of another source's waiting grant into its FN_SEC_DROP counter; in the whole block the same input comes from an encoder flop and the block meets timing (row above). See the known issues | `make synth UNIT=funnel` |
+| Sink with both macros and the trace port | no negative slack | 9,090 cells and 2 macros, 1,540 flops; `clk` setup +0.490 slow, +5.179 fast; `trc_clk` setup +8.379 slow, +9.561 fast; port pins against `trc_clk_out` +1.424 slow, +1.582 fast; release of the debug reset setup +6.192 slow, +6.607 fast, hold +0.574 slow, +0.238 fast; hold +0.288 slow, +0.123 fast on `trc_clk`, and -0.434 slow, -0.152 fast on `clk` at the macros' data inputs only | `make synth UNIT=sink` |
+| Monitor, full size | no negative slack | 168,627 cells, 14,287 flops; setup +2.166 slow, +6.053 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.873 slow, +0.538 fast | `make synth UNIT=monitor` |
+| Register block with TAP, full size | no negative slack | 1,749 cells, 477 flops; `clk` setup +5.854 slow, +6.468 fast; `tck` setup +9.485 slow, +10.030 fast; TAP request +9.791 slow, +10.154 fast, response +9.485 slow, +10.030 fast; release of the debug reset setup +9.338 slow, +9.954 fast, hold +0.571 slow, +0.237 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
 | Stop network with timestamp and trigger sequencer, full size | no negative slack | 7,937 cells, 1,122 flops (the sequencer 4,731 cells and 737 flops); setup +4.648 slow, +5.954 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
-| Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast | `make pnr UNIT=regs` |
+| Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast; TAP request +9.642 slow, +10.095 fast, response +9.403 slow, +10.004 fast; release of the debug reset setup +7.712 slow, +9.312 fast, hold +0.533 slow, +0.218 fast | `make pnr UNIT=regs` |
 | Stop network with timestamp and trigger sequencer, two ports, routed | every net routed, no DRC, no negative slack | 4,671 cells, 4,720 nets all routed, 0 DRC; setup +3.067 slow, +5.420 fast; hold +0.130 slow, +0.192 fast | `make pnr UNIT=stop` |
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,962 cells, 14,412 nets all routed, 0 DRC; setup +1.173 slow, +4.687 fast; hold +0.472 slow, +0.194 fast | `make pnr UNIT=funnel` |
-| Sink with both macros and the trace port, routed, `clk` and `trc_clk` | every net routed, no DRC, no negative slack | 13,407 cells and 2 macros, 13,619 nets all routed, 0 DRC; setup +0.237 slow, +1.428 fast (the fast corner's worst path is a trace pin against `trc_clk_out`); hold +0.212 slow, +0.128 fast | `make pnr UNIT=sink` |
-| Shell, full size, routed | every net routed, no DRC, no negative slack | 512 cells, 534 nets all routed, 0 DRC; setup +1.402 slow, +2.600 fast; hold +0.242 slow, +0.193 fast | `make pnr UNIT=shell` |
+| Sink with both macros and the trace port, routed, `clk` and `trc_clk` | every net routed, no DRC, no negative slack | 13,432 cells and 2 macros, 13,643 nets all routed, 0 DRC; setup +0.404 slow, +1.445 fast (the fast corner's worst path is a trace pin against `trc_clk_out`); hold +0.250 slow, +0.126 fast; release of the debug reset setup +4.537 slow, +5.996 fast, hold +0.760 slow, +0.314 fast | `make pnr UNIT=sink` |
+| Shell, full size, routed | every net routed, no DRC, no negative slack | 528 cells, 550 nets all routed, 0 DRC; setup +1.123 slow, +2.501 fast; hold +0.248 slow, +0.192 fast; reset release setup +5.812 slow, +6.490 fast, hold +0.566 slow, +0.387 fast. `make synth UNIT=shell`: 468 cells, 55 flops, setup +1.979 slow, +2.805 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,575 cells, 12,046 nets all routed, 0 DRC; setup +0.420 slow, +4.340 fast; hold +0.156 slow, +0.190 fast | `make pnr UNIT=encoder` |
-| Port registers, full size, routed | every net routed, no DRC, no negative slack | 10,898 cells, 11,407 nets all routed, 0 DRC; setup +2.433 slow, +5.162 fast; hold +0.479 slow, +0.198 fast | `make pnr UNIT=port_regs` |
-| Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,574 cells, 26,050 nets all routed, 0 DRC; setup +0.193 slow, +4.121 fast; hold +0.460 slow, +0.193 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
-| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 64,331 cells, 65,198 nets all routed, 0 DRC; setup +0.484 slow, +4.976 fast; hold +0.303 slow, +0.127 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 229,980 cells on the current RTL; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 55 of 55 pass on the SRAM macro model; 4,278 s in all on one core beside other jobs, synthesis 164 s | `make gates` |
+| Port registers, full size, routed | every net routed, no DRC, no negative slack | 10,849 cells, 11,361 nets all routed, 0 DRC; setup +2.357 slow, +5.154 fast; hold +0.474 slow, +0.197 fast; release of the debug reset setup +4.247 slow, +5.896 fast, hold +0.720 slow, +0.408 fast | `make pnr UNIT=port_regs` |
+| Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,548 cells, 26,022 nets all routed, 0 DRC; setup +0.310 slow, +4.105 fast; hold +0.409 slow, +0.171 fast; release of the debug reset setup +5.066 slow, +6.251 fast, hold +0.439 slow, +0.291 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
+| Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 64,400 cells, 65,272 nets all routed, 0 DRC; setup +0.429 slow, +5.032 fast; hold +0.247 slow, +0.123 fast; release of the debug reset setup +3.782 slow, +5.648 fast, hold +1.036 slow, +0.544 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 233,923 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 55 of 55 pass on the SRAM macro model; synthesis 193 s. Run on the RTL before the encoder's loss sums were reordered for timing (proven equivalent, see the known issues) | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
@@ -212,16 +213,19 @@ the clock is still ideal there. The layout's hold repair fixes it (see the
 sink layout).
 
 The released version is still 1.2, with stream mode and the trace port,
-after 1.1 with the trigger sequencer. The read-out of network interface
-state while stopped is in the RTL and complete, and every check of it
-passes: `make regress`, `make model`, `make gates`, whole-block
-`make synth`, `make synth UNIT=port_slice`, `make cells` and `make pnr` of
-the monitor, the port registers and the shell on the final RTL, as the
-tables above say, and `.ci/run` with 669 passed and 0 failed. Release 1.3
-is not stated because `.ci/run` took 63 minutes on two cores, over the
-60-minute limit. Of the RTL only the shell, the monitor and the port
-registers changed for the read-out, and the other units keep the layouts
-and figures in the tables.
+after 1.1 with the trigger sequencer. Since then the RTL has gained the
+read-out of network interface state while stopped and two fixes: a beat
+step no longer takes a first W beat whose AW has not passed, and a record
+that the funnel drops gives back the loss count it carried
+(`fn_drop_loss`), so the TAIL counts of a port add up to FN_LOSS. The
+constraints now time the release of the synchronized debug reset in every
+unit and the TAP's payload crossing. Release 1.3 is not stated, because
+`make synth UNIT=funnel` misses setup by 0.671 ns at the slow corner,
+`make regress` has not been run on the current design, and `.ci/run` was
+last measured on two cores at 63 minutes, over the 60-minute limit. The
+layouts of the shell, sink, monitor, event unit, port registers and
+register block, and the unit syntheses in the table, ran on the current
+constraints.
 
 ## Known issues
 
@@ -236,7 +240,9 @@ and a late fall can send one extra sync record and let one completion of
 the old session into the new statistics; a VALID raised during a step is
 judged by the step properties only through its handshakes; and the hold
 slack before placement is negative at the trace buffer macros' inputs until
-the layout's hold repair. `.ci/run` takes 63 minutes on two cores, over
-its 60-minute limit, so release 1.3 is not stated. The read-out does not
+the layout's hold repair. `.ci/run` took 63 minutes on two cores when last
+measured there, over its 60-minute limit. `make synth UNIT=funnel` misses
+setup by 0.671 ns at the slow corner on the unit's input budget, and the
+funnel's loss-count proof runs with 4-bit counts. The read-out does not
 show the untracked tail of the W order or how many untracked commands stand
 ahead of an entry, and `NI_CHANGE` wraps after 2^32 cycles with handshakes.
