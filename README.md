@@ -190,7 +190,7 @@ Slack is in ns.
 |---|---|---|---|
 | Port slice size | at most 118,000 cells | 115,086 cells (114,846 before the loss give-back) | `make cells` |
 | Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,550,574 cells and 2 macros, 366,080 flops, 53.2 mm2; synthesis 806 s and 9.4 GB, timing step 2,293 s and 13.9 GB, pinned to two cores while layouts, `make gates` and testbench builds loaded the machine; `clk` setup +0.663 slow, +3.279 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +9.485 slow, +10.030 fast; release of the debug reset (recovery and removal) setup +8.847 slow, +9.745 fast, hold +0.571 slow, +0.237 fast; TAP request payload and toggle (`tck` to `clk`) +9.791 slow, +10.154 fast, response (`clk` to `tck`) +9.485 slow, +10.030 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement). Run on the RTL before the encoder's loss sums were reordered for timing, which `yosys` `equiv_simple` proved equivalent | `make synth` |
-| Port slice, full size | no negative slack | 212,474 cells, 21,398 flops (the outstanding table 132,295 cells, the port registers 8,142, the shell 434); synthesis 379 s and 0.54 GB, timing step 95 s; setup +1.838 slow, +2.874 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=port_slice` |
+| Port slice, full size | no negative slack | 218,603 cells, 21,398 flops; synthesis 584 s and 0.55 GB, timing step 122 s; setup +1.903 slow, +2.771 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.688 slow, +0.457 fast. `make synth UNIT=encoder`: 9,274 cells, 1,217 flops, setup +1.260 slow, +4.541 fast (-1.243 slow before the loss sums were reordered) | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | **missed**: 184,423 cells, 20,578 flops; setup -0.671 slow, +3.728 fast; hold +0.335 slow, +0.142 fast. The failing path runs from one source's `enc_rec_valid` input (3.5 ns input delay) through the cancel of another source's waiting grant into its FN_SEC_DROP counter; in the whole block the same input comes from an encoder flop and the block meets timing (row above). See the known issues | `make synth UNIT=funnel` |
 | Sink with both macros and the trace port | no negative slack | 9,090 cells and 2 macros, 1,540 flops; `clk` setup +0.490 slow, +5.179 fast; `trc_clk` setup +8.379 slow, +9.561 fast; port pins against `trc_clk_out` +1.424 slow, +1.582 fast; release of the debug reset setup +6.192 slow, +6.607 fast, hold +0.574 slow, +0.238 fast; hold +0.288 slow, +0.123 fast on `trc_clk`, and -0.434 slow, -0.152 fast on `clk` at the macros' data inputs only | `make synth UNIT=sink` |
 | Monitor, full size | no negative slack | 168,627 cells, 14,287 flops; setup +2.166 slow, +6.053 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.873 slow, +0.538 fast | `make synth UNIT=monitor` |
