@@ -2512,8 +2512,8 @@ the same logs as at ``-O0``, so the difference comes from the counters.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures come from ``make coverage`` in the last two-core CI run of
-the current tree, over the data of its ``make test``: 446 passing runs of
+These figures come from ``make coverage`` in the last CI run of the
+current tree (six cores), over the data of its ``make test``: 462 passing runs of
 the unit testbenches, the OpenOCD bench and the system bench with every
 unit checker bound, and no failing run. The port registers, the monitor's
 table and the shell reach all of their lines and branches.
@@ -2521,9 +2521,9 @@ table and the shell reach all of their lines and branches.
 ==================================  ===========  =====  =======
 Measure                             Covered      Total  Percent
 ==================================  ===========  =====  =======
-lines of ``rtl/*.v``                2,368        2,371  99.9 %
-branches of ``rtl/*.v``             1,076        1,093  98.4 %
-cover points in bound checkers      103          103
+lines of ``rtl/*.v``                2,384        2,387  99.9 %
+branches of ``rtl/*.v``             1,089        1,105  98.6 %
+cover points in bound checkers      105          105
 ==================================  ===========  =====  =======
 
 The figures per file and per bench and the list of points not reached

@@ -168,14 +168,14 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,368 of 2,371), 98.4 % of branches (1,076 of 1,093), 103 of 103 cover points (the 28 new ones reach an answered read of every read-out register, each kind of refused access, a walk that `NI_CHANGE` rejected and a secure address and W beat read both ways), over the 446 runs with coverage of `make test` in the last two-core CI run, all passing | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,384 of 2,387), 98.6 % of branches (1,089 of 1,105), 105 of 105 cover points of the bound checkers, over the 462 passing runs with coverage of `make test` in the last CI run (`make coverage` 107 passed, 0 failed) | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding, the stop task also for every VALID a stopped shell raises downstream, the step task also that a beat step passes a W beat ahead of its AW only as the first beat of an AW raised and withheld | `make formal` |
 | Funnel proofs | proven | service bound, record accounting and the balance of loss counts (offered = started towards the sink + given back on `fn_drop_loss` + held) proven by k-induction at depth 1, two sources, four-word FIFOs and 4-bit loss counts (at 29 and 8 bits the loss-count step was undecided, and the funnel checker holds the same invariants at 29 bits in simulation) | `make formal` |
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Read-out access and secure rules proof | proven | `nd_port_regs` alone with a free register bus, shell status, enables, withheld bits, payloads and capture: an `NI_*` access is answered exactly when the port was stopped with `dbg_en` high in its request cycle, a refused one returns zero and changes nothing, only an accepted `NI_INDEX` write captures, and secure addresses, strobes and data read zero without `sec_dbg_en`; four tasks proven by abc pdr and a cover task (smtbmc, depth 12) that reaches an answered and a refused access, a capture with all three requests withheld and secure words shown and hidden, each task under 20 s alone; four deliberate test bugs in copies of the RTL each fail their task | `make formal` |
 | Mutants | every mutant killed, at most two waived | M101 to M105 are the deliberate test bugs of the tenth draw over the lines of the step-pick and loss give-back fixes: all five killed (M101 by `shell/beat_step_w_before_aw`, M102 to M105 by the funnel and encoder checkers and benches), and M103 and M105 then lost their lines when the encoder's sums were reordered for timing. M87 to M100 are the read-out's rows. In all, 90 rows killed, 7 proven equivalent (M27, M43, M50, M55, M65, M84, M91), 2 waived (M24, M34) and 6 line-gone (M16, M23, M29, M38, M103, M105), as in `doc/verification.rst`; four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | **missed on two cores**: 3,782 s (63 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while `make regress` loaded four other cores for its first 27 minutes: `make test` 2,941 s (447 passed, 0 failed), `make coverage` 4 s, `make mutants` 835 s (87 passed), and beside them `make formal` 795 s (28 proofs), lint 51 s and elab 199 s; 669 passed, 0 failed. An earlier run of the same tests with more load beside it took 3,642 s and failed only `make coverage`, whose exclusion had kept the line number of the filter write decode from before the read-out (now fixed). Eight cores were not measured on the current tree | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 1,926 s (32 minutes) on a fresh clone with an empty HOME under `taskset` on six cores and `JOBS=6`, while two layouts and a synthesis ran on the other two: `make test` 1,485 s (463 passed, 0 failed), `make coverage` 4 s, `make mutants` 435 s (90 passed), and beside them `make formal` 435 s (28 proofs), lint 49 s and elab 86 s; 690 passed, 0 failed. **Not measured on two cores** on the current tree; the last two-core run, before the step-pick and loss give-back tests, took 3,782 s (63 minutes), over the 60-minute limit | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 250,344 and 155,832 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
