@@ -2126,9 +2126,9 @@ M01 to M105.
    * - line-gone
      - 6 (M16, M23, M29, M38, M103, M105)
 
-In the last two-core CI run of the current tree ``make mutants`` took
-835 s and reported 87 passed and 0 failed (251 s on eight cores before the
-ninth draw).
+In the CI run of the current tree on six cores ``make mutants`` took 435 s
+and reported 90 passed and 0 failed. The last two-core run, before the
+tenth draw, took 835 s (87 passed).
 
 The rows up to M58 were first measured with ``make mutants`` on the RTL in
 which the debug-domain sources change only at clock edges. When the APB
