@@ -612,9 +612,10 @@ the five ``loss_*`` tests measure the bound on loss reporting. Every seed
 of a row has its line in ``top.tests``. ``make test`` runs the seeds in the
 third column, and the other lines end in ``regress``, so ``make regress``
 repeats the whole measurement. The figures below come from one
-``make regress`` run on the current design, each run with the model check:
-5,360 s on four cores (``JOBS=4``) while the two-core CI runs and
-``make gates`` used three of the others, 664 runs passed and none failed. The table gives the worst figure
+``make regress`` run on the design before the step-pick and loss
+give-back fixes, each run with the model check: 5,360 s on four cores
+(``JOBS=4``), 664 runs passed and none failed. It has not been run on the
+current design. The table gives the worst figure
 over those seeds, as printed by the bench (stop latency, passthrough,
 stream throughput) or by ``nd_check.py`` (sequenced stops, fairness and
 share).
@@ -1691,10 +1692,9 @@ the proof of the port registers under "Network interface read-out".
 Proof results
 ~~~~~~~~~~~~~
 
-In the last two-core CI run of the current tree all 28 tasks passed, and
-``make formal`` took 795 s beside ``make test``. Eight cores were not
-measured on the current tree (225 s there before the port registers'
-proof). The table lists the tasks in the order in which
+In the CI run of the current tree on six cores all 28 tasks passed, and
+``make formal`` took 435 s beside ``make test`` (795 s in the last two-core
+run, before the loss-count invariants). The table lists the tasks in the order in which
 ``run.sh`` prints them. The FIFO tasks ``depth1``, ``depth2`` and ``depth3``
 prove the FIFO at 2, 4 and 8 entries, ``depth1_pdr`` at 2 entries with the
 second engine, and ``cover`` runs at 4 entries.
