@@ -2647,6 +2647,10 @@ base). These are the open points, each with its reason.
        upstream but not yet offered downstream, where the RTL waits until
        the AW has passed or waits downstream. The model is looser than the
        RTL there.
+   * - Encoder layout on the current RTL
+     - ``make pnr UNIT=encoder`` on the encoder with the loss give-back was
+       still in detailed routing when the session ended, so the encoder has
+       no routed figures on the current RTL or constraints.
    * - Reordered encoder lines without mutants
      - M103 and M105 lost their lines when the encoder's sums were
        reordered for timing, and no row has been drawn over the new lines.

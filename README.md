@@ -198,10 +198,10 @@ Slack is in ns.
 | Stop network with timestamp and trigger sequencer, full size | no negative slack | 7,937 cells, 1,122 flops (the sequencer 4,731 cells and 737 flops); setup +4.648 slow, +5.954 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast; TAP request +9.642 slow, +10.095 fast, response +9.403 slow, +10.004 fast; release of the debug reset setup +7.712 slow, +9.312 fast, hold +0.533 slow, +0.218 fast | `make pnr UNIT=regs` |
 | Stop network with timestamp and trigger sequencer, two ports, routed | every net routed, no DRC, no negative slack | 4,671 cells, 4,720 nets all routed, 0 DRC; setup +3.067 slow, +5.420 fast; hold +0.130 slow, +0.192 fast | `make pnr UNIT=stop` |
-| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 13,962 cells, 14,412 nets all routed, 0 DRC; setup +1.173 slow, +4.687 fast; hold +0.472 slow, +0.194 fast | `make pnr UNIT=funnel` |
+| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 16,714 cells, 17,136 nets all routed, 0 DRC; setup +0.353 slow, +4.333 fast; hold +0.467 slow, +0.193 fast; release of the debug reset setup +3.751 slow, +5.694 fast, hold +1.086 slow, +0.572 fast | `make pnr UNIT=funnel` |
 | Sink with both macros and the trace port, routed, `clk` and `trc_clk` | every net routed, no DRC, no negative slack | 13,432 cells and 2 macros, 13,643 nets all routed, 0 DRC; setup +0.404 slow, +1.445 fast (the fast corner's worst path is a trace pin against `trc_clk_out`); hold +0.250 slow, +0.126 fast; release of the debug reset setup +4.537 slow, +5.996 fast, hold +0.760 slow, +0.314 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 528 cells, 550 nets all routed, 0 DRC; setup +1.123 slow, +2.501 fast; hold +0.248 slow, +0.192 fast; reset release setup +5.812 slow, +6.490 fast, hold +0.566 slow, +0.387 fast. `make synth UNIT=shell`: 468 cells, 55 flops, setup +1.979 slow, +2.805 fast | `make pnr UNIT=shell` |
-| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,575 cells, 12,046 nets all routed, 0 DRC; setup +0.420 slow, +4.340 fast; hold +0.156 slow, +0.190 fast | `make pnr UNIT=encoder` |
+| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | **not measured on the current RTL**: the layout of the encoder with the loss give-back was still in detailed routing at the end of the session. The last routed encoder, before the give-back and on the old constraints, had 11,575 cells, 12,046 nets all routed, 0 DRC, setup +0.420 slow, +4.340 fast, hold +0.156 slow, +0.190 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 10,849 cells, 11,361 nets all routed, 0 DRC; setup +2.357 slow, +5.154 fast; hold +0.474 slow, +0.197 fast; release of the debug reset setup +4.247 slow, +5.896 fast, hold +0.720 slow, +0.408 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,548 cells, 26,022 nets all routed, 0 DRC; setup +0.310 slow, +4.105 fast; hold +0.409 slow, +0.171 fast; release of the debug reset setup +5.066 slow, +6.251 fast, hold +0.439 slow, +0.291 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 64,400 cells, 65,272 nets all routed, 0 DRC; setup +0.429 slow, +5.032 fast; hold +0.247 slow, +0.123 fast; release of the debug reset setup +3.782 slow, +5.648 fast, hold +1.036 slow, +0.544 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
@@ -223,9 +223,9 @@ unit and the TAP's payload crossing. Release 1.3 is not stated, because
 `make synth UNIT=funnel` misses setup by 0.671 ns at the slow corner,
 `make regress` has not been run on the current design, and `.ci/run` was
 last measured on two cores at 63 minutes, over the 60-minute limit. The
-layouts of the shell, sink, monitor, event unit, port registers and
+layouts of the shell, funnel, sink, monitor, event unit, port registers and
 register block, and the unit syntheses in the table, ran on the current
-constraints.
+constraints. The encoder's layout on the current RTL has not finished.
 
 ## Known issues
 
@@ -243,6 +243,7 @@ slack before placement is negative at the trace buffer macros' inputs until
 the layout's hold repair. `.ci/run` took 63 minutes on two cores when last
 measured there, over its 60-minute limit. `make synth UNIT=funnel` misses
 setup by 0.671 ns at the slow corner on the unit's input budget, and the
-funnel's loss-count proof runs with 4-bit counts. The read-out does not
+funnel's loss-count proof runs with 4-bit counts. The encoder has no
+layout on the current RTL. The read-out does not
 show the untracked tail of the W order or how many untracked commands stand
 ahead of an entry, and `NI_CHANGE` wraps after 2^32 cycles with handshakes.
