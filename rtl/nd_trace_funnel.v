@@ -80,6 +80,7 @@ module nd_trace_funnel #(
   localparam integer PASS_W = ND_WEIGHT_W + 1;
   localparam integer DROP_W = PTR_W + 2;
   localparam integer CNT_W = 32;
+  localparam integer INC_W = 8;
   localparam integer TAIL_W = ND_REC_TAIL_W;
   localparam integer CARRY_W = ND_FN_CARRY_W;
   localparam integer WREG_NUM = 4;
@@ -329,7 +330,8 @@ module nd_trace_funnel #(
 
       // Flush on withdrawal when a waiting record carries the tag
       wire flush = fn_sec_fall & ((sec_pend_q != {RCNT_W{1'b0}}) | (push_valid & push_sec));
-      wire cancel = nxt_cancel & (nxt_src_q == gs[SRC_W-1:0]);
+      wire waiting = nxt_valid_q & (nxt_src_q == gs[SRC_W-1:0]) & ~out_load_sop;
+      wire cancel = waiting & flush;
       wire drop_sec = push_valid & push_sec & ~sec_dbg_en;
       wire drop_gate = push_valid & gate_q & push_compact;
 
@@ -344,10 +346,10 @@ module nd_trace_funnel #(
       wire load_sop = out_load_sop & (nxt_src_q == gs[SRC_W-1:0]);
       wire delivered = out_done & (out_src_q == gs[SRC_W-1:0]);
 
+      // A flush drops the push of its cycle too, so push_valid stands for push_drop there
       wire [DROP_W-1:0] flush_count = {{(DROP_W - RCNT_W) {1'b0}}, ungranted_q} +
-           {{(DROP_W - 1) {1'b0}}, cancel};
-      wire [DROP_W-1:0] drop_count = (flush ? flush_count : {DROP_W{1'b0}}) +
-           {{(DROP_W - 1) {1'b0}}, push_drop};
+           {{(DROP_W - 1) {1'b0}}, waiting} + {{(DROP_W - 1) {1'b0}}, push_valid};
+      wire [DROP_W-1:0] drop_count = flush ? flush_count : {{(DROP_W - 1) {1'b0}}, push_drop};
       wire [DROP_W-1:0] sec_count = flush ? drop_count : {{(DROP_W - 1) {1'b0}}, drop_sec};
       wire [ND_LOSS_INC_W-1:0] rep_out = (rep_q > {{(DROP_W - ND_LOSS_INC_W) {1'b0}}, DROP_MAX}) ?
            DROP_MAX : rep_q[ND_LOSS_INC_W-1:0];
@@ -363,7 +365,8 @@ module nd_trace_funnel #(
       // when it enters and gives it back when it is dropped. A start (load_sop, always of the
       // record at rptr_q) takes that record's count out, and a flush gives back the rest,
       // together with the count of the push it drops, so carry_add has one bit more than
-      // carry_q. load_sop settles late, so both sums are formed and picked by it afterwards.
+      // carry_q. The push and start decisions settle late, so every sum is formed from the
+      // counts alone and the decisions only pick among them.
       wire [ND_REC_TYPE_W-1:0] push_type = push_data[ND_REC_TYPE_LSB+:ND_REC_TYPE_W];
       wire [ND_REC_TYPE_W-1:0] head_type = src_head_word[gs][ND_REC_TYPE_LSB+:ND_REC_TYPE_W];
       wire push_counted = (push_type == ND_REC_FULL) | (push_type == ND_REC_LOSS);
@@ -373,10 +376,11 @@ module nd_trace_funnel #(
       wire [TAIL_W-1:0] head_tail = head_counted ? src_head_word[gs][ND_REC_TAIL_LSB+:TAIL_W] :
            {TAIL_W{1'b0}};
       wire carry_push = push_ok | (push_valid & flush);
-      wire [CARRY_W:0] carry_add = {1'b0, carry_q} +
-           {{(CARRY_W + 1 - TAIL_W) {1'b0}}, carry_push ? push_tail : {TAIL_W{1'b0}}};
-      wire [CARRY_W-1:0] carry_start = carry_add[CARRY_W-1:0] -
-           {{(CARRY_W - TAIL_W) {1'b0}}, head_tail};
+      wire [CARRY_W:0] carry_pushed = {1'b0, carry_q} + {{(CARRY_W + 1 - TAIL_W) {1'b0}}, push_tail};
+      wire [CARRY_W-1:0] carry_started = carry_q - {{(CARRY_W - TAIL_W) {1'b0}}, head_tail};
+      wire [CARRY_W-1:0] carry_both = carry_started + {{(CARRY_W - TAIL_W) {1'b0}}, push_tail};
+      wire [CARRY_W:0] carry_add = carry_push ? carry_pushed : {1'b0, carry_q};
+      wire [CARRY_W-1:0] carry_start = carry_push ? carry_both : carry_started;
       wire [CARRY_W:0] carry_left = load_sop ? {1'b0, carry_start} : carry_add;
       wire [CARRY_W-1:0] carry_nxt = flush ? {CARRY_W{1'b0}} : carry_left[CARRY_W-1:0];
       wire [CARRY_W:0] drop_loss_sum = flush ? carry_left :
@@ -463,13 +467,13 @@ module nd_trace_funnel #(
         end else begin
           loss_cnt_q <= sat_add(
               fn_clear ? {CNT_W{1'b0}} : loss_cnt_q,
-              {{(CNT_W - ND_LOSS_INC_W) {1'b0}}, loss_inc} + {{(CNT_W - DROP_W) {1'b0}}, drop_count}
+              {{(INC_W - ND_LOSS_INC_W) {1'b0}}, loss_inc} + {{(INC_W - DROP_W) {1'b0}}, drop_count}
           );
           rec_cnt_q <= sat_add(
-              fn_clear ? {CNT_W{1'b0}} : rec_cnt_q, {{(CNT_W - 1) {1'b0}}, delivered}
+              fn_clear ? {CNT_W{1'b0}} : rec_cnt_q, {{(INC_W - 1) {1'b0}}, delivered}
           );
           sec_cnt_q <= sat_add(
-              fn_clear ? {CNT_W{1'b0}} : sec_cnt_q, {{(CNT_W - DROP_W) {1'b0}}, sec_count}
+              fn_clear ? {CNT_W{1'b0}} : sec_cnt_q, {{(INC_W - DROP_W) {1'b0}}, sec_count}
           );
         end
       end
@@ -493,13 +497,23 @@ module nd_trace_funnel #(
 
   // Every source's counter block calls this. The functions here are automatic because the
   // locals of a static function are one module-level set, which Yosys sees as multiply driven.
+  // The increment settles late (a flush, a push), so only the low bits add it and the upper
+  // bits are incremented from the counter alone and picked by the carry.
   function automatic [CNT_W-1:0] sat_add;
     input [CNT_W-1:0] base;
-    input [CNT_W-1:0] inc;
-    reg [CNT_W:0] sum;
+    input [INC_W-1:0] inc;
+    reg [INC_W:0] low;
+    reg [CNT_W-INC_W-1:0] high;
     begin
-      sum = {1'b0, base} + {1'b0, inc};
-      sat_add = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+      low = {1'b0, base[INC_W-1:0]} + {1'b0, inc};
+      high = base[CNT_W-1:INC_W];
+      if (!low[INC_W]) begin
+        sat_add = {high, low[INC_W-1:0]};
+      end else if (&high) begin
+        sat_add = CNT_MAX;
+      end else begin
+        sat_add = {high + 1'b1, low[INC_W-1:0]};
+      end
     end
   endfunction
 
