@@ -1512,6 +1512,13 @@ waiting downstream, one shell decision or one debugger command. The shell
 side follows the gating of the RTL, with ``block`` a function of state only
 and a channel whose downstream VALID was seen and not accepted never blocked.
 
+The step follows the RTL as well. The write and read sides take turns at the
+pick, with the write side first after a stop. Above beat granularity a step
+opens only its AW, and the W burst of that write is withheld until the AW has
+passed or waits downstream. A step after a granularity change only closes
+what is open, under the coarser of the old and new granularity, and the new
+one applies when that step ends.
+
 The master may raise AWVALID, WVALID and ARVALID in any order and may send
 write data ahead of its address. It holds every VALID until its handshake and
 always accepts B and R. Two slaves are modelled. The paired slave takes an AW
@@ -1528,8 +1535,8 @@ The protocol text exists at two sizes, one per file, because Murphi has no
 include. ``nd_shell_write.m`` collides writes and ``nd_shell_read.m``
 collides reads. The files differ only in the size constants and in the
 covers that need the larger side. A single model at the larger size on both
-sides has 3.3 million states and runs for several minutes, which is too close
-to the limit below.
+sides has 4.9 million states and passes, but it ran for 345 s on one shared
+core, which is over the limit below.
 
 =============================  ==================  ==================
 Parameter                      nd_shell_write.m    nd_shell_read.m
@@ -1585,12 +1592,14 @@ settled status                      invariant: the shell's settled output
 ==================================  ===========================================
 
 Cover properties show that the corner cases are reached: a beat step holding
-AW for its first W, a burst step with data ahead of its address, a
-transaction step waiting for quiescence, a step that closes a burst left open
-at beat granularity, a stop with data ahead of its address, a beat stop that
-lets owed W beats through for a waiting AW, the mixed slave holding a first W
-beat ahead of its address, and interleaved read IDs. A cover that is never
-hit fails the run.
+AW for its first W, a burst step with data ahead of its address, a burst step
+withholding W while its AW is neither passed nor waiting, a pick at the read
+side's turn with a write also eligible, a closing step that keeps the coarser
+granularity before a change to beat, a transaction step waiting for
+quiescence, a step that closes a burst left open at beat granularity, a stop
+with data ahead of its address, a beat stop that lets owed W beats through
+for a waiting AW, the mixed slave holding a first W beat ahead of its
+address, and interleaved read IDs. A cover that is never hit fails the run.
 
 Running the model
 ~~~~~~~~~~~~~~~~~
@@ -1605,9 +1614,12 @@ FAIL line per model and exits nonzero on any error.
 ================  ========  ===========  ========
 Model             States    Rules fired  Run time
 ================  ========  ===========  ========
-nd_shell_write    250,344   1,416,306    7 s
-nd_shell_read     155,832   906,831      3 s
+nd_shell_write    368,964   2,048,736    14 s
+nd_shell_read     221,586   1,262,397    7 s
 ================  ========  ===========  ========
+
+The run times were taken with the verifier pinned to one core that another
+job was also using.
 
 To be sure that the checks can fail, the write model was also run with each
 of these rules broken on purpose, and each run failed:
@@ -1617,7 +1629,7 @@ Broken rule                                                  Failure found
 ==========================================================  =================================
 beat step may pick AW while a W beat is still owed           step admitted more than one unit
 beat step may pick a W beat whose AW has not passed          step admitted a W beat ahead of its AW
-W not kept open for a waiting AW                             stopped port settles (liveness)
+W not kept open for a waiting AW                             cover "burst step with data ahead of its address" not hit, and without that cover stopped port settles (liveness)
 AW kept open only for the first W beat of the next write     stopped port settles (liveness)
 AW kept open only for a waiting first W beat                 stopped port settles (liveness)
 burst stop holds the W burst owed to a passed AW             stopped port settles (liveness)
@@ -2642,11 +2654,6 @@ base). These are the open points, each with its reason.
        accepts a full or loss record from 8 cycles before to 4 cycles after
        a fall of secure debug that lacks a given-back count, if the records
        after it make the count up.
-   * - Protocol model at burst granularity
-     - The Murphi write model lets W pass while a picked AW is raised
-       upstream but not yet offered downstream, where the RTL waits until
-       the AW has passed or waits downstream. The model is looser than the
-       RTL there.
    * - Encoder layout on the current RTL
      - ``make pnr UNIT=encoder`` on the encoder with the loss give-back was
        still in detailed routing when the session ended, so the encoder has

@@ -78,10 +78,12 @@ var
   running: boolean;
   cfg_gran: gran_t;
   stop_gran: gran_t;
+  next_gran: gran_t;    -- taken when a closing step ends
   step: step_t;
   pick: pick_t;
   unit_cmd: boolean;
   unit_w: boolean;
+  read_turn: boolean;   -- the read side is tried first at the next pick
   pair_diff: pair_t;    -- AW passed minus W bursts started
   w_open: boolean;
   wr_out: wcount_t;
@@ -158,6 +160,13 @@ end;
 
 -- shell status
 
+function coarser(a: gran_t; b: gran_t): gran_t;
+begin
+  if a = G_TXN | b = G_TXN then return G_TXN; endif;
+  if a = G_BURST | b = G_BURST then return G_BURST; endif;
+  return G_BEAT;
+end;
+
 function quiescent(): boolean;
 begin
   return wr_out = 0 & rd_out = 0 & pair_diff = 0 & !w_open;
@@ -183,9 +192,9 @@ begin
     return true;
   endif;
 
-  if step = S_OPEN then
-    if pick = P_AW | pick = P_PAIR | pick = P_WR then return !unit_cmd; endif;
-    return false;
+  -- command of the step
+  if step = S_OPEN & (pick = P_AW | pick = P_PAIR | pick = P_WR) & !unit_cmd then
+    return true;
   endif;
 
   -- data already ahead of its address
@@ -199,9 +208,10 @@ begin
   -- coupled partner: W runs until the first beat of the shown AW is through
   if aw_shown & pair_diff >= 0 then return true; endif;
 
-  if step = S_OPEN then
-    if pick = P_W | pick = P_PAIR | pick = P_WR then return !unit_w; endif;
-    return false;
+  -- Only a beat step takes W itself. Above beat granularity the step's AW
+  -- lets its burst through once it has passed or waits downstream.
+  if step = S_OPEN & (pick = P_W | pick = P_PAIR) & !unit_w then
+    return true;
   endif;
 
   -- burst owed to a passed AW, or a burst already open
@@ -213,6 +223,34 @@ begin
   if running | ar_shown then return true; endif;
   if step = S_OPEN & pick = P_AR then return !unit_cmd; endif;
   return false;
+end;
+
+-- step pick
+
+-- At beat granularity the write side takes a W beat only while W is owed,
+-- then an AW if no W is owed: with its first W beat when no write is open,
+-- alone while data is ahead. Above beat granularity it takes an AW with its
+-- burst. A W beat whose AW has not passed is no candidate.
+function write_pick(): pick_t;
+begin
+  if stop_gran = G_BEAT then
+    if w_up & (pair_diff > 0 | (w_open & pair_diff >= 0)) then return P_W; endif;
+    if aw_up & !w_open & pair_diff = 0 then return P_PAIR; endif;
+    if aw_up & pair_diff < 0 then return P_AW; endif;
+    if aw_up & !AW_WAITS_FOR_OWED_W then return P_PAIR; endif;
+  elsif aw_up then
+    return P_WR;
+  endif;
+  return P_NONE;
+end;
+
+-- the two sides take turns, writes first after a stop
+function step_pick(): pick_t;
+var p: pick_t;
+begin
+  p := write_pick();
+  if ar_up & (read_turn | p = P_NONE) then return P_AR; endif;
+  return p;
 end;
 
 -- observer
@@ -391,6 +429,8 @@ begin
     if settled(stop_gran) then
       ob_step_done();
       end_step();
+      stop_gran := next_gran;
+      undefine next_gran;
     endif;
   endif;
 end;
@@ -480,6 +520,15 @@ cover "beat step holds AW for its first W"
 
 cover "burst step with data ahead of its address"
   !running & step = S_OPEN & pick = P_WR & unit_w & !unit_cmd;
+
+cover "burst step holds W until its AW waits downstream"
+  !running & step = S_OPEN & stop_gran = G_BURST & pick = P_WR & !unit_cmd & !aw_shown & w_up;
+
+cover "read turn picks AR over a write"
+  !running & step = S_OPEN & pick = P_NONE & read_turn & ar_up & write_pick() != P_NONE;
+
+cover "closing step keeps the coarser granularity"
+  !running & step = S_CLOSE & stop_gran != G_BEAT & next_gran = G_BEAT & (w_open | pair_diff != 0);
 
 cover "transaction step waits for quiescence"
   !running & step = S_OPEN & stop_gran = G_TXN & pick = P_WR & unit_cmd & unit_w & !quiescent();
@@ -674,29 +723,12 @@ endruleset;
 
 -- shell picks the unit of a step among the raised upstream VALIDs
 
--- At beat granularity the write side takes a W beat only while W is owed,
--- then an AW if no W is owed: with its first W beat when no write is open,
--- alone while data is ahead. Above beat granularity it takes an AW with its
--- burst. A W beat whose AW has not passed is no candidate.
-function step_pick(): pick_t;
-begin
-  if stop_gran = G_BEAT then
-    if w_up & (pair_diff > 0 | (w_open & pair_diff >= 0)) then return P_W; endif;
-    if aw_up & !w_open & pair_diff = 0 then return P_PAIR; endif;
-    if aw_up & pair_diff < 0 then return P_AW; endif;
-    if aw_up & !AW_WAITS_FOR_OWED_W then return P_PAIR; endif;
-  elsif aw_up then
-    return P_WR;
-  endif;
-  if ar_up then return P_AR; endif;
-  return P_NONE;
-end;
-
 rule "step picks a unit"
   !running & step = S_OPEN & pick = P_NONE & step_pick() != P_NONE
 ==>
 begin
   pick := step_pick();
+  read_turn := pick != P_AR;
 end;
 
 -- debugger, through the stop network
@@ -708,6 +740,7 @@ begin
   running := false;
   stop_gran := cfg_gran;
   step := S_NONE;
+  read_turn := false;
   mark_old();
 end;
 
@@ -717,6 +750,8 @@ rule "continue"
 begin
   running := true;
   undefine stop_gran;
+  undefine next_gran;
+  undefine read_turn;
   if step != S_NONE then end_step(); endif;
   clear_marks();
 end;
@@ -725,16 +760,19 @@ rule "step"
   !hold & !running & step = S_NONE
 ==>
 begin
-  stop_gran := cfg_gran;
   mark_old();
-  if settled(stop_gran) then
+  if cfg_gran = stop_gran & settled(stop_gran) then
     step := S_OPEN;
     pick := P_NONE;
     unit_cmd := false;
     unit_w := false;
     ob_units := 0;
   else
+    -- After a change the step only closes what is open, under the coarser
+    -- of the two granularities, and the new one applies when it ends.
     step := S_CLOSE;
+    next_gran := cfg_gran;
+    stop_gran := coarser(stop_gran, cfg_gran);
   endif;
   shell_update();
 end;
@@ -774,10 +812,12 @@ ruleset mode: slave_t do
     running := true;
     cfg_gran := G_BEAT;
     undefine stop_gran;
+    undefine next_gran;
     step := S_NONE;
     undefine pick;
     undefine unit_cmd;
     undefine unit_w;
+    undefine read_turn;
     pair_diff := 0;
     w_open := false;
     wr_out := 0;
