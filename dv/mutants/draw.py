@@ -340,7 +340,8 @@ def main():
 
     source = os.path.join(args.build, "seed_round%d.bin" % round_no)
     seed_file(source, round_no)
-    taken = {(r["file"], r["line"]) for r in rows}
+    # A line-gone row no longer holds the line it names, and new text may have taken that place
+    taken = {(r["file"], r["line"]) for r in rows if r["status"] != "line-gone"}
     by_key = {"%s:%d" % (f, n): (f, n, t, c) for f, n, t, c in cands}
     next_id = 1 + max([int(r["id"][1:]) for r in rows] + [0])
     for cls in ("control", "data"):
