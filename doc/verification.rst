@@ -2008,7 +2008,8 @@ random source is 64 KiB derived from SHA-256 of a fixed string with the round
 number, so the draw repeats exactly. ``draw.py`` refuses to overwrite an
 existing table. A later draw (``draw.py --add <control> <data>``) uses the next
 round's random source, skips lines that already have a row and appends new
-rows. The round is one past the random sources already in the build folder,
+rows. A line-gone row no longer holds the line it names, so a later draw can
+place a row there. The round is one past the random sources already in the build folder,
 and ``--round`` sets it in a fresh folder (the fifth draw was
 ``draw.py --add 0 1 --round 5``).
 
@@ -2107,8 +2108,8 @@ are short. Almost all of that time is the C++ build.
 Results
 ~~~~~~~
 
-The status column of ``mutants.tsv`` holds these counts over its 105 rows,
-M01 to M105.
+The status column of ``mutants.tsv`` holds these counts over its 117 rows,
+M01 to M117.
 
 .. list-table::
    :header-rows: 1
@@ -2116,7 +2117,7 @@ M01 to M105.
    * - Status
      - Rows
    * - killed
-     - 90
+     - 102
    * - equivalent
      - 7 (M27 and M91 by eqy, M43, M50, M55, M65 and M84 by sby)
    * - waived
@@ -2126,9 +2127,9 @@ M01 to M105.
    * - line-gone
      - 6 (M16, M23, M29, M38, M103, M105)
 
-In the CI run of the current tree on six cores ``make mutants`` took 435 s
-and reported 90 passed and 0 failed. The last two-core run, before the
-tenth draw, took 835 s (87 passed).
+In the last CI run on six cores, before the eleventh draw, ``make mutants``
+took 435 s and reported 90 passed and 0 failed. The last two-core run,
+before the tenth draw, took 835 s (87 passed).
 
 The rows up to M58 were first measured with ``make mutants`` on the RTL in
 which the debug-domain sources change only at clock edges. When the APB
@@ -2209,7 +2210,61 @@ five: M101 by ``shell/beat_step_w_before_aw``, M102 by the funnel checker's
 ``a_count_balance`` in ``funnel/drop_loss``, M103 and M104 by the encoder
 checker and M105 by the encoder bench's own count check. The encoder's sums
 were then reordered for timing, which removed the lines of M103 and M105,
-so they are line-gone and no row has been drawn over the reordered lines.
+so they are line-gone.
+
+The eleventh and twelfth draws cover the encoder's reordered loss sums
+(commit 8e8b213) and the funnel's sums restructured for timing (commit
+e4852a3), one file each. ``--since`` takes anything ``git diff`` accepts,
+so a range gives the lines of one commit, and because no later commit
+touched the encoder, its line numbers are those of the current RTL.
+``draw.py --add 3 3 --since 8e8b213^..8e8b213 --round 11`` drew all six
+candidate lines of the encoder commit, three control and three data, as
+M106 to M111. ``draw.py --add 3 3 --since e4852a3^ --round 12`` drew six
+of the funnel's twelve candidate lines (four control, eight data) as M112 to
+M117, on the waiting term of the flush count, the drop count and the
+carry sums. No row falls in the body of ``sat_add``, because function
+bodies are not candidates. ``draw.py`` used to skip the lines that
+line-gone rows name. M103 and M105 name lines 280 and 282, which now hold
+two of the encoder's three control lines, so a line-gone row no longer keeps
+its line from a draw. The encoder rows M30, M32, M33 and M104 and the funnel
+rows M34 and M102 were first moved to their new lines.
+
+``run.py --ids`` with the twelve new rows and the six moved ones, one
+mutant at a time on one core, took 796 s and killed all twelve new rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Fault
+     - Killed by
+   * - M106, M107, M108
+     - the pushed sum with its top bit set (M106) or the upper bits of its
+       loss term set (M107), and the given-back count with its top bit set
+       (M108)
+     - the encoder checker's ``a_compact_after_loss`` in
+       ``encoder/drop_loss``
+   * - M109, M110, M111
+     - the held sum with its top bit set (M109) or the upper bits of its
+       loss term set (M110), and the kept count with its top bit set (M111)
+     - the encoder bench's loss count check at cycle 12 of
+       ``encoder/drop_loss``
+   * - M112, M113, M114
+     - ``carry_pushed`` with its top bit set, the upper bits of the count
+       that a start takes out set, and the two outcomes of ``carry_start``
+       swapped
+     - the funnel checker's ``a_count_balance`` in ``funnel/drop_loss``
+   * - M117
+     - top bit set in ``carry_add`` without a push
+     - the funnel checker's ``a_drop_loss_held`` in ``funnel/drop_loss``
+   * - M115, M116
+     - upper bits set in the waiting term of ``flush_count`` and in the
+       drop count outside a flush
+     - the funnel checker's ``a_balance`` and ``a_rep`` in
+       ``funnel/secure_withdraw``
+
+Of the moved rows, M30, M32, M33, M102 and M104 are still killed by their
+named tests, and M34 still survives under its waiver.
 
 A row counts as line-gone only when its old text is nowhere in its file.
 M08 and M31 had been marked line-gone while their text was still a few lines
@@ -2246,8 +2301,8 @@ lines with the same outcomes: the shell rows (M06, M28), the encoder rows
 (M15, M30, M32, M33) and the monitor rows M21 and M26, which moved with the
 filter evaluation to ``nd_port_monitor_match.v``.
 
-The draws placed no row in tap, event_unit or the top level, and one in
-the funnel (M34).
+The draws placed no row in tap, event_unit or the top level, and eight in
+the funnel (M34, M102 and M112 to M117).
 
 .. list-table::
    :header-rows: 1
@@ -2651,9 +2706,6 @@ base). These are the open points, each with its reason.
      - ``make pnr UNIT=encoder`` on the encoder with the loss give-back was
        still in detailed routing when the session ended, so the encoder has
        no routed figures on the current RTL or constraints.
-   * - Reordered encoder lines without mutants
-     - M103 and M105 lost their lines when the encoder's sums were
-       reordered for timing, and no row has been drawn over the new lines.
    * - Further seeds not run on the current design
      - ``make regress`` last ran on the design before the step-pick and
        loss give-back fixes (664 passed, 0 failed). The seeds 2 and 3 of
@@ -2766,7 +2818,9 @@ base). These are the open points, each with its reason.
        M37, M39 and M40 are killed. M39 needs the sink bench's model of a
        fall that the synchronizer misses, because with a normal fall the
        beat it spoils is sent with WSTRB zero anyway. M38 lost its line when
-       the memory port's WVALID moved to a port flop. The proofs of M27 (eqy) and of
+       the memory port's WVALID moved to a port flop. M103 and M105 lost
+       theirs when the encoder's loss sums were reordered for timing, and
+       M106 to M111 were drawn over the new lines. The proofs of M27 (eqy) and of
        M43, M50, M55, M65 and M84 (sby) run with
        ``python3 dv/mutants/run.py --ids M27 M43 M50 M55 M65 M84 --prove``,
        not in ``make mutants``.
