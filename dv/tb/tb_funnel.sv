@@ -143,6 +143,61 @@ module tb_funnel;
   longint n_back_start = 0;
   longint n_back_cancel = 0;
 
+  // Register model. Every increment is booked to the cycle of its event and lands in the counter
+  // at the end of that cycle. Flush drops are found one cycle late, so they are added to the
+  // previous cycle's book before it is applied. A CLEAR on the bus in cycle w acts in cycle w + 1
+  // and keeps the increments of w + 1, and a read in cycle w returns the value of cycle w + 1.
+  localparam longint COUNT_MAX = 64'hFFFF_FFFF;
+  longint reg_loss[P];
+  longint reg_records[P];
+  longint reg_sec[P];
+  longint inc_enc[P];
+  longint inc_drop[P];
+  longint inc_records[P];
+  longint inc_sec[P];
+  longint last_enc[P];
+  longint last_drop[P];
+  longint last_records[P];
+  longint last_sec[P];
+  bit last_flush = 1'b0;
+  bit clear_bus = 1'b0;
+  bit clear_last = 1'b0;
+  bit read_last = 1'b0;
+  logic [15:0] read_addr_last;
+  longint read_expect;
+  logic [15:0] read_expect_addr;
+  bit cleared = 1'b0;
+  longint n_reads = 0;
+
+  // counter cases the tests must reach
+  longint n_clear = 0;
+  longint n_clear_loss = 0;
+  longint n_clear_records = 0;
+  longint n_clear_sec = 0;
+  longint n_clear_flush = 0;
+  longint n_flushed[P];
+  longint n_full_flush = 0;
+  longint n_flush16 = 0;
+  longint n_both[P];
+  longint n_both_flush = 0;
+  longint max_loss_inc = 0;
+  bit fall_push_full[P];
+
+  function automatic longint count_add(longint value, longint inc);
+    return (value + inc > COUNT_MAX) ? COUNT_MAX : value + inc;
+  endfunction
+
+  function automatic longint reg_model(logic [15:0] addr);
+    int s;
+    s = int'(addr[5:2]);
+    case (addr[15:6])
+      10'h009: return reg_loss[s];
+      10'h00A: return reg_records[s];
+      10'h00B: return reg_sec[s];
+      default: return -1;
+    endcase
+  endfunction
+
   function automatic longint count_of(logic [63:0] word);
     return (word[3:0] == 4'd2 || word[3:0] == 4'd3) ? longint'(word[63:35]) : 0;
   endfunction
@@ -225,6 +280,7 @@ module tb_funnel;
         if (fn_eop) begin
           void'(q[s].pop_front());
           delivered[s]++;
+          inc_records[s]++;
           in_rec = 1'b0;
         end
       end
@@ -257,6 +313,15 @@ module tb_funnel;
           end
           model_drop[s] += n;
           model_sec_drop[s] += n;
+          last_drop[s] += n;
+          last_sec[s] += n;
+          n_flushed[s] += n;
+          if (n > 0) begin
+            last_flush = 1'b1;
+            if (last_enc[s] > 0) n_both_flush++;
+            if (fall_push_full[s]) n_full_flush++;
+            if (last_sec[s] >= 16) n_flush16++;
+          end
           if (n > 0) gate[s] = 1'b1;
           flush_pending[s].delete();
           if (back_flush > 0) n_back_flush++;
@@ -282,6 +347,40 @@ module tb_funnel;
         end
       end
       flush_armed = 1'b0;
+
+      // Counters after the previous cycle's increments
+      if (clear_last) begin
+        bit any_loss;
+        bit any_records;
+        bit any_sec;
+        any_loss = 1'b0;
+        any_records = 1'b0;
+        any_sec = 1'b0;
+        for (int s = 0; s < P; s++) begin
+          if (last_enc[s] + last_drop[s] > 0) any_loss = 1'b1;
+          if (last_records[s] > 0) any_records = 1'b1;
+          if (last_sec[s] > 0) any_sec = 1'b1;
+        end
+        n_clear++;
+        n_clear_loss += any_loss;
+        n_clear_records += any_records;
+        n_clear_sec += any_sec;
+        n_clear_flush += last_flush;
+        cleared = 1'b1;
+      end
+      for (int s = 0; s < P; s++) begin
+        longint loss_inc;
+        loss_inc = last_enc[s] + last_drop[s];
+        if (loss_inc > max_loss_inc) max_loss_inc = loss_inc;
+        if (last_enc[s] > 0 && last_drop[s] > 0) n_both[s]++;
+        reg_loss[s] = clear_last ? loss_inc : count_add(reg_loss[s], loss_inc);
+        reg_records[s] = clear_last ? last_records[s] : count_add(reg_records[s], last_records[s]);
+        reg_sec[s] = clear_last ? last_sec[s] : count_add(reg_sec[s], last_sec[s]);
+      end
+      if (read_last) begin
+        read_expect = reg_model(read_addr_last);
+        read_expect_addr = read_addr_last;
+      end
 
       // Bubble check
       if (!fn_valid && (cycle > last_fall + 8)) begin
@@ -314,7 +413,9 @@ module tb_funnel;
       end
       for (int s = 0; s < P; s++) begin
         loss_sum[s] += enc_loss_inc[s*4+:4];
+        inc_enc[s] += enc_loss_inc[s*4+:4];
         drop_seen[s] += fn_drop[s*4+:4];
+        fall_push_full[s] = fall && enc_rec_valid[s] && occ[s] == FIFO_WORDS;
         if (enc_rec_valid[s]) begin
           rec_t r;
           bit flushed;
@@ -338,7 +439,14 @@ module tb_funnel;
           drop_full = r.len > FIFO_WORDS - occ[s];
           if (flushed || drop_sec || drop_gate || drop_full) begin
             model_drop[s]++;
-            if (flushed || drop_sec) model_sec_drop[s]++;
+            inc_drop[s]++;
+            if (flushed || drop_sec) begin
+              model_sec_drop[s]++;
+              inc_sec[s]++;
+            end
+            if (flushed) n_flushed[s]++;
+            // a full FIFO counts only when its flush also takes this push
+            if (!flushed) fall_push_full[s] = 1'b0;
             gate[s] = 1'b1;
             back_push[s] += count_of(r.words[0]);
             if (count_of(r.words[0]) > 0) begin
@@ -354,6 +462,23 @@ module tb_funnel;
           end
         end
       end
+      // Books move on by one cycle
+      for (int s = 0; s < P; s++) begin
+        last_enc[s] = inc_enc[s];
+        last_drop[s] = inc_drop[s];
+        last_records[s] = inc_records[s];
+        last_sec[s] = inc_sec[s];
+        inc_enc[s] = 0;
+        inc_drop[s] = 0;
+        inc_records[s] = 0;
+        inc_sec[s] = 0;
+      end
+      last_flush = 1'b0;
+      clear_last = clear_bus;
+      clear_bus = rb_valid && rb_write && rb_addr == 16'h0210 && rb_wstrb[0] && rb_wdata[0];
+      read_last = rb_valid && !rb_write;
+      read_addr_last = rb_addr;
+
       sec_prev = sec_dbg_en;
       prev_valid = fn_valid;
       prev_hs = hs;
@@ -465,8 +590,8 @@ module tb_funnel;
     wait_cycles(4);
   endtask
 
-  // Accounting against the model and the counters
-  task automatic check_accounts();
+  // Accounting against the model
+  task automatic check_balance();
     for (int s = 0; s < P; s++) begin
       longint live;
       live = 0;
@@ -484,10 +609,86 @@ module tb_funnel;
         fail($sformatf("source %0d: fn_drop_loss gave back %0d, model %0d", s, back_seen[s],
                        back_total[s]));
       end
+    end
+  endtask
+
+  task automatic check_accounts();
+    check_balance();
+    for (int s = 0; s < P; s++) begin
       rb_expect(16'h0280 + 16'(4 * s), 32'(delivered[s]), $sformatf("FN_RECORDS[%0d]", s));
       rb_expect(16'h0240 + 16'(4 * s), 32'(model_drop[s] + loss_sum[s]), $sformatf("FN_LOSS[%0d]", s));
       rb_expect(16'h02C0 + 16'(4 * s), 32'(model_sec_drop[s]), $sformatf("FN_SEC_DROP[%0d]", s));
     end
+  endtask
+
+  // Counter read against the register model of the cycle the bus returns
+  task automatic rb_expect_count(input logic [15:0] addr, input string what);
+    logic [31:0] data;
+    rb_access(1'b0, addr, '0, 4'h0, data);
+    if (read_expect_addr !== addr) fail($sformatf("%s: the model missed the read", what));
+    if (data !== 32'(read_expect)) begin
+      fail($sformatf("%s: expected %0d (%h), read %0d (%h)", what, read_expect, 32'(read_expect), data,
+                     data));
+    end
+    n_reads++;
+  endtask
+
+  task automatic check_counters();
+    for (int s = 0; s < P; s++) begin
+      rb_expect_count(16'h0240 + 16'(4 * s), $sformatf("FN_LOSS[%0d]", s));
+      rb_expect_count(16'h0280 + 16'(4 * s), $sformatf("FN_RECORDS[%0d]", s));
+      rb_expect_count(16'h02C0 + 16'(4 * s), $sformatf("FN_SEC_DROP[%0d]", s));
+    end
+  endtask
+
+  // The register model must agree with the running totals until the first clear
+  task automatic check_books();
+    if (cleared) return;
+    for (int s = 0; s < P; s++) begin
+      if (reg_loss[s] != model_drop[s] + loss_sum[s] || reg_records[s] != delivered[s] ||
+          reg_sec[s] != model_sec_drop[s]) begin
+        fail($sformatf("source %0d: register model %0d %0d %0d against totals %0d %0d %0d", s,
+                       reg_loss[s], reg_records[s], reg_sec[s], model_drop[s] + loss_sum[s],
+                       delivered[s], model_sec_drop[s]));
+      end
+    end
+  endtask
+
+  // Smallest final count of every source, to show that every low byte wrapped
+  task automatic check_wraps(input longint floor);
+    longint low_loss;
+    longint low_records;
+    longint low_sec;
+    low_loss = COUNT_MAX;
+    low_records = COUNT_MAX;
+    low_sec = COUNT_MAX;
+    for (int s = 0; s < P; s++) begin
+      if (reg_loss[s] < low_loss) low_loss = reg_loss[s];
+      if (reg_records[s] < low_records) low_records = reg_records[s];
+      if (reg_sec[s] < low_sec) low_sec = reg_sec[s];
+    end
+    $display("lowest counts over the sources: FN_LOSS %0d, FN_RECORDS %0d, FN_SEC_DROP %0d",
+             low_loss, low_records, low_sec);
+    if (low_loss < floor || low_records < floor || low_sec < floor) begin
+      fail($sformatf("a counter stayed below %0d, the test did not exercise the wraps", floor));
+    end
+  endtask
+
+  // CLEAR write, with secure debug falling in the bus cycle (fall 0), in the next one (fall 1) or not
+  task automatic rb_clear(input int fall, input logic [31:0] wdata, input logic [3:0] strb);
+    @(posedge clk);
+    rb_valid <= 1'b1;
+    rb_write <= 1'b1;
+    rb_addr <= 16'h0210;
+    rb_wdata <= wdata;
+    rb_wstrb <= strb;
+    if (fall == 0) sec_dbg_en <= 1'b0;
+    @(posedge clk);
+    rb_valid <= 1'b0;
+    if (fall == 1) sec_dbg_en <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    if (rb_hit !== 1'b1) fail("no rb_hit for FN_CTRL");
   endtask
 
   // Share of every source in every window against its weight share
@@ -649,6 +850,145 @@ module tb_funnel;
         if (n_back_flush == 0 || n_back_start == 0 || n_back_cancel == 0 || n_back_fall_push == 0 ||
             n_back_sec == 0 || n_back_full == 0 || n_back_sat == 0) begin
           fail("a kind of drop never gave a count back, the test did not exercise it");
+        end
+      end
+      "count_wrap": begin
+        // Phases with secure debug low and pushes that ignore fn_free raise FN_SEC_DROP and the
+        // drop part of FN_LOSS. Every counter of every source must pass 2,560, ten turns of its
+        // low byte, and is read back live in every phase.
+        min_len = 1;
+        max_len = 2;
+        loss_pct = 20;
+        secure_pct = 50;
+        dut.u_checker.fits_rule = 1'b0;
+        for (int round = 0; round < 14; round++) begin
+          over_pct = 0;
+          ready_pct = 100;
+          wait_cycles($urandom_range(6000, 4000));
+          check_counters();
+          over_pct = 50;
+          sec_dbg_en <= 1'b0;
+          wait_cycles($urandom_range(900, 500));
+          check_counters();
+          sec_dbg_en <= 1'b1;
+        end
+        drain();
+        check_accounts();
+        check_books();
+        check_counters();
+        check_wraps(2560);
+        $display("counter reads: %0d", n_reads);
+      end
+      "sec_flush_count": begin
+        // Hundreds of withdrawals, each behind a stalled sink so the FIFOs are full. Pushes that
+        // ignore fn_free reach a full FIFO in the fall cycle, and its flush takes them as well.
+        min_len = 1;
+        max_len = 2;
+        secure_pct = 30;
+        compact_pct = 40;
+        over_pct = 25;
+        dut.u_checker.fits_rule = 1'b0;
+        for (int s = 0; s < P; s++) weight[s] = $urandom_range(4, 1);
+        gen_stop = 1'b1;
+        set_weights();
+        gen_stop = 1'b0;
+        for (int round = 0; round < 300; round++) begin
+          // one-word rounds, so a flush can take 16 waiting records and the push
+          max_len = (round % 2 == 0) ? 1 : 2;
+          ready_pct = 100;
+          wait_cycles($urandom_range(60, 10));
+          ready_pct = 0;
+          wait_cycles($urandom_range(40, 20));
+          sec_dbg_en <= 1'b0;
+          wait_cycles($urandom_range(4, 1));
+          ready_pct = $urandom_range(100, 50);
+          sec_dbg_en <= 1'b1;
+          if (round % 30 == 29) check_counters();
+        end
+        drain();
+        check_accounts();
+        check_books();
+        check_counters();
+        begin
+          longint low;
+          low = COUNT_MAX;
+          for (int s = 0; s < P; s++) if (n_flushed[s] < low) low = n_flushed[s];
+          $display("records flushed: at least %0d per source, %0d flushes of a full FIFO with a push, %0d of 16 records or more",
+                   low, n_full_flush, n_flush16);
+          if (low < 1000 || n_full_flush < 50 || n_flush16 < 50) begin
+            fail("too few flushed records or full flushes, the test did not exercise them");
+          end
+        end
+      end
+      "loss_drop_count": begin
+        // Encoder losses in half of the cycles, against drops of records that do not fit, compact
+        // records behind a drop, secure records and withdrawal flushes
+        loss_pct = 50;
+        over_pct = 30;
+        ready_pct = 40;
+        secure_pct = 20;
+        dut.u_checker.fits_rule = 1'b0;
+        for (int round = 0; round < 10; round++) begin
+          wait_cycles($urandom_range(5000, 3000));
+          check_counters();
+          sec_dbg_en <= 1'b0;
+          wait_cycles($urandom_range(50, 10));
+          sec_dbg_en <= 1'b1;
+        end
+        drain();
+        check_accounts();
+        check_books();
+        check_counters();
+        begin
+          longint low;
+          low = COUNT_MAX;
+          for (int s = 0; s < P; s++) if (n_both[s] < low) low = n_both[s];
+          $display("cycles with encoder losses and drops together: at least %0d per source, %0d with a flush, largest FN_LOSS step %0d",
+                   low, n_both_flush, max_loss_inc);
+          if (low < 1000 || n_both_flush < 20) fail("too few cycles with losses and drops together");
+        end
+      end
+      "clear_busy": begin
+        // CLEAR in cycles with deliveries, encoder losses, drops, secure drops and flushes, some
+        // in the fall cycle of secure debug, and writes that must not clear (bit 0 low or its
+        // strobe low). Every counter is read back after each write.
+        min_len = 1;
+        max_len = 2;
+        loss_pct = 40;
+        over_pct = 20;
+        secure_pct = 30;
+        dut.u_checker.fits_rule = 1'b0;
+        for (int round = 0; round < 200; round++) begin
+          int kind;
+          kind = $urandom_range(5);
+          wait_cycles($urandom_range(400, 100));
+          case (kind)
+            0: rb_clear(-1, 32'h1, 4'hF);
+            1, 2: begin
+              // full FIFOs, flushed in the clear's own cycle or in the bus cycle before it
+              ready_pct = 0;
+              wait_cycles($urandom_range(30, 10));
+              rb_clear(kind - 1, 32'h1, 4'hF);
+              ready_pct = 100;
+            end
+            3: begin
+              sec_dbg_en <= 1'b0;
+              wait_cycles($urandom_range(30, 5));
+              rb_clear(-1, 32'h1, 4'hF);
+            end
+            4: rb_clear(-1, 32'hFFFF_FFFE, 4'hF);
+            default: rb_clear(-1, 32'h1, 4'b1110);
+          endcase
+          check_counters();
+          sec_dbg_en <= 1'b1;
+        end
+        drain();
+        check_balance();
+        check_counters();
+        $display("clears: %0d, with increments of their own cycle in FN_LOSS %0d, FN_RECORDS %0d, FN_SEC_DROP %0d, with a flush %0d",
+                 n_clear, n_clear_loss, n_clear_records, n_clear_sec, n_clear_flush);
+        if (n_clear_loss < 50 || n_clear_records < 40 || n_clear_sec < 40 || n_clear_flush < 10) begin
+          fail("too few clears met an increment, the test did not exercise them");
         end
       end
       "regs": begin
