@@ -178,7 +178,9 @@ Unit testbenches
        2\ :sup:`29` that drive the pending sum past 2\ :sup:`30`.
    * - funnel
      - ``regs``, ``fair_equal``, ``fair_weights``, ``weights_random``,
-       ``bursty_stall``, ``one_word``, ``secure_withdraw``, ``drop_loss``
+       ``bursty_stall``, ``one_word``, ``secure_withdraw``, ``drop_loss``,
+       ``count_wrap``, ``sec_flush_count``, ``loss_drop_count``,
+       ``clear_busy``
      - Whole records in order per source, no interleaving, no bubble, the 5 %
        fairness target in every 8,192-cycle window (equal weights and 1 to
        4), delivered plus lost equals offered, secure withdrawal.
@@ -187,6 +189,27 @@ Unit testbenches
        cause (a withdrawal flush, a flush beside a record that starts in
        that cycle, a cancelled grant, a tagged push in and after the fall
        cycle, a record that does not fit, saturation).
+       The first eight tests read the counters once, after the drain,
+       against the totals (``regs`` also after a CLEAR of the idle funnel).
+       The last four read FN_LOSS, FN_RECORDS and FN_SEC_DROP
+       of every source while traffic runs, against a model that books each
+       increment to the cycle of its event. A read on the bus in cycle w
+       returns the value of cycle w + 1, and a CLEAR on the bus in cycle w
+       acts in cycle w + 1 (as for the event unit) and keeps the increments
+       of that cycle. ``count_wrap`` takes every counter of every source
+       past 2,560, ten turns of its low byte (FN_LOSS reached about
+       140,000 in the three seeds).
+       ``sec_flush_count`` withdraws secure debug 300 times behind a
+       stalled sink, so at least 1,000 records per source are flushed, 50
+       flushes take a full FIFO and a push of the fall cycle, and 50 drop 16
+       records or more in one cycle. ``loss_drop_count`` needs 1,000 cycles
+       per source in which ``enc_loss_inc`` and a funnel drop land together
+       (20 of them with a flush). ``clear_busy`` writes FN_CTRL 200 times,
+       a CLEAR in cycles with deliveries, losses, secure drops or a flush
+       (in the clear's own cycle or the bus cycle before it), and writes
+       with bit 0 or its strobe low that must not clear, and reads every
+       counter after each write. Saturation at 2\ :sup:`32` - 1 is in the
+       model but out of reach in simulation.
    * - sink
      - ``regs``, ``buf_basic``, ``buf_wrap``, ``buf_stop``, ``post_trig``,
        ``enable_no_clear``, ``secure_lock``, ``mem_basic``, ``mem_share``, ``mem_refill_stall``,
