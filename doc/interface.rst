@@ -1632,8 +1632,10 @@ non-secure accesses. Counters are 32 bits and saturate.
      - Records of source *p* dropped for secure withdrawal or for a secure tag
        pushed while ``sec_dbg_en`` is low.
 
-A clear in the same cycle as an increment leaves the counter at that
-increment, so no event is lost. ``fn_idle`` is high when every FIFO is empty,
+A CLEAR that the register bus carries in cycle w acts in cycle w+1, the
+same cycle as an EV_CTRL clear. Unlike that clear, it keeps the increments
+of cycle w+1 and discards those of cycle w and earlier, so no event after
+the clear is lost. ``fn_idle`` is high when every FIFO is empty,
 no record is granted or streaming and no drop is waiting to be reported.
 
 Trace sink
@@ -2064,7 +2066,7 @@ Where two requests meet
      - Decided at edges 0 to 2 on the AXI writer as it was before the reset,
        and from edge 3 on the cleared writer. It is applied whole or not at
        all.
-   * - FN_CTRL CLEAR and a counter increment in one cycle
+   * - FN_CTRL CLEAR and a counter increment in cycle w+1 of a CLEAR carried in cycle w
      - The counter holds that cycle's increment.
    * - ``sec_dbg_en`` falls while a record streams to the sink
      - The record completes, and the rest of its source is flushed if a
