@@ -2707,16 +2707,27 @@ base). These are the open points, each with its reason.
        (see the sink layout). Every other path of the block meets setup and
        hold at both corners before placement.
    * - Funnel synthesis at full size misses setup
-     - ``make synth UNIT=funnel`` gives -0.671 ns of setup slack at the slow
-       corner (+3.728 ns fast). The path starts at one source's
-       ``enc_rec_valid`` input, which the unit's SDC gives 3.5 ns of input
-       delay, selects that source's flush into the cancel of another
-       source's waiting grant, and ends in that source's saturating
-       FN_SEC_DROP counter. Before the loss give-back the unit had +1.861
-       ns. In the whole block the input comes from an encoder flop and
-       ``make synth`` meets setup (+0.663 ns on ``clk``). No RTL change was
-       tried yet. A fix would sum the counter for both values of the
-       cancel and pick by it afterwards.
+     - ``make synth UNIT=funnel`` gives -0.533 ns of setup slack at the slow
+       corner (+3.824 ns fast). The path starts at the TAIL bits of one
+       source's ``enc_rec_data``, which the unit's SDC gives 3.5 ns of input
+       delay, and runs through that source's loss-count sums into
+       ``drop_loss_q``. In the whole block the input comes from an encoder
+       flop. Before the two attempts below the worst path (-0.671 ns) went
+       from one source's flush through the cancel of another source's
+       waiting grant into its FN_SEC_DROP counter. The first attempt formed
+       the cancel inside each source, added the counters' increments to
+       their low eight bits with the upper bits picked by the carry, and
+       formed the loss-count sums from the counts alone, picked by the push,
+       start and flush decisions afterwards. That took the counters off the
+       worst paths and left -0.403 ns with the counter change alone and
+       -0.533 ns with the sums as well (kept). The second attempt cut the
+       sums of the pushed count into two or three carry-select parts and
+       gave -0.414 and -0.697 ns, so it was not kept. Every variant was
+       proven equivalent to the previous funnel with Yosys. ABC maps the
+       unit against the typical-corner library with the clock period as its
+       only target, so it does not see the input delay and builds the
+       adders as ripple chains, and the RTL's structure moved the worst
+       path by a few tenths of a nanosecond either way.
    * - Runs on the RTL before the encoder's sums were reordered
      - ``make gates``, whole-block ``make synth`` and the funnel's layout
        ran on a tree whose encoder added the given-back count after this
@@ -2732,10 +2743,6 @@ base). These are the open points, each with its reason.
        accepts a full or loss record from 8 cycles before to 4 cycles after
        a fall of secure debug that lacks a given-back count, if the records
        after it make the count up.
-   * - Encoder layout on the current RTL
-     - ``make pnr UNIT=encoder`` on the encoder with the loss give-back was
-       still in detailed routing when the session ended, so the encoder has
-       no routed figures on the current RTL or constraints.
    * - Further seeds not run on the current design
      - ``make regress`` last ran on the design before the step-pick and
        loss give-back fixes (664 passed, 0 failed). The seeds 2 and 3 of

@@ -191,7 +191,7 @@ Slack is in ns.
 | Port slice size | at most 118,000 cells | 115,086 cells (114,846 before the loss give-back) | `make cells` |
 | Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,550,574 cells and 2 macros, 366,080 flops, 53.2 mm2; synthesis 806 s and 9.4 GB, timing step 2,293 s and 13.9 GB, pinned to two cores while layouts, `make gates` and testbench builds loaded the machine; `clk` setup +0.663 slow, +3.279 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +9.485 slow, +10.030 fast; release of the debug reset (recovery and removal) setup +8.847 slow, +9.745 fast, hold +0.571 slow, +0.237 fast; TAP request payload and toggle (`tck` to `clk`) +9.791 slow, +10.154 fast, response (`clk` to `tck`) +9.485 slow, +10.030 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement). Run on the RTL before the encoder's loss sums were reordered for timing, which `yosys` `equiv_simple` proved equivalent | `make synth` |
 | Port slice, full size | no negative slack | 218,603 cells, 21,398 flops; synthesis 584 s and 0.55 GB, timing step 122 s; setup +1.903 slow, +2.771 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.688 slow, +0.457 fast. `make synth UNIT=encoder`: 9,274 cells, 1,217 flops, setup +1.260 slow, +4.541 fast (-1.243 slow before the loss sums were reordered) | `make synth UNIT=port_slice` |
-| Funnel, full size | no negative slack | **missed**: 184,423 cells, 20,578 flops; setup -0.671 slow, +3.728 fast; hold +0.335 slow, +0.142 fast. The failing path runs from one source's `enc_rec_valid` input (3.5 ns input delay) through the cancel of another source's waiting grant into its FN_SEC_DROP counter; in the whole block the same input comes from an encoder flop and the block meets timing (row above). See the known issues | `make synth UNIT=funnel` |
+| Funnel, full size | no negative slack | **missed**: 192,804 cells, 20,578 flops; setup -0.533 slow, +3.824 fast; hold +0.321 slow, +0.136 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.994 slow, +0.589 fast. The failing path runs from the TAIL bits of one source's `enc_rec_data` input (3.5 ns input delay) through that source's loss-count sums into `drop_loss_q`. In the whole block the same input comes from an encoder flop (row above). Two attempts at the RTL moved the worst path but did not close it, see the known issues | `make synth UNIT=funnel` |
 | Sink with both macros and the trace port | no negative slack | 9,090 cells and 2 macros, 1,540 flops; `clk` setup +0.490 slow, +5.179 fast; `trc_clk` setup +8.379 slow, +9.561 fast; port pins against `trc_clk_out` +1.424 slow, +1.582 fast; release of the debug reset setup +6.192 slow, +6.607 fast, hold +0.574 slow, +0.238 fast; hold +0.288 slow, +0.123 fast on `trc_clk`, and -0.434 slow, -0.152 fast on `clk` at the macros' data inputs only | `make synth UNIT=sink` |
 | Monitor, full size | no negative slack | 168,627 cells, 14,287 flops; setup +2.166 slow, +6.053 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.873 slow, +0.538 fast | `make synth UNIT=monitor` |
 | Register block with TAP, full size | no negative slack | 1,749 cells, 477 flops; `clk` setup +5.854 slow, +6.468 fast; `tck` setup +9.485 slow, +10.030 fast; TAP request +9.791 slow, +10.154 fast, response +9.485 slow, +10.030 fast; release of the debug reset setup +9.338 slow, +9.954 fast, hold +0.571 slow, +0.237 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
@@ -201,7 +201,7 @@ Slack is in ns.
 | Funnel, two sources, routed | every net routed, no DRC, no negative slack | 16,714 cells, 17,136 nets all routed, 0 DRC; setup +0.353 slow, +4.333 fast; hold +0.467 slow, +0.193 fast; release of the debug reset setup +3.751 slow, +5.694 fast, hold +1.086 slow, +0.572 fast | `make pnr UNIT=funnel` |
 | Sink with both macros and the trace port, routed, `clk` and `trc_clk` | every net routed, no DRC, no negative slack | 13,432 cells and 2 macros, 13,643 nets all routed, 0 DRC; setup +0.404 slow, +1.445 fast (the fast corner's worst path is a trace pin against `trc_clk_out`); hold +0.250 slow, +0.126 fast; release of the debug reset setup +4.537 slow, +5.996 fast, hold +0.760 slow, +0.314 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 528 cells, 550 nets all routed, 0 DRC; setup +1.123 slow, +2.501 fast; hold +0.248 slow, +0.192 fast; reset release setup +5.812 slow, +6.490 fast, hold +0.566 slow, +0.387 fast. `make synth UNIT=shell`: 468 cells, 55 flops, setup +1.979 slow, +2.805 fast | `make pnr UNIT=shell` |
-| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | **not measured on the current RTL**: the layout of the encoder with the loss give-back was still in detailed routing at the end of the session. The last routed encoder, before the give-back and on the old constraints, had 11,575 cells, 12,046 nets all routed, 0 DRC, setup +0.420 slow, +4.340 fast, hold +0.156 slow, +0.190 fast | `make pnr UNIT=encoder` |
+| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,971 cells, 12,467 nets all routed, 0 DRC; setup +0.638 slow, +4.452 fast; hold +0.171 slow, +0.191 fast; release of the debug reset setup +4.586 slow, +6.014 fast, hold +0.896 slow, +0.502 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 10,849 cells, 11,361 nets all routed, 0 DRC; setup +2.357 slow, +5.154 fast; hold +0.474 slow, +0.197 fast; release of the debug reset setup +4.247 slow, +5.896 fast, hold +0.720 slow, +0.408 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,548 cells, 26,022 nets all routed, 0 DRC; setup +0.310 slow, +4.105 fast; hold +0.409 slow, +0.171 fast; release of the debug reset setup +5.066 slow, +6.251 fast, hold +0.439 slow, +0.291 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 64,400 cells, 65,272 nets all routed, 0 DRC; setup +0.429 slow, +5.032 fast; hold +0.247 slow, +0.123 fast; release of the debug reset setup +3.782 slow, +5.648 fast, hold +1.036 slow, +0.544 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
