@@ -189,7 +189,7 @@ Slack is in ns.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Port slice size | at most 118,000 cells | 115,086 cells (114,846 before the loss give-back) | `make cells` |
-| Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,550,574 cells and 2 macros, 366,080 flops, 53.2 mm2; synthesis 806 s and 9.4 GB, timing step 2,293 s and 13.9 GB, pinned to two cores while layouts, `make gates` and testbench builds loaded the machine; `clk` setup +0.663 slow, +3.279 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +9.485 slow, +10.030 fast; release of the debug reset (recovery and removal) setup +8.847 slow, +9.745 fast, hold +0.571 slow, +0.237 fast; TAP request payload and toggle (`tck` to `clk`) +9.791 slow, +10.154 fast, response (`clk` to `tck`) +9.485 slow, +10.030 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement). Run on the RTL before the encoder's loss sums were reordered for timing, which `yosys` `equiv_simple` proved equivalent | `make synth` |
+| Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,528,362 cells and 2 macros, 366,080 flops, 53.0 mm2; synthesis 1,410 s and 9.4 GB, timing step 2,092 s and 13.9 GB, pinned to two cores while two layouts, a testbench run and proofs loaded the machine; `clk` setup +0.663 slow, +3.279 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +9.485 slow, +10.030 fast; release of the debug reset (recovery and removal) setup +8.801 slow, +9.726 fast, hold +0.571 slow, +0.237 fast; TAP request payload and toggle (`tck` to `clk`) +9.791 slow, +10.154 fast, response (`clk` to `tck`) +9.485 slow, +10.030 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
 | Port slice, full size | no negative slack | 218,603 cells, 21,398 flops; synthesis 584 s and 0.55 GB, timing step 122 s; setup +1.903 slow, +2.771 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.688 slow, +0.457 fast. `make synth UNIT=encoder`: 9,274 cells, 1,217 flops, setup +1.260 slow, +4.541 fast (-1.243 slow before the loss sums were reordered) | `make synth UNIT=port_slice` |
 | Funnel, full size | no negative slack | **missed**: 192,804 cells, 20,578 flops; setup -0.533 slow, +3.824 fast; hold +0.321 slow, +0.136 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.994 slow, +0.589 fast. The failing path runs from the TAIL bits of one source's `enc_rec_data` input (3.5 ns input delay) through that source's loss-count sums into `drop_loss_q`. In the whole block the same input comes from an encoder flop (row above). Two attempts at the RTL moved the worst path but did not close it, see the known issues | `make synth UNIT=funnel` |
 | Sink with both macros and the trace port | no negative slack | 9,090 cells and 2 macros, 1,540 flops; `clk` setup +0.490 slow, +5.179 fast; `trc_clk` setup +8.379 slow, +9.561 fast; port pins against `trc_clk_out` +1.424 slow, +1.582 fast; release of the debug reset setup +6.192 slow, +6.607 fast, hold +0.574 slow, +0.238 fast; hold +0.288 slow, +0.123 fast on `trc_clk`, and -0.434 slow, -0.152 fast on `clk` at the macros' data inputs only | `make synth UNIT=sink` |
@@ -198,7 +198,7 @@ Slack is in ns.
 | Stop network with timestamp and trigger sequencer, full size | no negative slack | 7,937 cells, 1,122 flops (the sequencer 4,731 cells and 737 flops); setup +4.648 slow, +5.954 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast; TAP request +9.642 slow, +10.095 fast, response +9.403 slow, +10.004 fast; release of the debug reset setup +7.712 slow, +9.312 fast, hold +0.533 slow, +0.218 fast | `make pnr UNIT=regs` |
 | Stop network with timestamp and trigger sequencer, two ports, routed | every net routed, no DRC, no negative slack | 4,671 cells, 4,720 nets all routed, 0 DRC; setup +3.067 slow, +5.420 fast; hold +0.130 slow, +0.192 fast | `make pnr UNIT=stop` |
-| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 16,714 cells, 17,136 nets all routed, 0 DRC; setup +0.353 slow, +4.333 fast; hold +0.467 slow, +0.193 fast; release of the debug reset setup +3.751 slow, +5.694 fast, hold +1.086 slow, +0.572 fast | `make pnr UNIT=funnel` |
+| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 17,605 cells, 18,026 nets all routed, 0 DRC; setup +0.398 slow, +4.356 fast; hold +0.485 slow, +0.197 fast; release of the debug reset setup +4.429 slow, +5.965 fast, hold +0.700 slow, +0.398 fast | `make pnr UNIT=funnel` |
 | Sink with both macros and the trace port, routed, `clk` and `trc_clk` | every net routed, no DRC, no negative slack | 13,432 cells and 2 macros, 13,643 nets all routed, 0 DRC; setup +0.404 slow, +1.445 fast (the fast corner's worst path is a trace pin against `trc_clk_out`); hold +0.250 slow, +0.126 fast; release of the debug reset setup +4.537 slow, +5.996 fast, hold +0.760 slow, +0.314 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 528 cells, 550 nets all routed, 0 DRC; setup +1.123 slow, +2.501 fast; hold +0.248 slow, +0.192 fast; reset release setup +5.812 slow, +6.490 fast, hold +0.566 slow, +0.387 fast. `make synth UNIT=shell`: 468 cells, 55 flops, setup +1.979 slow, +2.805 fast | `make pnr UNIT=shell` |
 | Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,971 cells, 12,467 nets all routed, 0 DRC; setup +0.638 slow, +4.452 fast; hold +0.171 slow, +0.191 fast; release of the debug reset setup +4.586 slow, +6.014 fast, hold +0.896 slow, +0.502 fast | `make pnr UNIT=encoder` |
