@@ -125,8 +125,10 @@ def measure(code, rules, rtl_files):
         if excluded(rules, fname, line):
             entry["excluded"] += 1
             continue
-        # a line is covered when any block or arm on it ran, as in the annotated sources
-        for number in span_lines(spec, line):
+        # A line is covered when any block or arm on it ran, as in the annotated sources. The
+        # annotation puts a point on its own line as well as on its statement lines, so the else
+        # arm of an "end else if" counts on the line of that condition.
+        for number in span_lines(spec, line) | {line}:
             if not excluded(rules, fname, number):
                 entry["lines"][number] = entry["lines"].get(number, False) or count > 0
         # every point but a block entry is one arm of a decision (if, else if chains, ?:, case)
