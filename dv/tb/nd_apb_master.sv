@@ -31,20 +31,36 @@ module nd_apb_master
     pprot = '0;
   end
 
+  // The task is inlined at every call, and each nonblocking assignment in it then gets a flag of its
+  // own, which the simulator tests in every scheduling pass (several thousand in the system bench).
+  // So the task sets the next pin values and fires drive_pins, and the one assignment below updates
+  // the pins in the same time step and region as an assignment in the task would.
+  typedef struct packed {
+    logic sel;
+    logic enable;
+    logic write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+    logic [2:0] prot;
+  } pins_t;
+
+  pins_t next_pins = '0;
+  event drive_pins;
+
+  always @(drive_pins) {psel, penable, pwrite, paddr, pwdata, pstrb, pprot} <= next_pins;
+
   task automatic access(input bit write, input logic [15:0] addr, input logic [31:0] wdata, input logic [3:0] strb,
                         input logic [2:0] prot, output logic [31:0] rdata, output bit err);
     int waited;
     lock.get(1);
     @(posedge clk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= write;
-    paddr <= addr;
-    pwdata <= write ? wdata : 32'h0;
-    pstrb <= write ? strb : 4'h0;
-    pprot <= prot;
+    next_pins = '{sel: 1'b1, enable: 1'b0, write: write, addr: addr, wdata: write ? wdata : 32'h0,
+                  strb: write ? strb : 4'h0, prot: prot};
+    ->drive_pins;
     @(posedge clk);
-    penable <= 1'b1;
+    next_pins.enable = 1'b1;
+    ->drive_pins;
     waited = 0;
     forever begin
       @(posedge clk);
@@ -59,8 +75,9 @@ module nd_apb_master
     err = pslverr;
     if (write) log_cmd($sformatf("APBW %04h %08h %1h %1h %0d", addr, wdata, strb, prot, err));
     else log_cmd($sformatf("APBR %04h %08h %1h %0d", addr, rdata, prot, err));
-    psel <= 1'b0;
-    penable <= 1'b0;
+    next_pins.sel = 1'b0;
+    next_pins.enable = 1'b0;
+    ->drive_pins;
     lock.put(1);
   endtask
 
