@@ -29,6 +29,11 @@ RUN_TIMEOUT = 900
 BUILD_TIMEOUT = 3 * 3600
 # full-size benches, built first and with more cores because their runs finish last
 BIG_BENCHES = ("top", "openocd")
+# Top-level tests that ran longest (over 100 s on a loaded six-core machine), started ahead of the
+# rest so that the last runs to finish are short ones
+LONG_RUNS = ("sink_port_dbg_reset", "seq_counts", "fairness_equal", "fairness_weights", "passthrough",
+             "fairness_mesh", "dbg_reset_open_stats", "sink_share_other", "fairness_stream", "fairness_mem",
+             "fairness_mesh_stream")
 # Verilator inlines every test task of a bench into one coroutine, which took gcc several minutes
 # to compile for the system bench and for the sink bench. That code mostly waits on
 # clock edges, so files that are almost all initial processes are moved to the slow list and
@@ -76,12 +81,22 @@ def read_tests(units, regress=False):
     return tests
 
 
-def build_cost(unit, jobs):
-    """Cores given to one testbench build; the full-size benches get more because they gate the longest runs."""
+def build_jobs(unit, jobs):
+    """Compile jobs of one testbench build; the full-size benches get more because they gate the longest runs."""
     if unit in BIG_BENCHES:
         return max(1, min(jobs, max(2, jobs // 2)))
     # on two cores two unit benches build side by side, so neither core waits on the other's verilator
     return max(1, min(jobs // 2, 2))
+
+
+def build_cost(unit, jobs):
+    """Cores the scheduler holds for one testbench build."""
+    # The system bench build spends most of its time on one core, first in verilator and then in gcc on
+    # the one file of test code (near 70 MB), so it holds one core less than it has compile jobs and
+    # unit benches build and run beside it.
+    if unit in BIG_BENCHES:
+        return max(1, build_jobs(unit, jobs) - 1)
+    return build_jobs(unit, jobs)
 
 
 def initial_only_classes(obj):
@@ -213,7 +228,7 @@ def schedule(tests, units, build_dir, jobs, coverage, report):
             if pending_builds and build_cost(pending_builds[0], jobs) <= free:
                 unit = pending_builds.pop(0)
                 cost = build_cost(unit, jobs)
-                fut = pool.submit(build, unit, build_dir, cost, coverage)
+                fut = pool.submit(build, unit, build_dir, build_jobs(unit, jobs), coverage)
                 running[fut] = ("build", unit, cost)
                 free -= cost
             elif ready and free >= 1:
@@ -236,8 +251,9 @@ def schedule(tests, units, build_dir, jobs, coverage, report):
                         ready.append((unit, name, seed, extra, binary))
                     else:
                         report.ran((unit, name, seed), False, "testbench did not build", 0.0)
-                # longest benches first, so the last runs to finish are short ones
-                ready.sort(key=lambda item: item[0] not in BIG_BENCHES)
+                # longest benches and tests first, so the last runs to finish are short ones
+                ready.sort(key=lambda item: (item[0] not in BIG_BENCHES,
+                                             LONG_RUNS.index(item[1]) if item[1] in LONG_RUNS else len(LONG_RUNS)))
             else:
                 ok, detail, secs = fut.result()
                 report.ran(what, ok, detail, secs)

@@ -4,11 +4,13 @@
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -95,7 +97,8 @@ def test_extras(unit, name, seed):
     return None
 
 
-def run_row(row, build_root, build_timeout, run_timeout, keep, build_jobs, sweep=False, prove=False):
+def run_row(row, build_root, build_timeout, run_timeout, keep, build_jobs, sweep=False, prove=False,
+            built=lambda unit: None):
     start = time.time()
     work = os.path.join(build_root, row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -141,7 +144,9 @@ def run_row(row, build_root, build_timeout, run_timeout, keep, build_jobs, sweep
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
         proc.wait()
+        built(unit)
         return "timeout", "build wall-clock time-out after %d s" % build_timeout, time.time() - start
+    built(unit)
     if rc != 0:
         return "build-error", "verilator exit %d, see %s" % (rc, os.path.relpath(log.name, ROOT)), time.time() - start
 
@@ -275,13 +280,53 @@ def main():
     build_root = os.path.abspath(args.build)
     os.makedirs(build_root, exist_ok=True)
     results = {}
+
+    # The first build of a unit fills the compiler cache, and the unit's other mutants then compile
+    # little more than the file with the changed line. While that build runs, the other workers take
+    # mutants of other units where there are any, so no two of them compile the same unit cold.
+    pending = list(todo)
+    warming = set()
+    warm = set()
+    lock = threading.Lock()
+
+    def unit_built(unit):
+        with lock:
+            warming.discard(unit)
+            warm.add(unit)
+
+    def next_row():
+        with lock:
+            if not pending:
+                return None
+            row = next((r for r in pending if r["unit"] not in warming), pending[0])
+            pending.remove(row)
+            if row["unit"] not in warm:
+                warming.add(row["unit"])
+            return row
+
+    # an exception goes to the main thread, which would otherwise wait for the row forever
+    def worker():
+        while True:
+            row = next_row()
+            if row is None:
+                return
+            try:
+                outcome = run_row(row, build_root, args.build_timeout, args.run_timeout, args.keep,
+                                  args.build_jobs, args.sweep, args.prove, unit_built)
+            except BaseException as error:
+                outcome = error
+            unit_built(row["unit"])
+            finished.put((row, outcome))
+
+    finished = queue.Queue()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_row, r, build_root, args.build_timeout, args.run_timeout, args.keep,
-                               args.build_jobs, args.sweep, args.prove): r
-                   for r in todo}
-        for fut in concurrent.futures.as_completed(futures):
-            row = futures[fut]
-            state, detail, secs = fut.result()
+        for _ in range(args.jobs):
+            pool.submit(worker)
+        for _ in todo:
+            row, outcome = finished.get()
+            if isinstance(outcome, BaseException):
+                raise outcome
+            state, detail, secs = outcome
             results[row["id"]] = state
             print("%-11s %s %-12s %-32s %6.1fs %s" % (state.upper(), row["id"], row["unit"], row["test"], secs,
                                                    detail), flush=True)
