@@ -719,15 +719,23 @@ share).
        their count only
      - the bound
 
-CI runs one seed of every top-level test, because the system bench takes
-10 to 220 s per run on one core, and two cores must finish the whole of
-``.ci/run`` within the hour. They do not yet: on a fresh clone with an
-empty HOME under ``taskset -c 0,1`` and ``JOBS=2``, while ``make regress``
-ran on four other cores for its first 27 minutes, it took 3,782 s:
-``make test`` 2,941 s, ``make coverage`` 4 s, ``make mutants`` 835 s, and
-beside them ``make formal`` 795 s, lint 51 s and elab 199 s, 669 passed and
-0 failed. The system bench's build took 521 s of that, and its 93 runs
-4,300 s of core time. That is seed 1, except that
+CI runs one seed of every top-level test, because a system bench run takes
+up to 103 s on one core (``passthrough`` with its model check), and two
+cores must finish the whole of ``.ci/run`` within the hour. On a fresh
+clone of the current tree with an empty HOME under ``taskset -c 0,1`` and
+``JOBS=2``, while a layout, a timing run and proofs of other work ran on
+the other six cores, it took
+3,438 s: ``make test`` 2,473 s, ``make coverage`` 5 s, ``make mutants``
+956 s, and beside them ``make formal`` 1,782 s, lint 216 s and elab 286 s,
+690 passed and 1 failed. The failure is ``make coverage``, whose check of
+the annotated sources finds line 512 of ``nd_trace_funnel.v`` marked
+differently, also from the funnel bench's runs alone. The system bench's
+build ended 1,296 s into the run, because the scheduler holds one core for
+it and it shares both with the unit benches and the proofs, and its 95 runs
+took 2,216 s of the two job slots. The proofs shared the two cores with
+``make test``, and the funnel's ``count`` task took 724 s of its 900 s.
+The last two-core run before the APB master was fixed, on an older tree,
+took 3,782 s (``make test`` 2,941 s). That is seed 1, except that
 ``fairness_weights`` runs seed 12, which failed on an earlier design, and
 ``fairness_mem`` seed 5, the pass closest to the limit. Where the seed
 picks the case, every case runs: ``sink_share_other`` 1 and 2 (share 500
@@ -1500,6 +1508,52 @@ and ``--output-groups 0`` stops Verilator from concatenating the C++ into
 one file per build job, so the few large test functions no longer compile
 one after another. The table was measured before these changes.
 
+Run time of the bench
+~~~~~~~~~~~~~~~~~~~~~
+
+The same inlining made the bench slow to run. Verilator gives a
+nonblocking assignment in an inlined task a value and a flag of its own at
+every call, and it tests every flag each time it commits nonblocking
+assignments. The APB master's ``access`` task drove its seven pins that
+way, and its 2,888 inlined calls left 28,880 flags, whose tests took about
+60 % of a ``passthrough`` run under ``perf``. The task now sets the next
+pin values in ``next_pins`` and fires the event ``drive_pins``, and one
+``always`` block makes the nonblocking assignment to the pins. The pins
+still change in the nonblocking region of the same time step, so the
+stimulus is unchanged.
+
+We checked this on eight tests at seed 1 (``passthrough``,
+``fairness_equal``, ``fairness_mesh``, ``seq_counts``,
+``sink_port_dbg_reset``, ``fn_reset_edge``, ``stream_w4``, and
+``dbg_reset_stop_cut`` at seed 2), run on a build of the tree before the
+change and compared with the same tests in the two-core CI run. Their
+``sim.log`` (apart from the run times), ``model.log``, ``ports.log``,
+``valid.log``, ``cmds.log``, ``trace.log``, ``ni.log`` and ``coverage.dat``
+were identical. All 95 top-level runs of that CI run also left the same
+logs as the six-core CI run of the tree before the funnel's last timing
+change, apart from ``coverage.dat``, because the funnel's RTL changed in
+between. Each simulation below, pinned to one core of a machine that other
+jobs kept loaded, took this long by Verilator's own count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, seed 1
+     - Before
+     - After
+   * - ``passthrough``
+     - 169 s
+     - 57 s
+   * - ``fairness_equal``
+     - 173 s
+     - 51 s
+
+A run now spends about 56 % of its time in the port slices, 20 % in
+Verilator's assertion control, which every cover and assert property of the
+checkers calls, and 11 % in the bench (``perf`` on ``fairness_equal``). The
+reference model's check after the run (``nd_check.py``) takes 35 to 45 s on
+the longest tests, close to their simulation time.
+
 Protocol model
 --------------
 The stop and step protocol of ``nd_shell`` was checked with a Murphi model,
@@ -2103,6 +2157,12 @@ and the test run use one core anyway. The mutants start in the order of the
 second column of ``ci_units.txt``, the seconds one mutant of the unit took
 to build and run on two cores, longest first, so that the last to finish
 are short. Almost all of that time is the C++ build.
+The builds go through ccache, and the first build of a unit fills the
+cache, after which a mutant of the unit compiles little more than the file
+with its changed line (a sink mutant builds in 11 s instead of 44 s). So while a
+unit's first build runs, the other workers take mutants of other units. Nine
+mutants of the sink, stop network and register block, two at a time on two
+cores with an empty cache, took 156 s this way and 176 s in the plain order.
 
 Results
 ~~~~~~~
@@ -2877,16 +2937,19 @@ base). These are the open points, each with its reason.
        path of one clock, which is pessimistic but not flagged.
    * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
      - 617 lines of logic, most of them the port lists of its instances.
-   * - ``.ci/run`` over the hour on two cores
-     - The target is 60 minutes on two cores. Two runs on the final tests
-       took 3,642 s (beside ``make regress``, ``make gates`` and a
-       testbench build, with one failure in ``make coverage`` that is now
-       fixed) and 3,782 s (beside ``make regress`` for its first 27
-       minutes, 669 passed, 0 failed). The tree before the read-out took
-       3,361 s, and the read-out's twelve system tests take 175 s of core
-       time, its thirteen mutants and five proof tasks more. ``make test`` is bound by the system bench: its build takes
-       about 520 s of the two cores and its 93 runs 4,300 s of core time,
-       while the proofs, lint and elaboration share the same cores.
+   * - ``.ci/run`` close to the hour on two cores
+     - The target is 60 minutes on two cores. The current tree took 3,438 s
+       (57 minutes) with other jobs on the rest of the machine, so there is
+       little margin, and the funnel's ``count`` proof took 724 s of its
+       900 s limit beside ``make test``. Before the APB master was fixed,
+       runs on the final tests took 3,642 s and 3,782 s. The two cores are
+       busy throughout, so only less work shortens the run. The largest
+       shares are the mutants (956 s on both cores), the system bench's
+       runs (2,216 s of job slots, of which the reference model's check is
+       near a third) and its build. In that run ``make coverage`` failed,
+       because its check of the annotated sources finds line 512 of
+       ``nd_trace_funnel.v`` marked differently, also from the funnel
+       bench's runs alone.
    * - Read-out model tolerances
      - ``nd_ni.py`` accepts an access within one cycle of a stop, continue
        or ``dbg_en`` change as answered or refused, lets ``NI_CHANGE``

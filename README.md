@@ -175,7 +175,7 @@ Closure checks:
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Read-out access and secure rules proof | proven | `nd_port_regs` alone with a free register bus, shell status, enables, withheld bits, payloads and capture: an `NI_*` access is answered exactly when the port was stopped with `dbg_en` high in its request cycle, a refused one returns zero and changes nothing, only an accepted `NI_INDEX` write captures, and secure addresses, strobes and data read zero without `sec_dbg_en`; four tasks proven by abc pdr and a cover task (smtbmc, depth 12) that reaches an answered and a refused access, a capture with all three requests withheld and secure words shown and hidden, each task under 20 s alone; four deliberate test bugs in copies of the RTL each fail their task | `make formal` |
 | Mutants | every mutant killed, at most two waived | M101 to M105 are the deliberate test bugs of the tenth draw over the lines of the step-pick and loss give-back fixes: all five killed (M101 by `shell/beat_step_w_before_aw`, M102 to M105 by the funnel and encoder checkers and benches), and M103 and M105 then lost their lines when the encoder's sums were reordered for timing. M87 to M100 are the read-out's rows. In all, 90 rows killed, 7 proven equivalent (M27, M43, M50, M55, M65, M84, M91), 2 waived (M24, M34) and 6 line-gone (M16, M23, M29, M38, M103, M105), as in `doc/verification.rst`; four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 1,926 s (32 minutes) on a fresh clone with an empty HOME under `taskset` on six cores and `JOBS=6`, while two layouts and a synthesis ran on the other two: `make test` 1,485 s (463 passed, 0 failed), `make coverage` 4 s, `make mutants` 435 s (90 passed), and beside them `make formal` 435 s (28 proofs), lint 49 s and elab 86 s; 690 passed, 0 failed. **Not measured on two cores** on the current tree; the last two-core run, before the step-pick and loss give-back tests, took 3,782 s (63 minutes), over the 60-minute limit | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 1,926 s (32 minutes) on a fresh clone with an empty HOME under `taskset` on six cores and `JOBS=6`, while two layouts and a synthesis ran on the other two: `make test` 1,485 s (463 passed, 0 failed), `make coverage` 4 s, `make mutants` 435 s (90 passed), and beside them `make formal` 435 s (28 proofs), lint 49 s and elab 86 s; 690 passed, 0 failed. On two cores (`taskset -c 0,1`, `JOBS=2`) the current tree with the faster APB master of the system bench took 3,438 s (57 minutes) on a fresh clone with an empty HOME, while a layout, a timing run and proofs ran on the other six cores: `make test` 2,473 s (463 passed, 0 failed), `make coverage` 5 s (107 passed, 1 failed, because its verdict on line 512 of `nd_trace_funnel.v` disagrees with the annotated source), `make mutants` 956 s (90 passed), and beside them `make formal` 1,782 s (28 proofs, the funnel's count task 724 s of its 900 s), lint 216 s and elab 286 s; 690 passed, 1 failed | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 250,344 and 155,832 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
@@ -221,8 +221,8 @@ that the funnel drops gives back the loss count it carried
 constraints now time the release of the synchronized debug reset in every
 unit and the TAP's payload crossing. Release 1.3 is not stated, because
 `make synth UNIT=funnel` misses setup by 0.671 ns at the slow corner,
-`make regress` has not been run on the current design, and `.ci/run` was
-last measured on two cores at 63 minutes, over the 60-minute limit. The
+`make regress` has not been run on the current design, and `make coverage`
+fails on the current funnel RTL. The
 layouts of the shell, funnel, sink, monitor, event unit, port registers and
 register block, and the unit syntheses in the table, ran on the current
 constraints. The encoder's layout on the current RTL has not finished.
@@ -240,8 +240,10 @@ and a late fall can send one extra sync record and let one completion of
 the old session into the new statistics; a VALID raised during a step is
 judged by the step properties only through its handshakes; and the hold
 slack before placement is negative at the trace buffer macros' inputs until
-the layout's hold repair. `.ci/run` took 63 minutes on two cores when last
-measured there, over its 60-minute limit. `make synth UNIT=funnel` misses
+the layout's hold repair. `.ci/run` took 57 minutes on two cores, within
+its 60-minute limit, and its `make coverage` fails on the current funnel
+RTL, whose line 512 it marks differently from the annotated source.
+`make synth UNIT=funnel` misses
 setup by 0.671 ns at the slow corner on the unit's input budget, and the
 funnel's loss-count proof runs with 4-bit counts. The encoder has no
 layout on the current RTL. The read-out does not
