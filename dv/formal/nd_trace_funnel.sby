@@ -1,15 +1,21 @@
 [tasks]
 fair
 count
+counter
 cover
+counter_cover
 
 [options]
 fair: mode prove
 fair: depth 1
 count: mode prove
 count: depth 1
+counter: mode prove
+counter: depth 1
 cover: mode cover
 cover: depth 20
+counter_cover: mode cover
+counter_cover: depth 2
 
 [engines]
 smtbmc yices
@@ -17,7 +23,9 @@ smtbmc yices
 [script]
 fair: read_slang -D CHECK_FAIR nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 count: read_slang -D CHECK_COUNT nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
+counter: read_slang -D CHECK_COUNTER nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 cover: read_slang -D COVER nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
+counter_cover: read_slang -D COVER_COUNTER nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 prep -top nd_trace_funnel_formal
 flatten
 # The arbiter is proven for any backlog, flush and arbitration timing, which

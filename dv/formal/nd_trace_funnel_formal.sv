@@ -68,7 +68,13 @@ module nd_trace_funnel_formal (
       .rb_rdata(rb_rdata)
   );
 
+`ifdef COVER_COUNTER
+  // The counter covers start from any state, because a counter saturates only
+  // some 2^28 cycles after reset.
+  logic init;
+`else
   logic init = 1'b1;
+`endif
   always_ff @(posedge clk) init <= 1'b0;
 
   always_comb begin
@@ -170,6 +176,32 @@ module nd_trace_funnel_formal (
   // write, because a weight changed in mid-round has no fixed bound.
   logic [SLOT_W-1:0] waited[NUM_SOURCES];
 
+`ifdef CHECK_COUNTER
+`define COUNTER_MODEL
+`endif
+`ifdef COVER_COUNTER
+`define COUNTER_MODEL
+`endif
+
+`ifdef COUNTER_MODEL
+  // FN_CTRL.CLEAR, decoded from the bus and applied a cycle after the request
+  localparam logic [32:0] COUNT_MAX = 33'hFFFF_FFFF;
+  logic clear_request, clear;
+  logic stepped = 1'b0;
+
+  assign clear_request = rb_valid && rb_write && rb_addr[15:9] == ND_REGION_FUNNEL[15:9]
+      && rb_addr[8:2] == ND_REG_FN_CTRL[8:2] && rb_wstrb[0] && rb_wdata[0];
+
+  always_ff @(posedge clk) begin
+    clear <= !init && clear_request;
+    stepped <= !init;
+  end
+
+  function automatic logic [31:0] saturated(input logic [32:0] sum);
+    return (sum > COUNT_MAX) ? COUNT_MAX[31:0] : sum[31:0];
+  endfunction
+`endif
+
   // Records offered minus records delivered and drops reported
   logic signed [7:0] balance[NUM_SOURCES];
   logic seen[NUM_SOURCES];
@@ -201,6 +233,70 @@ module nd_trace_funnel_formal (
         as_served : assert (waited[s] <= weight_sum - SLOT_W'(weight[s]));
         as_waited_slots : assert (waited[s] <= since);
         as_waited_pos : assert (waited[s] == '0 || pos != '0);
+      end
+    end
+`endif
+
+`ifdef COUNTER_MODEL
+    // Counter step at full width. The increments are the RTL's own, the sum
+    // and its saturation are formed here.
+    logic [31:0] loss_count, record_count, secure_count;
+    logic [32:0] loss_base, record_base, secure_base;
+    logic [32:0] loss_sum, record_sum, secure_sum;
+    logic [31:0] loss_expect, record_expect, secure_expect;
+    logic [31:0] loss_prev, record_prev, secure_prev;
+    logic [8:0] loss_low;
+    logic loss_clipped, loss_carried, cleared;
+
+    assign loss_count = dut.g_src[s].loss_cnt_q;
+    assign record_count = dut.g_src[s].rec_cnt_q;
+    assign secure_count = dut.g_src[s].sec_cnt_q;
+    assign loss_base = clear ? '0 : 33'(loss_count);
+    assign record_base = clear ? '0 : 33'(record_count);
+    assign secure_base = clear ? '0 : 33'(secure_count);
+    assign loss_sum = loss_base + 33'(dut.g_src[s].loss_inc) + 33'(dut.g_src[s].drop_count);
+    assign record_sum = record_base + 33'(dut.g_src[s].delivered);
+    assign secure_sum = secure_base + 33'(dut.g_src[s].sec_count);
+    assign loss_low = 9'(loss_base[7:0]) + 9'(dut.g_src[s].loss_inc) + 9'(dut.g_src[s].drop_count);
+
+    always_ff @(posedge clk) begin
+      loss_expect <= saturated(loss_sum);
+      record_expect <= saturated(record_sum);
+      secure_expect <= saturated(secure_sum);
+      loss_prev <= loss_base[31:0];
+      record_prev <= record_base[31:0];
+      secure_prev <= secure_base[31:0];
+      loss_clipped <= loss_sum > COUNT_MAX;
+      loss_carried <= loss_low[8];
+      cleared <= clear;
+    end
+`endif
+
+`ifdef CHECK_COUNTER
+    always_comb begin
+      if (!init) begin
+        as_clear : assert (dut.fn_clear == clear);
+      end
+      if (stepped) begin
+        as_loss_step : assert (loss_count == loss_expect);
+        as_records_step : assert (record_count == record_expect);
+        as_sec_drop_step : assert (secure_count == secure_expect);
+      end
+    end
+`endif
+
+`ifdef COVER_COUNTER
+    // The start state is free, so the decoded clear must match the RTL's from the first step
+    always_comb begin
+      am_clear : assume (dut.fn_clear == clear);
+      if (stepped) begin
+        cv_loss_saturate : cover (loss_clipped && loss_prev != '1 && loss_count == '1);
+        cv_loss_carry : cover (loss_carried && loss_count[31:8] == loss_prev[31:8] + 1'b1);
+        cv_records_saturate : cover (record_prev != '1 && record_count == '1);
+        cv_records_carry : cover (record_count[31:8] == record_prev[31:8] + 1'b1);
+        cv_sec_drop_saturate : cover (secure_prev != '1 && secure_count == '1);
+        cv_sec_drop_carry : cover (secure_count[31:8] == secure_prev[31:8] + 1'b1);
+        cv_clear_increment : cover (cleared && loss_count != '0 && secure_count != '0);
       end
     end
 `endif
@@ -347,6 +443,7 @@ module nd_trace_funnel_formal (
         cover (flush[s] && dut.g_src[s].load_sop && dut.g_src[s].drop_loss_sum != '0);
         cv_drop_loss_cancel : cover (dut.g_src[s].cancel && dut.g_src[s].drop_loss_sum != '0);
         cv_drop_loss_sat : cover (fn_drop_loss[s*TAIL_W+:TAIL_W] == TAIL_MAX);
+        cv_loss_past_byte : cover (dut.g_src[s].loss_cnt_q[31:8] != '0);
       end
     end
 `endif
