@@ -1,6 +1,7 @@
 [tasks]
 fair
 count
+loss
 counter
 cover
 counter_cover
@@ -10,6 +11,8 @@ fair: mode prove
 fair: depth 1
 count: mode prove
 count: depth 1
+loss: mode prove
+loss: depth 1
 counter: mode prove
 counter: depth 1
 cover: mode cover
@@ -23,6 +26,7 @@ smtbmc yices
 [script]
 fair: read_slang -D CHECK_FAIR nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 count: read_slang -D CHECK_COUNT nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
+loss: read_slang -D CHECK_LOSS nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 counter: read_slang -D CHECK_COUNTER nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 cover: read_slang -D COVER nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 counter_cover: read_slang -D COVER_COUNTER nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
@@ -36,6 +40,8 @@ memory_map
 opt -fast
 
 [files]
-nd_defs.vh proof_size/nd_defs.vh
+# loss runs at the product TAIL width, every other task with 4-bit TAIL
+~loss: nd_defs.vh proof_size/nd_defs.vh
+loss: nd_defs.vh proof_tail/nd_defs.vh
 ../../rtl/nd_trace_funnel.v
 nd_trace_funnel_formal.sv

@@ -176,6 +176,12 @@ module nd_trace_funnel_formal (
   // write, because a weight changed in mid-round has no fixed bound.
   logic [SLOT_W-1:0] waited[NUM_SOURCES];
 
+`ifdef CHECK_COUNT
+`define LOSS_MODEL
+`endif
+`ifdef CHECK_LOSS
+`define LOSS_MODEL
+`endif
 `ifdef CHECK_COUNTER
 `define COUNTER_MODEL
 `endif
@@ -367,46 +373,6 @@ module nd_trace_funnel_formal (
     assign held = 8'(dut.g_src[s].ungranted_q) + 8'(nxt_mine) + 8'(out_valid && out_src == s)
         + 8'(dut.g_src[s].rep_q);
 
-    // Loss counts of full and loss records: offered = started towards the sink (taken, or first
-    // word in the output stage) + given back (before saturation) + held in carry_q, modulo
-    // 2^BAL_W. as_carry makes carry_q exact.
-    localparam int BAL_W = CARRY_W;
-    logic [BAL_W-1:0] count_in, count_sunk, count_back, count_out, push_count;
-    logic [CARRY_W:0] sum_prev;
-    logic dropped_prev;
-    logic [TAIL_W-1:0] drop_loss;
-
-    assign drop_loss = fn_drop_loss[s*TAIL_W+:TAIL_W];
-    assign push_count = enc_rec_valid[s] ? BAL_W'(count_of(enc_rec_data[s*256+:64])) : '0;
-    assign count_out = (out_valid && dut.out_sop_q && out_src == s) ? BAL_W'(count_of(fn_data)) : '0;
-
-    always_ff @(posedge clk) begin
-      if (init) begin
-        count_in <= '0;
-        count_sunk <= '0;
-        count_back <= '0;
-        sum_prev <= '0;
-        dropped_prev <= 1'b0;
-      end else begin
-        count_in <= count_in + push_count;
-        if (fn_valid && snk_ready) count_sunk <= count_sunk + count_out;
-        count_back <= count_back + BAL_W'(dut.g_src[s].drop_loss_sum);
-        sum_prev <= dut.g_src[s].drop_loss_sum;
-        dropped_prev <= flush[s] || (push_count != '0 && !dut.g_src[s].push_ok);
-      end
-    end
-
-    always_comb begin
-      if (!init) begin
-        as_carry : assert (dut.g_src[s].carry_q == held_count);
-        as_count_balance :
-        assert (count_in == count_sunk + count_out + count_back + BAL_W'(dut.g_src[s].carry_q));
-        as_drop_loss_sat :
-        assert (drop_loss == ((sum_prev > (CARRY_W + 1)'(TAIL_MAX)) ? TAIL_MAX : sum_prev[TAIL_W-1:0]));
-        as_drop_loss_zero : assert (drop_loss == '0 || dropped_prev);
-      end
-    end
-
     always_comb begin
       if (!init) begin
         as_not_negative : assert (balance[s] >= 0);
@@ -427,8 +393,48 @@ module nd_trace_funnel_formal (
         as_rep :
         assert (dut.g_src[s].rep_q <= FIFO_WORDS + 3
             && (!dut.fn_sec_en_q || dut.g_src[s].rep_q <= 16));
+        as_carry : assert (dut.g_src[s].carry_q == held_count);
       end
     end
+`endif
+
+`ifdef LOSS_MODEL
+    // Loss counts of full and loss records. The count offered, less the count taken by the sink
+    // and the count given back (before saturation), is held in the output stage or in carry_q,
+    // modulo 2^BAL_W. as_carry makes carry_q exact. The difference is kept in one register
+    // because three running sums left yices minutes of work even at 4 bits.
+    localparam int BAL_W = CARRY_W;
+    logic [BAL_W-1:0] count_inside, count_out, push_count;
+    logic [CARRY_W:0] sum_prev;
+    logic dropped_prev;
+    logic [TAIL_W-1:0] drop_loss;
+
+    assign drop_loss = fn_drop_loss[s*TAIL_W+:TAIL_W];
+    assign push_count = enc_rec_valid[s] ? BAL_W'(count_of(enc_rec_data[s*256+:64])) : '0;
+    assign count_out = (out_valid && dut.out_sop_q && out_src == s) ? BAL_W'(count_of(fn_data)) : '0;
+
+    always_ff @(posedge clk) begin
+      if (init) begin
+        count_inside <= '0;
+        sum_prev <= '0;
+        dropped_prev <= 1'b0;
+      end else begin
+        count_inside <= count_inside + push_count - ((fn_valid && snk_ready) ? count_out : '0)
+            - BAL_W'(dut.g_src[s].drop_loss_sum);
+        sum_prev <= dut.g_src[s].drop_loss_sum;
+        dropped_prev <= flush[s] || (push_count != '0 && !dut.g_src[s].push_ok);
+      end
+    end
+
+    always_comb begin
+      if (!init) begin
+        as_count_balance : assert (count_inside == count_out + BAL_W'(dut.g_src[s].carry_q));
+        as_drop_loss_sat :
+        assert (drop_loss == ((sum_prev > (CARRY_W + 1)'(TAIL_MAX)) ? TAIL_MAX : sum_prev[TAIL_W-1:0]));
+        as_drop_loss_zero : assert (drop_loss == '0 || dropped_prev);
+      end
+    end
+
 `endif
 
 `ifdef COVER
