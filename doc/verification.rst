@@ -1659,7 +1659,7 @@ Formal proofs
 
 The shell, the trace funnel, the trigger sequencer, the trace port's
 clock-crossing FIFO and the read-out rules of the port registers are proven
-with SymbiYosys, in five files of ``dv/formal`` with 28 tasks in all. ``make formal`` runs ``dv/formal/run.sh``
+with SymbiYosys, in five files of ``dv/formal`` with 31 tasks in all. ``make formal`` runs ``dv/formal/run.sh``
 in ``build/formal``, which starts every task of every ``.sby`` file,
 ``FORMAL_JOBS`` at a time with one core each. Make sets ``FORMAL_JOBS`` to a
 third of ``JOBS`` when ``JOBS`` is above 5 and to 1 otherwise, because CI
@@ -1721,7 +1721,10 @@ nd_shell/step                      prove   \-     abc pdr
 nd_shell/cover                     cover   24     smtbmc yices
 nd_trace_funnel/fair               prove   1      smtbmc yices
 nd_trace_funnel/count              prove   1      smtbmc yices
+nd_trace_funnel/loss               prove   1      smtbmc yices
+nd_trace_funnel/counter            prove   1      smtbmc yices
 nd_trace_funnel/cover              cover   20     smtbmc yices
+nd_trace_funnel/counter_cover      cover   2      smtbmc yices
 nd_trigger_sequencer/stage_step    prove   \-     abc pdr
 nd_trigger_sequencer/stage_last    prove   \-     abc pdr
 nd_trigger_sequencer/last_once     prove   \-     abc pdr
@@ -1750,7 +1753,7 @@ handshakes before the reset gate and the observer after it, and with that
 comparison ``coupling`` took 697 s against 51 s for the previous version on
 the same cores.
 
-Every task is a full proof except ``cover``. The depth of a k-induction
+Every task is a full proof except the cover tasks. The depth of a k-induction
 proof is the induction length, and the depth of a cover task is the bound
 within which every cover statement must be reached. abc pdr takes no depth.
 
@@ -1809,18 +1812,31 @@ cover              the corner cases above are reachable
 Trace funnel
 ~~~~~~~~~~~~
 
-The funnel is proven with two sources, FIFOs of four words, the smallest
-that still holds a four-word record, and 4-bit loss counts in TAIL.
-``run.sh`` writes a copy of ``nd_defs.vh`` with ``ND_FIFO_WORDS`` and
-``ND_REC_TAIL_W`` set to 4 into ``build/formal/proof_size`` and the funnel
-tasks read that copy, so every other definition is the product one. At
-29 bits yices left the induction step of the loss-count invariants
-undecided after 15 minutes (8 bits after 9 minutes), and the funnel checker
-holds the same invariants at 29 bits in every simulation. Record pushes, lengths, secure tags, loss increments, sink
-READY, ``sec_dbg_en`` and the register bus are free, and so are the weights
-(any value from 0 to 255). The debug reset is applied only at the start.
-At the product FIFO size of 16 words the induction step of ``count`` did not
-finish within 10 minutes, so the proof is not run at that size.
+The funnel is proven with two sources and FIFOs of four words, the
+smallest that still holds a four-word record. ``run.sh`` writes two copies
+of ``nd_defs.vh`` into the build folder, both with ``ND_FIFO_WORDS`` set
+to 4. In ``build/formal/proof_tail`` the loss counts in TAIL keep their
+product width of 29 bits, and ``loss`` reads that copy. In
+``build/formal/proof_size`` ``ND_REC_TAIL_W`` is also set to 4, and the
+other funnel tasks read that one. Every other definition is the product
+one, so the counters are 32 bits in every task. Record pushes, lengths,
+secure tags, loss increments, sink READY, ``sec_dbg_en`` and the register
+bus are free, and so are the weights (any value from 0 to 255). The debug
+reset is applied only at the start. At the product FIFO size of 16 words
+the induction step of ``count`` did not finish within 10 minutes, so the
+proof is not run at that size.
+
+=================  ====  ===============================================
+Task               TAIL  Properties
+=================  ====  ===============================================
+fair               4     service bound of the arbiter
+count              4     record accounting, the FIFO invariants,
+                         ``as_carry`` and the balance of loss counts
+loss               29    the balance of loss counts and ``fn_drop_loss``
+counter            4     the step of FN_LOSS, FN_RECORDS and FN_SEC_DROP
+cover              4     corner cases from reset
+counter_cover      4     saturation and carry of the counters
+=================  ====  ===============================================
 
 ``fair`` shows that a source is served within a bound. While a source is
 backlogged and not flushed, the other sources together receive at most the
@@ -1835,11 +1851,11 @@ drops reported on ``fn_drop`` equal the records still inside the funnel (not
 yet granted, granted and waiting, in the output stage, or dropped and not
 yet reported). That difference is never negative and is zero whenever
 ``fn_idle`` is high. Per source it also shows that the loss counts of the
-full and loss records offered equal those of the records started towards
-the sink plus those given back on ``fn_drop_loss`` plus ``carry_q``, that
-``carry_q`` is the sum of the counts of the records not yet started, and
-that ``fn_drop_loss`` is the saturated sum of the cycle before and zero
-otherwise.
+full and loss records offered, less those taken by the sink and those given
+back on ``fn_drop_loss``, equal the count of a first word in the output
+stage plus ``carry_q``, that ``carry_q`` is the sum of the counts of the
+records not yet started, and that ``fn_drop_loss`` is the saturated sum of
+the cycle before and zero otherwise.
 
 Neither goal is inductive on its own, and abc pdr did not decide them (it
 reached frame 152 in 25 minutes). We therefore added invariants that tie
@@ -1888,7 +1904,61 @@ as_rep               at most 7 drops wait to be reported, so the drop
 as_cur_out,          a streaming record has its current word in the
 as_out_more,         output stage, and a word that is not the last one
 as_cur_left          has more to follow
+as_clear             the clear decoded from the register bus is the one the
+                     RTL applies
 ===================  ========================================================
+
+The harness of ``count`` and ``loss`` keeps the difference of loss counts
+in one register. With three running sums (offered, taken and given back)
+each step has to regroup a five-term sum. Proven without the FIFO
+invariants, as in ``loss``, that form took yices 123 s at 4 bits and was
+undecided after 300 s at 29 bits (also with bitwuzla), while the
+one-register form took 1 s and 26 s. ``count`` went from 486 s to 29 s on
+the same core.
+
+``loss`` proves the balance of loss counts, ``as_drop_loss_sat`` and
+``as_drop_loss_zero`` at the product width of 29 bits. They need none of
+the FIFO invariants, because in every cycle ``carry_q`` and the give-back
+together change by exactly the count pushed less the count started, and
+the started count is the one that appears in the output stage. The task
+closes by k-induction at depth 1 in about 25 s.
+
+``as_carry`` stays at 4 bits. It ties ``carry_q`` to the FIFO contents, so
+its step must show that a sum over the slots that hold a record not yet
+started moves exactly by the counts pushed and started, with the slots at
+any position. At 29 bits and with the FIFO invariants of ``count``,
+bitwuzla decided it in 268 s, while yices (300 s) and boolector (200 s)
+stayed undecided. Two other forms did not help. One ghost count per slot,
+summed in slot order, was undecided after 240 s with yices and with
+bitwuzla, and after 150 s when the FIFO invariants were assumed rather than
+proven. A sum in the order of the record chain was undecided after 60 s
+already at 4 bits. The funnel checker holds ``as_carry`` at 29 bits in
+every simulation.
+
+``counter`` proves the step of FN_LOSS, FN_RECORDS and FN_SEC_DROP
+(``loss_cnt_q``, ``rec_cnt_q`` and ``sec_cnt_q``) of every source. The
+harness takes the RTL's increments of the cycle (``loss_inc`` plus
+``drop_count``, ``delivered`` and ``sec_count`` of the source), adds them to
+the counter as a 33-bit sum and expects that sum saturated at
+2\ :sup:`32` - 1 in the next cycle. After a write of FN_CTRL.CLEAR the sum
+starts from zero, so the increments of the clear's own cycle are kept. The
+harness decodes the clear from the register bus itself, one cycle after the
+request, and ``as_clear`` checks that the RTL applies the same one. None of
+this uses ``sat_add``. The step holds in every state, so k-induction at
+depth 1 closes on it alone, and in the induction step the solver picks the
+counter value freely, saturated values included. In copies of the RTL with
+the saturation taken out of ``sat_add``, the carry into the upper bits
+dropped, saturation detected one bit early, the increments of a clear's
+cycle dropped, or the top bit of ``sec_count`` cut off, ``counter`` failed
+each time in the induction step, while the depth-1 base case passed. The
+counter steps are not in the funnel checker.
+
+A counter saturates only some 2\ :sup:`28` cycles after reset, so
+``counter_cover`` starts from any state and ties the decoded clear to the
+RTL's by an assumption. It shows that the step which ``counter`` checks
+includes, for each counter, a sum that reaches 2\ :sup:`32` - 1 (for
+FN_LOSS one above it, clipped) and a carry out of the low eight bits, and a
+clear with increments in its own cycle.
 
 The goals and invariants also run as concurrent assertions in
 ``nd_trace_funnel_checker.sv`` in every funnel unit test, at the full size
@@ -1899,8 +1969,8 @@ system bench binds the same checker, so the goals and invariants are also
 checked in every top-level test.
 
 The ``cover`` task reaches a wait of two grants, a wait that meets the bound
-of three, a flush with records queued, a drop for a full FIFO and idle after
-traffic, each for both sources.
+of three, a flush with records queued, a drop for a full FIFO, idle after
+traffic and FN_LOSS above 255 (in step 17), each for both sources.
 
 Trigger sequencer
 ~~~~~~~~~~~~~~~~~
@@ -2803,11 +2873,14 @@ base). These are the open points, each with its reason.
        for steps that start on a settled port, and the pick order is not
        proven. The proofs run with 3-bit open counts.
    * - Funnel proof size and assumptions
-     - The funnel is proven with two sources, four-word FIFOs and 4-bit
-       loss counts. At the product size of 16 words the induction step of
-       ``count`` did not finish in 10 minutes, and at 29-bit (and 8-bit)
-       loss counts the loss-count invariants were undecided, so at those
-       sizes the invariants are only checked in simulation. The service bound starts again at every register
+     - The funnel is proven with two sources and four-word FIFOs. The
+       balance of loss counts and ``fn_drop_loss`` are proven at the
+       product's 29-bit loss counts, the other properties with 4-bit loss
+       counts. At the product size of 16 words the induction step of
+       ``count`` did not finish in 10 minutes, and at 29 bits the step of
+       ``as_carry`` took bitwuzla 268 s, over the two minutes a task may
+       take, so at those sizes these invariants are only checked in
+       simulation. The service bound starts again at every register
        write, and the debug reset is applied only at the start.
    * - Early-write buffer corner
      - An AW claiming its early data in the same cycle as a new early beat

@@ -1,6 +1,7 @@
 [tasks]
 fair
-count
+count0 wide_sum
+count1 wide_sum
 loss
 counter
 cover
@@ -9,8 +10,10 @@ counter_cover
 [options]
 fair: mode prove
 fair: depth 1
-count: mode prove
-count: depth 1
+count0: mode prove
+count0: depth 1
+count1: mode prove
+count1: depth 1
 loss: mode prove
 loss: depth 1
 counter: mode prove
@@ -21,11 +24,14 @@ counter_cover: mode cover
 counter_cover: depth 2
 
 [engines]
-smtbmc yices
+# yices left the step of as_carry at 29 bits undecided
+wide_sum: smtbmc bitwuzla
+~wide_sum: smtbmc yices
 
 [script]
 fair: read_slang -D CHECK_FAIR nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
-count: read_slang -D CHECK_COUNT nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
+count0: read_slang -D CHECK_COUNT -D COUNT_SOURCE=0 nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
+count1: read_slang -D CHECK_COUNT -D COUNT_SOURCE=1 nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 loss: read_slang -D CHECK_LOSS nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 counter: read_slang -D CHECK_COUNTER nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
 cover: read_slang -D COVER nd_trace_funnel.v nd_trace_funnel_formal.sv --top nd_trace_funnel_formal
@@ -40,8 +46,6 @@ memory_map
 opt -fast
 
 [files]
-# loss runs at the product TAIL width, every other task with 4-bit TAIL
-~loss: nd_defs.vh proof_size/nd_defs.vh
-loss: nd_defs.vh proof_tail/nd_defs.vh
+nd_defs.vh proof_size/nd_defs.vh
 ../../rtl/nd_trace_funnel.v
 nd_trace_funnel_formal.sv

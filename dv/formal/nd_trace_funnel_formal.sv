@@ -176,12 +176,6 @@ module nd_trace_funnel_formal (
   // write, because a weight changed in mid-round has no fixed bound.
   logic [SLOT_W-1:0] waited[NUM_SOURCES];
 
-`ifdef CHECK_COUNT
-`define LOSS_MODEL
-`endif
-`ifdef CHECK_LOSS
-`define LOSS_MODEL
-`endif
 `ifdef CHECK_COUNTER
 `define COUNTER_MODEL
 `endif
@@ -373,8 +367,10 @@ module nd_trace_funnel_formal (
     assign held = 8'(dut.g_src[s].ungranted_q) + 8'(nxt_mine) + 8'(out_valid && out_src == s)
         + 8'(dut.g_src[s].rep_q);
 
+    // At 29-bit TAIL each task proves one source, with the other source's
+    // invariants left out, to keep the induction step within two minutes.
     always_comb begin
-      if (!init) begin
+      if (!init && s == `COUNT_SOURCE) begin
         as_not_negative : assert (balance[s] >= 0);
         as_held : assert (balance[s] == $signed(held));
         as_idle_balanced : assert (!fn_idle || balance[s] == 0);
@@ -398,7 +394,7 @@ module nd_trace_funnel_formal (
     end
 `endif
 
-`ifdef LOSS_MODEL
+`ifdef CHECK_LOSS
     // Loss counts of full and loss records. The count offered, less the count taken by the sink
     // and the count given back (before saturation), is held in the output stage or in carry_q,
     // modulo 2^BAL_W. as_carry makes carry_q exact. The difference is kept in one register

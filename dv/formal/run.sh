@@ -22,29 +22,13 @@ export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
 # The funnel is proven with four-word FIFOs, the smallest that holds a
-# four-word record. The task loss runs at the product TAIL width of 29 bits
-# (proof_tail) and the other funnel tasks at four bits (proof_size), because at
-# 29 bits no solver closed the induction step of as_carry within two minutes.
-# The funnel checker holds every invariant at 29 bits in every simulation.
-# Every other definition is the product one.
-mkdir -p "$build/proof_size" "$build/proof_tail"
+# four-word record, and the product's 29-bit loss counts (TAIL). Every other
+# definition is the product one.
+mkdir -p "$build/proof_size"
 sed -e 's/^\(localparam integer ND_FIFO_WORDS = \)[0-9]*;/\14;/' \
-  -e 's/^\(localparam integer ND_REC_TAIL_W = \)[0-9]*;/\14;/' \
   "$root/rtl/include/nd_defs.vh" >"$build/proof_size/nd_defs.vh"
-sed -e 's/^\(localparam integer ND_FIFO_WORDS = \)[0-9]*;/\14;/' \
-  "$root/rtl/include/nd_defs.vh" >"$build/proof_tail/nd_defs.vh"
-for defs in proof_size proof_tail; do
-  if ! grep -q '^localparam integer ND_FIFO_WORDS = 4;$' "$build/$defs/nd_defs.vh"; then
-    echo "FAIL proof size: ND_FIFO_WORDS not found in rtl/include/nd_defs.vh"
-    exit 1
-  fi
-done
-if ! grep -q '^localparam integer ND_REC_TAIL_W = 4;$' "$build/proof_size/nd_defs.vh"; then
-  echo "FAIL proof size: ND_REC_TAIL_W not found in rtl/include/nd_defs.vh"
-  exit 1
-fi
-if ! grep -q '^localparam integer ND_REC_TAIL_W = 29;$' "$build/proof_tail/nd_defs.vh"; then
-  echo "FAIL proof size: ND_REC_TAIL_W = 29 not found in rtl/include/nd_defs.vh"
+if ! grep -q '^localparam integer ND_FIFO_WORDS = 4;$' "$build/proof_size/nd_defs.vh"; then
+  echo "FAIL proof size: ND_FIFO_WORDS not found in rtl/include/nd_defs.vh"
   exit 1
 fi
 
@@ -103,7 +87,8 @@ failed_items=()
 for sby_file in "$here"/*.sby; do
   name=$(basename "$sby_file" .sby)
 
-  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby_file" | grep -v '^\[' | grep -v '^$')
+  # a task line may carry tags after the task name
+  tasks=$(sed -n '/^\[tasks\]/,/^\[/p' "$sby_file" | grep -v '^\[' | grep -v '^$' | awk '{print $1}')
   for task in $tasks; do
     rm -f "$build/${name}_$task.result"
 
@@ -114,10 +99,10 @@ for sby_file in "$here"/*.sby; do
     rm -rf "${build:?}/$name/$task"
     mkdir -p "$build/$name/$task"
 
-    # repository paths become absolute, the proof_*/ copies stay in the build folder
+    # repository paths become absolute, proof_size/ stays in the build folder
     sed -e "s#^\.\./\.\./#$root/#" \
       -e "s#^\([a-z_]*_formal\.sv\)\$#$here/\1#" \
-      -e "s#^\(\(~\?[a-z_]*: \)\?nd_defs\.vh\) \(proof_[a-z]*/\)#\1 $build/\3#" \
+      -e "s#^\(nd_defs\.vh\) \(proof_size/\)#\1 $build/\2#" \
       "$sby_file" >"$build/$name/$task/$name.sby"
 
     while [ "$(jobs -rp | wc -l)" -ge "$task_jobs" ]; do
