@@ -1659,7 +1659,7 @@ Formal proofs
 
 The shell, the trace funnel, the trigger sequencer, the trace port's
 clock-crossing FIFO and the read-out rules of the port registers are proven
-with SymbiYosys, in five files of ``dv/formal`` with 31 tasks in all. ``make formal`` runs ``dv/formal/run.sh``
+with SymbiYosys, in five files of ``dv/formal`` with 32 tasks in all. ``make formal`` runs ``dv/formal/run.sh``
 in ``build/formal``, which starts every task of every ``.sby`` file,
 ``FORMAL_JOBS`` at a time with one core each. Make sets ``FORMAL_JOBS`` to a
 third of ``JOBS`` when ``JOBS`` is above 5 and to 1 otherwise, because CI
@@ -1699,9 +1699,9 @@ run, before the loss-count invariants). The table lists the tasks in the order i
 prove the FIFO at 2, 4 and 8 entries, ``depth1_pdr`` at 2 entries with the
 second engine, and ``cover`` runs at 4 entries.
 
-=================================  ======  =====  ============
+=================================  ======  =====  ===============
 Task                               Mode    Depth  Engine
-=================================  ======  =====  ============
+=================================  ======  =====  ===============
 nd_async_fifo/depth1               prove   4      smtbmc yices
 nd_async_fifo/depth2               prove   4      smtbmc yices
 nd_async_fifo/depth3               prove   4      smtbmc yices
@@ -1720,7 +1720,8 @@ nd_shell/coupling_later            prove   \-     abc pdr
 nd_shell/step                      prove   \-     abc pdr
 nd_shell/cover                     cover   24     smtbmc yices
 nd_trace_funnel/fair               prove   1      smtbmc yices
-nd_trace_funnel/count              prove   1      smtbmc yices
+nd_trace_funnel/count0             prove   1      smtbmc bitwuzla
+nd_trace_funnel/count1             prove   1      smtbmc bitwuzla
 nd_trace_funnel/loss               prove   1      smtbmc yices
 nd_trace_funnel/counter            prove   1      smtbmc yices
 nd_trace_funnel/cover              cover   20     smtbmc yices
@@ -1733,7 +1734,7 @@ nd_trigger_sequencer/timeout       prove   10     smtbmc yices
 nd_trigger_sequencer/model         prove   10     smtbmc yices
 nd_trigger_sequencer/regs          prove   \-     abc pdr
 nd_trigger_sequencer/cover         cover   16     smtbmc yices
-=================================  ======  =====  ============
+=================================  ======  =====  ===============
 
 The per-task times below come from earlier runs, made before the FIFO and
 sequencer proofs existed. With ``taskset -c 0,1 make formal`` on two cores,
@@ -1813,30 +1814,28 @@ Trace funnel
 ~~~~~~~~~~~~
 
 The funnel is proven with two sources and FIFOs of four words, the
-smallest that still holds a four-word record. ``run.sh`` writes two copies
-of ``nd_defs.vh`` into the build folder, both with ``ND_FIFO_WORDS`` set
-to 4. In ``build/formal/proof_tail`` the loss counts in TAIL keep their
-product width of 29 bits, and ``loss`` reads that copy. In
-``build/formal/proof_size`` ``ND_REC_TAIL_W`` is also set to 4, and the
-other funnel tasks read that one. Every other definition is the product
-one, so the counters are 32 bits in every task. Record pushes, lengths,
+smallest that still holds a four-word record. ``run.sh`` writes a copy of
+``nd_defs.vh`` with ``ND_FIFO_WORDS`` set to 4 into
+``build/formal/proof_size`` and the funnel tasks read that copy, so every
+other definition is the product one. The loss counts in TAIL are 29 bits
+wide and the counters 32 bits, as in the product. Record pushes, lengths,
 secure tags, loss increments, sink READY, ``sec_dbg_en`` and the register
 bus are free, and so are the weights (any value from 0 to 255). The debug
 reset is applied only at the start. At the product FIFO size of 16 words
-the induction step of ``count`` did not finish within 10 minutes, so the
-proof is not run at that size.
+the induction step of the record accounting did not finish within 10
+minutes, so the proof is not run at that size.
 
-=================  ====  ===============================================
-Task               TAIL  Properties
-=================  ====  ===============================================
-fair               4     service bound of the arbiter
-count              4     record accounting, the FIFO invariants,
-                         ``as_carry`` and the balance of loss counts
-loss               29    the balance of loss counts and ``fn_drop_loss``
-counter            4     the step of FN_LOSS, FN_RECORDS and FN_SEC_DROP
-cover              4     corner cases from reset
-counter_cover      4     saturation and carry of the counters
-=================  ====  ===============================================
+=================  ========  ==========================================
+Task               Engine    Properties
+=================  ========  ==========================================
+fair               yices     service bound of the arbiter
+count0, count1     bitwuzla  record accounting, FIFO invariants and
+                             ``as_carry`` of source 0 and of source 1
+loss               yices     balance of loss counts and ``fn_drop_loss``
+counter            yices     step of FN_LOSS, FN_RECORDS and FN_SEC_DROP
+cover              yices     corner cases from reset
+counter_cover      yices     saturation and carry of the counters
+=================  ========  ==========================================
 
 ``fair`` shows that a source is served within a bound. While a source is
 backlogged and not flushed, the other sources together receive at most the
@@ -1845,22 +1844,25 @@ at any register write, because a weight changed in mid-round has no fixed
 bound. The arbiter is proven for any backlog, flush and arbitration timing,
 because ``src_backlog``, ``src_flush`` and ``arb_en`` are cut points.
 
-``count`` shows that records emitted plus losses counted equal the records
-offered. Per source, the records offered minus the records delivered and the
-drops reported on ``fn_drop`` equal the records still inside the funnel (not
-yet granted, granted and waiting, in the output stage, or dropped and not
-yet reported). That difference is never negative and is zero whenever
-``fn_idle`` is high. Per source it also shows that the loss counts of the
-full and loss records offered, less those taken by the sink and those given
-back on ``fn_drop_loss``, equal the count of a first word in the output
-stage plus ``carry_q``, that ``carry_q`` is the sum of the counts of the
-records not yet started, and that ``fn_drop_loss`` is the saturated sum of
-the cycle before and zero otherwise.
+``count0`` and ``count1`` show, each for its own source, that records
+emitted plus losses counted equal the records offered. The records offered
+minus the records delivered and the drops reported on ``fn_drop`` equal the
+records still inside the funnel (not yet granted, granted and waiting, in
+the output stage, or dropped and not yet reported). That difference is
+never negative and is zero whenever ``fn_idle`` is high. They also show
+that ``carry_q`` is the sum of the loss counts of the records not yet
+started (``as_carry``).
 
-Neither goal is inductive on its own, and abc pdr did not decide them (it
-reached frame 152 in 25 minutes). We therefore added invariants that tie
-the observer counters to the RTL state, and with them both goals close by
-k-induction at depth 1.
+``loss`` shows for both sources that the loss counts of the full and loss
+records offered, less those taken by the sink and those given back on
+``fn_drop_loss``, equal the count of a first word in the output stage plus
+``carry_q``, and that ``fn_drop_loss`` is the saturated sum of the cycle
+before and zero otherwise.
+
+Neither the service bound nor the record accounting is inductive on its
+own, and abc pdr did not decide them (it reached frame 152 in 25 minutes).
+We therefore added invariants that tie the observer counters to the RTL
+state, and with them every funnel task closes by k-induction at depth 1.
 
 For ``fair`` we number the grants of a round as slots. Source *o* owns one
 slot in each pass from 1 to its weight, and the slots are ordered by pass and
@@ -1872,12 +1874,12 @@ weights. For example, with weights 1 and 3 source 0 owns slot (1, 0) and
 source 1 owns (1, 1), (2, 1) and (3, 1). Source 0 waits at most for the
 three grants of source 1.
 
-For ``count`` the FIFO of every source is described by its pointers. The
-read pointer comes first, then the end of the record being streamed (where
-a granted record of the source starts), then the grant pointer and last the
-write pointer, all within four words of the read pointer. Walking the length
-fields from the grant pointer must land exactly on the write pointer after
-as many records as ``ungranted_q`` counts.
+For ``count0`` and ``count1`` the FIFO of a source is described by its
+pointers. The read pointer comes first, then the end of the record being
+streamed (where a granted record of the source starts), then the grant
+pointer and last the write pointer, all within four words of the read
+pointer. Walking the length fields from the grant pointer must land exactly
+on the write pointer after as many records as ``ungranted_q`` counts.
 
 ===================  ========================================================
 Invariant            Meaning
@@ -1908,32 +1910,38 @@ as_clear             the clear decoded from the register bus is the one the
                      RTL applies
 ===================  ========================================================
 
-The harness of ``count`` and ``loss`` keeps the difference of loss counts
-in one register. With three running sums (offered, taken and given back)
-each step has to regroup a five-term sum. Proven without the FIFO
-invariants, as in ``loss``, that form took yices 123 s at 4 bits and was
-undecided after 300 s at 29 bits (also with bitwuzla), while the
-one-register form took 1 s and 26 s. ``count`` went from 486 s to 29 s on
-the same core.
+The harness keeps the difference of loss counts in one register. With
+three running sums (offered, taken and given back) each step has to
+regroup a five-term sum. That form took yices 123 s for ``loss`` at 4-bit
+TAIL and was undecided after 300 s at 29 bits (also with bitwuzla), while
+the one-register form took 1 s and 26 s. The balance and both
+``fn_drop_loss`` properties need none of the FIFO invariants, because in
+every cycle ``carry_q`` and the give-back together change by exactly the
+count pushed less the count started, and the started count is the one that
+appears in the output stage.
 
-``loss`` proves the balance of loss counts, ``as_drop_loss_sat`` and
-``as_drop_loss_zero`` at the product width of 29 bits. They need none of
-the FIFO invariants, because in every cycle ``carry_q`` and the give-back
-together change by exactly the count pushed less the count started, and
-the started count is the one that appears in the output stage. The task
-closes by k-induction at depth 1 in about 25 s.
+``as_carry`` ties ``carry_q`` to the FIFO contents, so its step must show
+that a sum over the slots that hold a record not yet started moves exactly
+by the counts pushed and started, with the slots at any position. Earlier
+proofs therefore ran with 4-bit TAIL. At 29 bits yices left the loss-count
+invariants undecided after 15 minutes, and ``as_carry`` alone after
+300 s. With the invariants of both sources
+in one task, bitwuzla decided it in 268 s, while boolector was undecided
+after 200 s. Each of ``count0`` and ``count1`` therefore asserts the
+invariants of its own source only, together with those of the output
+stage, and runs with bitwuzla, which took 80 to 100 s for either task in
+three runs. Leaving out the other source's invariants only removes
+hypotheses from the induction, so the two tasks together prove every
+invariant of both sources. Two other forms of the sum did not help. One
+ghost count per slot, summed in slot order, was undecided after 240 s with
+yices and with bitwuzla, and after 150 s when the FIFO invariants were
+assumed rather than proven. A sum in the order of the record chain was
+undecided after 60 s already at 4 bits.
 
-``as_carry`` stays at 4 bits. It ties ``carry_q`` to the FIFO contents, so
-its step must show that a sum over the slots that hold a record not yet
-started moves exactly by the counts pushed and started, with the slots at
-any position. At 29 bits and with the FIFO invariants of ``count``,
-bitwuzla decided it in 268 s, while yices (300 s) and boolector (200 s)
-stayed undecided. Two other forms did not help. One ghost count per slot,
-summed in slot order, was undecided after 240 s with yices and with
-bitwuzla, and after 150 s when the FIFO invariants were assumed rather than
-proven. A sum in the order of the record chain was undecided after 60 s
-already at 4 bits. The funnel checker holds ``as_carry`` at 29 bits in
-every simulation.
+In copies of the RTL with a push drop that gives back nothing,
+``fn_drop_loss`` saturated one bit late, or a start that takes out only the
+low 28 bits of its count, ``loss`` failed each time, and ``count0`` and
+``count1`` failed on the last one with ``as_carry``.
 
 ``counter`` proves the step of FN_LOSS, FN_RECORDS and FN_SEC_DROP
 (``loss_cnt_q``, ``rec_cnt_q`` and ``sec_cnt_q``) of every source. The
@@ -2873,14 +2881,12 @@ base). These are the open points, each with its reason.
        for steps that start on a settled port, and the pick order is not
        proven. The proofs run with 3-bit open counts.
    * - Funnel proof size and assumptions
-     - The funnel is proven with two sources and four-word FIFOs. The
-       balance of loss counts and ``fn_drop_loss`` are proven at the
-       product's 29-bit loss counts, the other properties with 4-bit loss
-       counts. At the product size of 16 words the induction step of
-       ``count`` did not finish in 10 minutes, and at 29 bits the step of
-       ``as_carry`` took bitwuzla 268 s, over the two minutes a task may
-       take, so at those sizes these invariants are only checked in
-       simulation. The service bound starts again at every register
+     - The funnel is proven with two sources and four-word FIFOs. At the
+       product size of 16 words the induction step of the record
+       accounting did not finish in 10 minutes, so at that size the
+       invariants are only checked in simulation. ``count0`` and
+       ``count1`` take 80 to 100 s with bitwuzla, close to the two minutes
+       a task may take. The service bound starts again at every register
        write, and the debug reset is applied only at the start.
    * - Early-write buffer corner
      - An AW claiming its early data in the same cycle as a new early beat

@@ -367,8 +367,8 @@ module nd_trace_funnel_formal (
     assign held = 8'(dut.g_src[s].ungranted_q) + 8'(nxt_mine) + 8'(out_valid && out_src == s)
         + 8'(dut.g_src[s].rep_q);
 
-    // At 29-bit TAIL each task proves one source, with the other source's
-    // invariants left out, to keep the induction step within two minutes.
+    // Each task proves one source. Leaving out the other source's invariants
+    // keeps the step of as_carry within two minutes at 29-bit TAIL.
     always_comb begin
       if (!init && s == `COUNT_SOURCE) begin
         as_not_negative : assert (balance[s] >= 0);
@@ -430,7 +430,6 @@ module nd_trace_funnel_formal (
         as_drop_loss_zero : assert (drop_loss == '0 || dropped_prev);
       end
     end
-
 `endif
 
 `ifdef COVER

@@ -170,7 +170,7 @@ Closure checks:
 |---|---|---|---|
 | RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,384 of 2,387), 98.6 % of branches (1,089 of 1,105), 105 of 105 cover points of the bound checkers, over the 462 passing runs with coverage of `make test` in the last CI run (`make coverage` 107 passed, 0 failed) | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding, the stop task also for every VALID a stopped shell raises downstream, the step task also that a beat step passes a W beat ahead of its AW only as the first beat of an AW raised and withheld | `make formal` |
-| Funnel proofs | proven | service bound, record accounting and the balance of loss counts (offered = started towards the sink + given back on `fn_drop_loss` + held) proven by k-induction at depth 1 with two sources and four-word FIFOs, the balance of loss counts and `fn_drop_loss` at the product's 29-bit loss counts and the rest at 4 bits (at 29 bits the step of `as_carry` took bitwuzla 268 s, and the funnel checker holds it at 29 bits in simulation); the step of every FN_LOSS, FN_RECORDS and FN_SEC_DROP counter against a 33-bit saturating sum, saturated values included | `make formal` |
+| Funnel proofs | proven | service bound, record accounting and the balance of loss counts (offered = started towards the sink + given back on `fn_drop_loss` + held) proven by k-induction at depth 1 with two sources, four-word FIFOs and the product's 29-bit loss counts (`as_carry` per source with bitwuzla, 80 to 100 s each), and the step of every FN_LOSS, FN_RECORDS and FN_SEC_DROP counter against a 33-bit saturating sum, saturated values included | `make formal` |
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Read-out access and secure rules proof | proven | `nd_port_regs` alone with a free register bus, shell status, enables, withheld bits, payloads and capture: an `NI_*` access is answered exactly when the port was stopped with `dbg_en` high in its request cycle, a refused one returns zero and changes nothing, only an accepted `NI_INDEX` write captures, and secure addresses, strobes and data read zero without `sec_dbg_en`; four tasks proven by abc pdr and a cover task (smtbmc, depth 12) that reaches an answered and a refused access, a capture with all three requests withheld and secure words shown and hidden, each task under 20 s alone; four deliberate test bugs in copies of the RTL each fail their task | `make formal` |
