@@ -1692,9 +1692,13 @@ the proof of the port registers under "Network interface read-out".
 Proof results
 ~~~~~~~~~~~~~
 
-In the CI run of the current tree on six cores all 28 tasks passed, and
-``make formal`` took 435 s beside ``make test`` (795 s in the last two-core
-run, before the loss-count invariants). The table lists the tasks in the order in which
+In the last CI run on six cores, before the funnel tasks were split and the
+counter tasks added, all 28 tasks passed and ``make formal`` took 435 s
+beside ``make test`` (795 s in the last two-core run, before the loss-count
+invariants). On the current tree all 32 tasks passed in one run of
+``run.sh`` with ``FORMAL_JOBS=1`` on one core shared with another job
+(``taskset -c 2``), which took 747 s. There the funnel tasks took 2, 93,
+92, 26, 1, 5 and 2 s in the order of the table. The table lists the tasks in the order in which
 ``run.sh`` prints them. The FIFO tasks ``depth1``, ``depth2`` and ``depth3``
 prove the FIFO at 2, 4 and 8 entries, ``depth1_pdr`` at 2 entries with the
 second engine, and ``cover`` runs at 4 entries.
@@ -1930,7 +1934,7 @@ in one task, bitwuzla decided it in 268 s, while boolector was undecided
 after 200 s. Each of ``count0`` and ``count1`` therefore asserts the
 invariants of its own source only, together with those of the output
 stage, and runs with bitwuzla, which took 80 to 100 s for either task in
-three runs. Leaving out the other source's invariants only removes
+four runs. Leaving out the other source's invariants only removes
 hypotheses from the induction, so the two tasks together prove every
 invariant of both sources. Two other forms of the sum did not help. One
 ghost count per slot, summed in slot order, was undecided after 240 s with
