@@ -68,7 +68,13 @@ module nd_trace_funnel_formal (
       .rb_rdata(rb_rdata)
   );
 
+`ifdef COVER_COUNTER
+  // The counter covers start from any state, because a counter saturates only
+  // some 2^28 cycles after reset.
+  logic init;
+`else
   logic init = 1'b1;
+`endif
   always_ff @(posedge clk) init <= 1'b0;
 
   always_comb begin
@@ -170,6 +176,32 @@ module nd_trace_funnel_formal (
   // write, because a weight changed in mid-round has no fixed bound.
   logic [SLOT_W-1:0] waited[NUM_SOURCES];
 
+`ifdef CHECK_COUNTER
+`define COUNTER_MODEL
+`endif
+`ifdef COVER_COUNTER
+`define COUNTER_MODEL
+`endif
+
+`ifdef COUNTER_MODEL
+  // FN_CTRL.CLEAR, decoded from the bus and applied a cycle after the request
+  localparam logic [32:0] COUNT_MAX = 33'hFFFF_FFFF;
+  logic clear_request, clear;
+  logic stepped = 1'b0;
+
+  assign clear_request = rb_valid && rb_write && rb_addr[15:9] == ND_REGION_FUNNEL[15:9]
+      && rb_addr[8:2] == ND_REG_FN_CTRL[8:2] && rb_wstrb[0] && rb_wdata[0];
+
+  always_ff @(posedge clk) begin
+    clear <= !init && clear_request;
+    stepped <= !init;
+  end
+
+  function automatic logic [31:0] saturated(input logic [32:0] sum);
+    return (sum > COUNT_MAX) ? COUNT_MAX[31:0] : sum[31:0];
+  endfunction
+`endif
+
   // Records offered minus records delivered and drops reported
   logic signed [7:0] balance[NUM_SOURCES];
   logic seen[NUM_SOURCES];
@@ -201,6 +233,70 @@ module nd_trace_funnel_formal (
         as_served : assert (waited[s] <= weight_sum - SLOT_W'(weight[s]));
         as_waited_slots : assert (waited[s] <= since);
         as_waited_pos : assert (waited[s] == '0 || pos != '0);
+      end
+    end
+`endif
+
+`ifdef COUNTER_MODEL
+    // Counter step at full width. The increments are the RTL's own, the sum
+    // and its saturation are formed here.
+    logic [31:0] loss_count, record_count, secure_count;
+    logic [32:0] loss_base, record_base, secure_base;
+    logic [32:0] loss_sum, record_sum, secure_sum;
+    logic [31:0] loss_expect, record_expect, secure_expect;
+    logic [31:0] loss_prev, record_prev, secure_prev;
+    logic [8:0] loss_low;
+    logic loss_clipped, loss_carried, cleared;
+
+    assign loss_count = dut.g_src[s].loss_cnt_q;
+    assign record_count = dut.g_src[s].rec_cnt_q;
+    assign secure_count = dut.g_src[s].sec_cnt_q;
+    assign loss_base = clear ? '0 : 33'(loss_count);
+    assign record_base = clear ? '0 : 33'(record_count);
+    assign secure_base = clear ? '0 : 33'(secure_count);
+    assign loss_sum = loss_base + 33'(dut.g_src[s].loss_inc) + 33'(dut.g_src[s].drop_count);
+    assign record_sum = record_base + 33'(dut.g_src[s].delivered);
+    assign secure_sum = secure_base + 33'(dut.g_src[s].sec_count);
+    assign loss_low = 9'(loss_base[7:0]) + 9'(dut.g_src[s].loss_inc) + 9'(dut.g_src[s].drop_count);
+
+    always_ff @(posedge clk) begin
+      loss_expect <= saturated(loss_sum);
+      record_expect <= saturated(record_sum);
+      secure_expect <= saturated(secure_sum);
+      loss_prev <= loss_base[31:0];
+      record_prev <= record_base[31:0];
+      secure_prev <= secure_base[31:0];
+      loss_clipped <= loss_sum > COUNT_MAX;
+      loss_carried <= loss_low[8];
+      cleared <= clear;
+    end
+`endif
+
+`ifdef CHECK_COUNTER
+    always_comb begin
+      if (!init) begin
+        as_clear : assert (dut.fn_clear == clear);
+      end
+      if (stepped) begin
+        as_loss_step : assert (loss_count == loss_expect);
+        as_records_step : assert (record_count == record_expect);
+        as_sec_drop_step : assert (secure_count == secure_expect);
+      end
+    end
+`endif
+
+`ifdef COVER_COUNTER
+    // The start state is free, so the decoded clear must match the RTL's from the first step
+    always_comb begin
+      am_clear : assume (dut.fn_clear == clear);
+      if (stepped) begin
+        cv_loss_saturate : cover (loss_clipped && loss_prev != '1 && loss_count == '1);
+        cv_loss_carry : cover (loss_carried && loss_count[31:8] == loss_prev[31:8] + 1'b1);
+        cv_records_saturate : cover (record_prev != '1 && record_count == '1);
+        cv_records_carry : cover (record_count[31:8] == record_prev[31:8] + 1'b1);
+        cv_sec_drop_saturate : cover (secure_prev != '1 && secure_count == '1);
+        cv_sec_drop_carry : cover (secure_count[31:8] == secure_prev[31:8] + 1'b1);
+        cv_clear_increment : cover (cleared && loss_count != '0 && secure_count != '0);
       end
     end
 `endif
@@ -271,48 +367,10 @@ module nd_trace_funnel_formal (
     assign held = 8'(dut.g_src[s].ungranted_q) + 8'(nxt_mine) + 8'(out_valid && out_src == s)
         + 8'(dut.g_src[s].rep_q);
 
-    // Loss counts of full and loss records: offered = started towards the sink (taken, or first
-    // word in the output stage) + given back (before saturation) + held in carry_q, modulo
-    // 2^BAL_W. as_carry makes carry_q exact.
-    localparam int BAL_W = CARRY_W;
-    logic [BAL_W-1:0] count_in, count_sunk, count_back, count_out, push_count;
-    logic [CARRY_W:0] sum_prev;
-    logic dropped_prev;
-    logic [TAIL_W-1:0] drop_loss;
-
-    assign drop_loss = fn_drop_loss[s*TAIL_W+:TAIL_W];
-    assign push_count = enc_rec_valid[s] ? BAL_W'(count_of(enc_rec_data[s*256+:64])) : '0;
-    assign count_out = (out_valid && dut.out_sop_q && out_src == s) ? BAL_W'(count_of(fn_data)) : '0;
-
-    always_ff @(posedge clk) begin
-      if (init) begin
-        count_in <= '0;
-        count_sunk <= '0;
-        count_back <= '0;
-        sum_prev <= '0;
-        dropped_prev <= 1'b0;
-      end else begin
-        count_in <= count_in + push_count;
-        if (fn_valid && snk_ready) count_sunk <= count_sunk + count_out;
-        count_back <= count_back + BAL_W'(dut.g_src[s].drop_loss_sum);
-        sum_prev <= dut.g_src[s].drop_loss_sum;
-        dropped_prev <= flush[s] || (push_count != '0 && !dut.g_src[s].push_ok);
-      end
-    end
-
+    // Each task proves one source. Leaving out the other source's invariants
+    // keeps the step of as_carry within two minutes at 29-bit TAIL.
     always_comb begin
-      if (!init) begin
-        as_carry : assert (dut.g_src[s].carry_q == held_count);
-        as_count_balance :
-        assert (count_in == count_sunk + count_out + count_back + BAL_W'(dut.g_src[s].carry_q));
-        as_drop_loss_sat :
-        assert (drop_loss == ((sum_prev > (CARRY_W + 1)'(TAIL_MAX)) ? TAIL_MAX : sum_prev[TAIL_W-1:0]));
-        as_drop_loss_zero : assert (drop_loss == '0 || dropped_prev);
-      end
-    end
-
-    always_comb begin
-      if (!init) begin
+      if (!init && s == `COUNT_SOURCE) begin
         as_not_negative : assert (balance[s] >= 0);
         as_held : assert (balance[s] == $signed(held));
         as_idle_balanced : assert (!fn_idle || balance[s] == 0);
@@ -331,6 +389,45 @@ module nd_trace_funnel_formal (
         as_rep :
         assert (dut.g_src[s].rep_q <= FIFO_WORDS + 3
             && (!dut.fn_sec_en_q || dut.g_src[s].rep_q <= 16));
+        as_carry : assert (dut.g_src[s].carry_q == held_count);
+      end
+    end
+`endif
+
+`ifdef CHECK_LOSS
+    // Loss counts of full and loss records. The count offered, less the count taken by the sink
+    // and the count given back (before saturation), is held in the output stage or in carry_q,
+    // modulo 2^BAL_W. as_carry makes carry_q exact. The difference is kept in one register
+    // because three running sums left yices minutes of work even at 4 bits.
+    localparam int BAL_W = CARRY_W;
+    logic [BAL_W-1:0] count_inside, count_out, push_count;
+    logic [CARRY_W:0] sum_prev;
+    logic dropped_prev;
+    logic [TAIL_W-1:0] drop_loss;
+
+    assign drop_loss = fn_drop_loss[s*TAIL_W+:TAIL_W];
+    assign push_count = enc_rec_valid[s] ? BAL_W'(count_of(enc_rec_data[s*256+:64])) : '0;
+    assign count_out = (out_valid && dut.out_sop_q && out_src == s) ? BAL_W'(count_of(fn_data)) : '0;
+
+    always_ff @(posedge clk) begin
+      if (init) begin
+        count_inside <= '0;
+        sum_prev <= '0;
+        dropped_prev <= 1'b0;
+      end else begin
+        count_inside <= count_inside + push_count - ((fn_valid && snk_ready) ? count_out : '0)
+            - BAL_W'(dut.g_src[s].drop_loss_sum);
+        sum_prev <= dut.g_src[s].drop_loss_sum;
+        dropped_prev <= flush[s] || (push_count != '0 && !dut.g_src[s].push_ok);
+      end
+    end
+
+    always_comb begin
+      if (!init) begin
+        as_count_balance : assert (count_inside == count_out + BAL_W'(dut.g_src[s].carry_q));
+        as_drop_loss_sat :
+        assert (drop_loss == ((sum_prev > (CARRY_W + 1)'(TAIL_MAX)) ? TAIL_MAX : sum_prev[TAIL_W-1:0]));
+        as_drop_loss_zero : assert (drop_loss == '0 || dropped_prev);
       end
     end
 `endif
@@ -347,6 +444,7 @@ module nd_trace_funnel_formal (
         cover (flush[s] && dut.g_src[s].load_sop && dut.g_src[s].drop_loss_sum != '0);
         cv_drop_loss_cancel : cover (dut.g_src[s].cancel && dut.g_src[s].drop_loss_sum != '0);
         cv_drop_loss_sat : cover (fn_drop_loss[s*TAIL_W+:TAIL_W] == TAIL_MAX);
+        cv_loss_past_byte : cover (dut.g_src[s].loss_cnt_q[31:8] != '0);
       end
     end
 `endif
