@@ -321,7 +321,9 @@ class ShellStatus:
         elif step.pick == "W":
             good = ops == ["W"]
         else:
-            good = "AW" in ops and "AR" not in ops
+            # The first W beats of the picked AW may pass ahead of it while it waits downstream
+            order = [op for _, op in step.handshakes]
+            good = "AW" in order and all(op == "W" for op in order[:order.index("AW")])
         if not good:
             self.failures.append((step.cycle, "port %d step picks %s in cycle %d (%s side first)"
                                   % (step.port, step.pick, step.pick_at, step.turn), seen))

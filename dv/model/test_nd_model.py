@@ -1519,6 +1519,15 @@ class StepPick(unittest.TestCase):
         self.assertEqual(status, 0, out)
         self.assertIn("checked step picks: 2", out)
 
+    def test_first_w_ahead_of_the_picked_aw_passes(self):
+        # the picked AW waits downstream from 251, and the target takes its first W beat first
+        ports = self.READ_FIRST + ["251 0 W 0000000000000002 ff 0", "252 0 AW 01 00001000 01 3 1 2"] + self.REST
+        held = self.HELD + ["151 0 HELD 2", "200 0 HELD 7", "250 0 WAIT 1", "251 0 HELD 6", "252 0 WAIT 0",
+                            "352 0 HELD 0"]
+        status, out = self.run_pick(ports, held)
+        self.assertEqual(status, 0, out)
+        self.assertIn("checked step picks: 2", out)
+
     def test_w_ahead_of_its_aw_fails(self):
         ports = ["151 0 W 0000000000000002 ff 0", "251 0 AW 01 00001000 01 3 1 2",
                  "352 0 W 0000000000000003 ff 1", "352 0 AR 02 00004000 00 3 1 2", "360 0 B 01 0",
