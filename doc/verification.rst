@@ -637,8 +637,8 @@ third column, and the other lines end in ``regress``, so ``make regress``
 repeats the whole measurement. The figures below come from one
 ``make regress`` run on the design before the step-pick and loss
 give-back fixes, each run with the model check: 5,360 s on four cores
-(``JOBS=4``), 664 runs passed and none failed. It has not been run on the
-current design. The table gives the worst figure
+(``JOBS=4``), 664 runs passed and none failed. The run on the current
+design is described under the known issues. The table gives the worst figure
 over those seeds, as printed by the bench (stop latency, passthrough,
 stream throughput) or by ``nd_check.py`` (sequenced stops, fairness and
 share).
@@ -746,17 +746,16 @@ CI runs one seed of every top-level test, because a system bench run takes
 up to 103 s on one core (``passthrough`` with its model check), and two
 cores must finish the whole of ``.ci/run`` within the hour. On a fresh
 clone of the current tree with an empty HOME under ``taskset -c 0,1`` and
-``JOBS=2``, while a layout, a timing run and proofs of other work ran on
-the other six cores, it took
-3,438 s: ``make test`` 2,473 s, ``make coverage`` 5 s, ``make mutants``
-956 s, and beside them ``make formal`` 1,782 s, lint 216 s and elab 286 s,
-690 passed and 1 failed. The failure is ``make coverage``, whose check of
-the annotated sources finds line 512 of ``nd_trace_funnel.v`` marked
-differently, also from the funnel bench's runs alone. The system bench's
-build ended 1,296 s into the run, because the scheduler holds one core for
-it and it shares both with the unit benches and the proofs, and its 95 runs
-took 2,216 s of the two job slots. The proofs shared the two cores with
-``make test``, and the funnel's ``count`` task took 724 s of its 900 s.
+``JOBS=2``, while ``make regress``, ``make gates`` and model checks ran on
+the other six cores, it took 3,225 s: ``make test`` 2,188 s (475 passed),
+``make coverage`` 4 s, ``make mutants`` 1,029 s (102 passed), and beside
+them ``make formal`` 1,669 s (32 proofs), lint 260 s and elab 418 s, 718
+passed and 0 failed. The tree measured lacks only the last change of the
+model's step-pick check and its self-test. The first two-core run with the
+faster APB master, on the tree before the funnel's counter tests, proofs
+and mutant rows, took 3,438 s, and there the system bench's build ended
+1,296 s into the run, because the scheduler holds one core for it and it
+shares both with the unit benches and the proofs.
 The last two-core run before the APB master was fixed, on an older tree,
 took 3,782 s (``make test`` 2,941 s). That is seed 1, except that
 ``fairness_weights`` runs seed 12, which failed on an earlier design, and
@@ -2304,9 +2303,8 @@ M01 to M117.
    * - line-gone
      - 6 (M16, M23, M29, M38, M103, M105)
 
-In the last CI run on six cores, before the eleventh draw, ``make mutants``
-took 435 s and reported 90 passed and 0 failed. The last two-core run,
-before the tenth draw, took 835 s (87 passed).
+In the two-core CI run of the current tree ``make mutants`` took 1,029 s
+and reported 102 passed and 0 failed.
 
 The rows up to M58 were first measured with ``make mutants`` on the RTL in
 which the debug-domain sources change only at clock edges. When the APB
@@ -2744,27 +2742,24 @@ the same logs as at ``-O0``, so the difference comes from the counters.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-These figures come from ``make coverage`` in the last CI run of the
-current tree (six cores), over the data of its ``make test``: 462 passing runs of
-the unit testbenches, the OpenOCD bench and the system bench with every
-unit checker bound, and no failing run. The port registers, the monitor's
-table and the shell reach all of their lines and branches.
+These figures come from ``make coverage`` in the two-core CI run of the
+current tree, over the data of its ``make test``: 474 passing runs of the
+unit testbenches, the OpenOCD bench and the system bench with every unit
+checker bound, and no failing run. The port registers, the monitor's table
+and the shell reach all of their lines and branches.
 
 ==================================  ===========  =====  =======
 Measure                             Covered      Total  Percent
 ==================================  ===========  =====  =======
-lines of ``rtl/*.v``                2,384        2,387  99.9 %
-branches of ``rtl/*.v``             1,089        1,105  98.6 %
+lines of ``rtl/*.v``                2,393        2,397  99.8 %
+branches of ``rtl/*.v``             1,096        1,112  98.6 %
 cover points in bound checkers      105          105
 ==================================  ===========  =====  =======
 
-The figures per file and per bench and the list of points not reached
-below come from an earlier two-core CI run on an older tree, which had
-1,923 lines and 893 branches, not from the current run. There every file
-was at 90 % or more of its lines and branches, the lowest being
-``nd_tap.v`` with 90.5 % of its branches, and the system bench alone
-reached 96.8 % of the lines and 91.9 % of the branches. The points below
-were not reached then. They can be reached by design, so none is
+In the same run every file was at 90 % or more of its lines and branches,
+the lowest being ``nd_tap.v`` with 90.7 % of its branches, and the system
+bench alone reached 98.8 % of the lines and 95.1 % of the branches. The
+points below were not reached. They can be reached by design, so none is
 excluded.
 
 .. list-table::
@@ -2773,18 +2768,23 @@ excluded.
 
    * - Place
      - What was not reached
-   * - ``nd_tap.v`` 95-99
+   * - ``nd_tap.v`` 97-101
      - The IR path through Pause-IR and Exit2-IR, and Capture-IR straight to
        Exit1-IR. An OpenOCD test with ``irscan -endstate IRPAUSE`` and
        ``pathmove`` reaches it.
    * - ``nd_trace_encoder_queue.v`` 110-111
      - Drops added to the mark of a tail slot in a cycle without a take.
-   * - ``nd_trace_sink.v`` 531
-     - A write of ``SNK_RING_SIZE`` with byte 0 not strobed.
-   * - ``nd_port_monitor.v`` 652, ``nd_trace_encoder.v`` 275,
-       ``nd_trace_funnel.v`` 464, ``nd_trace_sink.v`` 472
-     - Saturation of the untracked, loss, funnel and sink word counters,
-       which needs a very long run or a counter forced close to its limit.
+   * - ``nd_trace_sink.v`` 505, 513
+     - Writes of ``SNK_RING_SIZE`` and ``SNK_PORT_WIDTH`` with byte 0 not
+       strobed.
+   * - ``nd_trace_port_out.v`` 111
+     - A width code above 4 loaded into the port's width copy.
+   * - ``nd_port_monitor.v`` 704, ``nd_trace_funnel.v`` 512-513,
+       ``nd_trace_port.v`` 193, ``nd_trace_sink.v`` 438
+     - Saturation of the untracked, funnel, held-word and sink word
+       counters, which needs a very long run or a counter forced close to
+       its limit. The funnel counters' saturation is proven by the
+       ``counter`` task instead.
 
 Exclusions
 ~~~~~~~~~~
@@ -2870,13 +2870,6 @@ base). These are the open points, each with its reason.
        only target, so it does not see the input delay and builds the
        adders as ripple chains, and the RTL's structure moved the worst
        path by a few tenths of a nanosecond either way.
-   * - Runs on the RTL before the encoder's sums were reordered
-     - ``make gates``, whole-block ``make synth`` and the funnel's layout
-       ran on a tree whose encoder added the given-back count after this
-       cycle's losses, and whose funnel differed from the current one in a
-       comment only. The reordered encoder was proven equivalent to that
-       one with Yosys (``equiv_make``, ``equiv_simple -seq 2``,
-       ``equiv_induct``, all 4,989 equivalence cells proven).
    * - Loss give-back at the top level
      - ``loss_sec_flush`` cannot aim a tagged full record at the cycle in
        which secure debug falls. It relies on six falls at random phase
@@ -2885,11 +2878,17 @@ base). These are the open points, each with its reason.
        accepts a full or loss record from 8 cycles before to 4 cycles after
        a fall of secure debug that lacks a given-back count, if the records
        after it make the count up.
-   * - Further seeds not run on the current design
-     - ``make regress`` last ran on the design before the step-pick and
-       loss give-back fixes (664 passed, 0 failed). The seeds 2 and 3 of
-       ``step_w_before_aw`` and ``loss_sec_flush`` and every other regress
-       line have not been run on the current design.
+   * - Figures of the measured-results tables from an earlier design
+     - ``make regress`` on the current design (three cores, 3,721 s) passed
+       695 of 696 lines. The failure, ``top/ni_gran_txn`` seed 2, was the
+       model's step-pick check, which required the picked AW's handshake
+       before any W beat, while the stopping rules let the first W beat pass
+       while that AW waits downstream. The check was corrected, and the
+       model passes on that run's logs and on those of all 316 regress runs
+       with a model check. The figures that the README's measured-results
+       tables quote were read from the earlier run on the design before the
+       step-pick and loss give-back fixes and were not read again from this
+       one.
    * - Reset crossings left with one sampling flop
      - Every flop that a flop outside the debug reset samples, and every
        output that the debug reset clears, now changes only just after a
@@ -3112,18 +3111,12 @@ base). These are the open points, each with its reason.
    * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
      - 617 lines of logic, most of them the port lists of its instances.
    * - ``.ci/run`` close to the hour on two cores
-     - The target is 60 minutes on two cores. The current tree took 3,438 s
-       (57 minutes) with other jobs on the rest of the machine, so there is
-       little margin, and the funnel's ``count`` proof took 724 s of its
-       900 s limit beside ``make test``. Before the APB master was fixed,
-       runs on the final tests took 3,642 s and 3,782 s. The two cores are
-       busy throughout, so only less work shortens the run. The largest
-       shares are the mutants (956 s on both cores), the system bench's
-       runs (2,216 s of job slots, of which the reference model's check is
-       near a third) and its build. In that run ``make coverage`` failed,
-       because its check of the annotated sources finds line 512 of
-       ``nd_trace_funnel.v`` marked differently, also from the funnel
-       bench's runs alone.
+     - The target is 60 minutes on two cores. The current tree took 3,225 s
+       (54 minutes) with other jobs on the rest of the machine, so the
+       margin is small. The two cores are busy throughout, so only less
+       work shortens the run. The largest shares are the mutants (1,029 s
+       on both cores), the system bench's runs, of which the reference
+       model's check is near a third, and its build.
    * - Read-out model tolerances
      - ``nd_ni.py`` accepts an access within one cycle of a stop, continue
        or ``dbg_en`` change as answered or refused, lets ``NI_CHANGE``

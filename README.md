@@ -137,8 +137,12 @@ tables quote are lines of `dv/tests/cases/top.tests` that end in `regress`
 and run in `make regress` (221 lines). The figures of the next table come
 from one `make regress` run on the design before the step-pick and loss
 give-back fixes: 5,360 s on four cores, 664 passed, 0 failed, no known
-failure. `make regress` has not been run on the current design, whose new
-tests are named in the closure and implementation tables below.
+failure. On the current design `make regress` took 3,721 s on three cores
+and passed 695 of 696 lines. The failure (`top/ni_gran_txn` seed 2) was the
+model's step-pick check, which wanted the picked AW ahead of a W beat that
+the stopping rules let pass while that AW waits downstream. The check was
+corrected, and the model passes on the logs of all 316 regress runs with a
+model check. The figures below were not read again from that run.
 
 | Figure | Target | Measured, worst over all seeds | Make target (test) |
 |---|---|---|---|
@@ -168,14 +172,14 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.9 % of lines (2,384 of 2,387), 98.6 % of branches (1,089 of 1,105), 105 of 105 cover points of the bound checkers, over the 462 passing runs with coverage of `make test` in the last CI run (`make coverage` 107 passed, 0 failed) | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (2,393 of 2,397), 98.6 % of branches (1,096 of 1,112), 105 of 105 cover points of the bound checkers, over the 474 passing runs with coverage of `make test` in the two-core CI run (`make coverage` 107 passed, 0 failed). The lines not reached are the TAP's Pause-IR path, one encoder queue case and the saturation of the funnel counters, which the funnel's `counter` proof covers | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding, the stop task also for every VALID a stopped shell raises downstream, the step task also that a beat step passes a W beat ahead of its AW only as the first beat of an AW raised and withheld | `make formal` |
 | Funnel proofs | proven | service bound, record accounting and the balance of loss counts (offered = started towards the sink + given back on `fn_drop_loss` + held) proven by k-induction at depth 1 with two sources, four-word FIFOs and the product's 29-bit loss counts (`as_carry` per source with bitwuzla, 80 to 100 s each), and the step of every FN_LOSS, FN_RECORDS and FN_SEC_DROP counter against a 33-bit saturating sum, saturated values included | `make formal` |
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Read-out access and secure rules proof | proven | `nd_port_regs` alone with a free register bus, shell status, enables, withheld bits, payloads and capture: an `NI_*` access is answered exactly when the port was stopped with `dbg_en` high in its request cycle, a refused one returns zero and changes nothing, only an accepted `NI_INDEX` write captures, and secure addresses, strobes and data read zero without `sec_dbg_en`; four tasks proven by abc pdr and a cover task (smtbmc, depth 12) that reaches an answered and a refused access, a capture with all three requests withheld and secure words shown and hidden, each task under 20 s alone; four deliberate test bugs in copies of the RTL each fail their task | `make formal` |
 | Mutants | every mutant killed, at most two waived | M101 to M105 are the deliberate test bugs of the tenth draw over the lines of the step-pick and loss give-back fixes: all five killed (M101 by `shell/beat_step_w_before_aw`, M102 to M105 by the funnel and encoder checkers and benches), and M103 and M105 then lost their lines when the encoder's sums were reordered for timing. M106 to M117 are the eleventh and twelfth draws over the reordered encoder sums and the funnel's restructured sums: all twelve killed by the encoder and funnel checkers and the encoder bench. M87 to M100 are the read-out's rows. In all, 102 rows killed, 7 proven equivalent (M27, M43, M50, M55, M65, M84, M91), 2 waived (M24, M34) and 6 line-gone (M16, M23, M29, M38, M103, M105), as in `doc/verification.rst`; four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 1,926 s (32 minutes) on a fresh clone with an empty HOME under `taskset` on six cores and `JOBS=6`, while two layouts and a synthesis ran on the other two: `make test` 1,485 s (463 passed, 0 failed), `make coverage` 4 s, `make mutants` 435 s (90 passed), and beside them `make formal` 435 s (28 proofs), lint 49 s and elab 86 s; 690 passed, 0 failed. On two cores (`taskset -c 0,1`, `JOBS=2`) the current tree with the faster APB master of the system bench took 3,438 s (57 minutes) on a fresh clone with an empty HOME, while a layout, a timing run and proofs ran on the other six cores: `make test` 2,473 s (463 passed, 0 failed), `make coverage` 5 s (107 passed, 1 failed, because its verdict on line 512 of `nd_trace_funnel.v` disagrees with the annotated source), `make mutants` 956 s (90 passed), and beside them `make formal` 1,782 s (28 proofs, the funnel's count task 724 s of its 900 s), lint 216 s and elab 286 s; 690 passed, 1 failed | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 3,225 s (54 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while `make regress`, `make gates` and model checks ran on the other six cores: `make test` 2,188 s (475 passed, 0 failed), `make coverage` 4 s, `make mutants` 1,029 s (102 passed), and beside them `make formal` 1,669 s (32 proofs), lint 260 s and elab 418 s; 718 passed, 0 failed. The tree measured lacks only the last correction of the model's step-pick check. Not measured on six or eight cores on this tree; the last such run, before the funnel's new tests, proofs and mutant rows and the faster APB master, took 1,926 s on six cores | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 368,964 and 221,586 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
@@ -205,7 +209,7 @@ Slack is in ns.
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 10,849 cells, 11,361 nets all routed, 0 DRC; setup +2.357 slow, +5.154 fast; hold +0.474 slow, +0.197 fast; release of the debug reset setup +4.247 slow, +5.896 fast, hold +0.720 slow, +0.408 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,548 cells, 26,022 nets all routed, 0 DRC; setup +0.310 slow, +4.105 fast; hold +0.409 slow, +0.171 fast; release of the debug reset setup +5.066 slow, +6.251 fast, hold +0.439 slow, +0.291 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 64,400 cells, 65,272 nets all routed, 0 DRC; setup +0.429 slow, +5.032 fast; hold +0.247 slow, +0.123 fast; release of the debug reset setup +3.782 slow, +5.648 fast, hold +1.036 slow, +0.544 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 233,923 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 55 of 55 pass on the SRAM macro model; synthesis 193 s. Run on the RTL before the encoder's loss sums were reordered for timing (proven equivalent, see the known issues) | `make gates` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 234,247 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 55 of 55 pass on the SRAM macro model; synthesis 249 s | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
@@ -219,13 +223,15 @@ step no longer takes a first W beat whose AW has not passed, and a record
 that the funnel drops gives back the loss count it carried
 (`fn_drop_loss`), so the TAIL counts of a port add up to FN_LOSS. The
 constraints now time the release of the synchronized debug reset in every
-unit and the TAP's payload crossing. Release 1.3 is not stated, because
-`make synth UNIT=funnel` misses setup by 0.671 ns at the slow corner,
-`make regress` has not been run on the current design, and `make coverage`
-fails on the current funnel RTL. The
-layouts of the shell, funnel, sink, monitor, event unit, port registers and
-register block, and the unit syntheses in the table, ran on the current
-constraints. The encoder's layout on the current RTL has not finished.
+unit and the TAP's payload crossing. The unit layouts and syntheses in the
+tables, the whole-block synthesis, `make gates`, `make model`,
+`make regress` and `.ci/run` on two cores ran on the current RTL and
+constraints, except the stop network's layout and synthesis, which are
+older. The constraint changes leave that unit's own constraints as they
+were, because its debug reset pins stay raw inputs and it has no TAP. Release
+1.3 is not stated, because `make synth UNIT=funnel` misses setup by
+0.533 ns at the slow corner on the unit's input budget (see the known
+issues).
 
 ## Known issues
 
@@ -240,12 +246,9 @@ and a late fall can send one extra sync record and let one completion of
 the old session into the new statistics; a VALID raised during a step is
 judged by the step properties only through its handshakes; and the hold
 slack before placement is negative at the trace buffer macros' inputs until
-the layout's hold repair. `.ci/run` took 57 minutes on two cores, within
-its 60-minute limit, and its `make coverage` fails on the current funnel
-RTL, whose line 512 it marks differently from the annotated source.
-`make synth UNIT=funnel` misses
-setup by 0.671 ns at the slow corner on the unit's input budget, and the
-funnel's loss-count proof runs with 4-bit counts. The encoder has no
-layout on the current RTL. The read-out does not
+the layout's hold repair. `.ci/run` took 54 minutes on two cores, close to
+its 60-minute limit. `make synth UNIT=funnel` misses setup by 0.533 ns at
+the slow corner on the unit's input budget after two attempts at the RTL,
+while the whole block and the funnel's layout meet timing. The read-out does not
 show the untracked tail of the W order or how many untracked commands stand
 ahead of an entry, and `NI_CHANGE` wraps after 2^32 cycles with handshakes.
