@@ -179,7 +179,7 @@ Closure checks:
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Read-out access and secure rules proof | proven | `nd_port_regs` alone with a free register bus, shell status, enables, withheld bits, payloads and capture: an `NI_*` access is answered exactly when the port was stopped with `dbg_en` high in its request cycle, a refused one returns zero and changes nothing, only an accepted `NI_INDEX` write captures, and secure addresses, strobes and data read zero without `sec_dbg_en`; four tasks proven by abc pdr and a cover task (smtbmc, depth 12) that reaches an answered and a refused access, a capture with all three requests withheld and secure words shown and hidden, each task under 20 s alone; four deliberate test bugs in copies of the RTL each fail their task | `make formal` |
 | Mutants | every mutant killed, at most two waived | M101 to M105 are the deliberate test bugs of the tenth draw over the lines of the step-pick and loss give-back fixes: all five killed (M101 by `shell/beat_step_w_before_aw`, M102 to M105 by the funnel and encoder checkers and benches), and M103 and M105 then lost their lines when the encoder's sums were reordered for timing. M106 to M117 are the eleventh and twelfth draws over the reordered encoder sums and the funnel's restructured sums: all twelve killed by the encoder and funnel checkers and the encoder bench. M87 to M100 are the read-out's rows. In all, 102 rows killed, 7 proven equivalent (M27, M43, M50, M55, M65, M84, M91), 2 waived (M24, M34) and 6 line-gone (M16, M23, M29, M38, M103, M105), as in `doc/verification.rst`; four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 3,225 s (54 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while `make regress`, `make gates` and model checks ran on the other six cores: `make test` 2,188 s (475 passed, 0 failed), `make coverage` 4 s, `make mutants` 1,029 s (102 passed), and beside them `make formal` 1,669 s (32 proofs), lint 260 s and elab 418 s; 718 passed, 0 failed. The tree measured lacks only the last correction of the model's step-pick check. Not measured on six or eight cores on this tree; the last such run, before the funnel's new tests, proofs and mutant rows and the faster APB master, took 1,926 s on six cores | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 3,225 s (54 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while `make regress`, `make gates` and model checks ran on the other six cores: `make test` 2,188 s (475 passed, 0 failed), `make coverage` 4 s, `make mutants` 1,029 s (102 passed), and beside them `make formal` 1,669 s (32 proofs), lint 260 s and elab 418 s; 718 passed, 0 failed. That tree lacked only the last correction of the model's step-pick check. On eight cores (`JOBS=8`, fresh clone, empty HOME, nothing else running) the current tree took 988 s (16 minutes): `make test` 724 s, `make coverage` 5 s, `make mutants` 257 s, and beside them `make formal` 388 s, lint 56 s and elab 89 s; 718 passed, 0 failed | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 368,964 and 221,586 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
