@@ -885,7 +885,7 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
      - serious
      - The funnel keeps the sum of the counts of its records not yet
        started and gives back those of every dropped full or loss record
-       on ``fn_drop_loss`` in the next cycle. The encoder adds them to its
+       on ``fn_drop_loss`` two cycles after the drop. The encoder adds them to its
        pending count.
      - ``funnel/drop_loss``, ``encoder/drop_loss``,
        ``encoder/drop_loss_sat``, ``top/loss_sec_flush``, ``make formal``
@@ -911,6 +911,23 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        on the toggles and the payload in both directions, the rest cut.
      - ``make pnr UNIT=regs`` and ``make synth`` (``tap_request`` and
        ``tap_response`` lines)
+   * - R85
+     - The give-back summed the TAIL of the record pushed in a cycle into the
+       funnel's 33-bit loss-count sums in that same cycle, and the late push,
+       start and flush decisions then picked among them. With the input
+       delay that the SDC gives every input from outside a unit, the
+       full-size funnel missed setup at the slow corner.
+     - serious
+     - The count of a push is registered before any sum takes it, so every
+       loss-count sum is formed from flops and only the start decision picks
+       between two of them. A flush gives back its count one cycle later, and
+       ``fn_drop_loss`` is presented two cycles after the drop. The encoder
+       had the same pattern with ``fn_drop_loss`` in its pending-count sums
+       and now registers the input before adding it.
+     - ``make synth UNIT=funnel``, ``make pnr UNIT=funnel``,
+       ``make pnr UNIT=encoder``,
+       ``funnel/drop_loss``, ``encoder/drop_loss``, ``top/loss_sec_flush``,
+       ``make formal`` (funnel)
 
 The reviewers also recomputed the stop pipeline (six cycles for a command
 match and for early write data), the stage timing at the slow corner (the

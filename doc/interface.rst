@@ -1487,9 +1487,9 @@ Funnel interface timing
 ``fn_free`` in a cycle must account for every record pushed before that cycle, and it may
 under-report. ``fn_drop`` reports records the funnel dropped, in the cycle of the drop or one
 cycle later. ``fn_drop_loss`` is the sum of the TAIL counts that the full and loss records dropped
-in cycle *c* carried, saturated at 2\ :sup:`29` - 1, and is presented in cycle *c* + 1 only. The
-encoder adds it to the pending count like a loss of that cycle, so it rides on a record built from
-cycle *c* + 2 on. The record the encoder builds in a cycle with ``fn_drop`` nonzero is full, and so is
+in cycle *c* carried, saturated at 2\ :sup:`29` - 1, and is presented in cycle *c* + 2 only. The
+encoder registers it and adds it to the pending count in cycle *c* + 3 like a loss of that cycle,
+so it rides on a record built from cycle *c* + 4 on. The record the encoder builds in a cycle with ``fn_drop`` nonzero is full, and so is
 the first record built after ``sec_dbg_en`` falls. A flush on that fall must therefore happen by
 the end of the first cycle with ``sec_dbg_en`` low and must include a record pushed in that cycle.
 Then no compact record ever refers to a record the funnel dropped.
@@ -1573,7 +1573,7 @@ the encoder learns of the drop. Every dropped record is reported on
 ``fn_drop[p]`` from the next cycle on, at most 15 per cycle, with the rest in
 the following cycles. Records delivered plus records lost always equal the
 records offered. The loss counts that dropped full and loss records carried
-go back to the encoder on ``fn_drop_loss[p]`` in the cycle after the drop.
+go back to the encoder on ``fn_drop_loss[p]`` two cycles after the drop.
 Compact records carry a time delta there and give nothing back. A record
 whose first word has been loaded for the sink is never dropped, so its count
 reaches the stream.
@@ -1636,7 +1636,9 @@ A CLEAR that the register bus carries in cycle w acts in cycle w+1, the
 same cycle as an EV_CTRL clear. Unlike that clear, it keeps the increments
 of cycle w+1 and discards those of cycle w and earlier, so no event after
 the clear is lost. ``fn_idle`` is high when every FIFO is empty,
-no record is granted or streaming and no drop is waiting to be reported.
+no record is granted or streaming, no drop is waiting to be reported on
+``fn_drop`` and no drop of the two cycles before is still on its way back
+on ``fn_drop_loss``.
 
 Trace sink
 ----------

@@ -206,6 +206,7 @@ module nd_trace_encoder (
   reg enc_sec_q;
   reg [RUN_W-1:0] enc_run_q;
   reg [TAIL_W-1:0] enc_loss_q;
+  reg [TAIL_W-1:0] enc_back_q;
   reg [QUIET_W-1:0] enc_quiet_q;
   reg enc_rec_valid_q;
   reg [ND_REC_BUS_W-1:0] enc_rec_data_q;
@@ -269,15 +270,15 @@ module nd_trace_encoder (
       {6'd0, mon_untracked_lost} + (mon_fnrst_lost_valid ? {1'd0, mon_fnrst_lost_count} : 8'd0);
   wire [7:0] enc_local_lost = enc_seen_lost + {7'd0, enc_drop};
   wire [8:0] enc_tail_seen = {1'b0, enc_seen_lost} + {5'd0, fn_drop};
-  wire enc_loss_event = enc_drop | (enc_tail_seen != 9'd0) | (|fn_drop_loss);
+  wire enc_loss_event = enc_drop | (enc_tail_seen != 9'd0) | (|enc_back_q);
 
   // loss count carried in TAIL, saturating
-  // The count of a record the funnel dropped comes back like a loss of this cycle. It is added
-  // to the pending count first, because this cycle's own losses and the push decision settle
-  // late, so the late terms see only a mux and one short-operand adder. Both outcomes of the
-  // push are summed and picked afterwards.
-  wire [TAIL_W:0] enc_loss_kept = {1'b0, enc_loss_q} + {1'b0, fn_drop_loss};
-  wire [TAIL_W:0] enc_loss_back = {1'b0, fn_drop_loss};
+  // The count of a record the funnel dropped is registered (enc_back_q) and then added like a
+  // loss of that cycle. It is added to the pending count first, because this cycle's own losses
+  // and the push decision settle late, so the late terms see only a mux and one short-operand
+  // adder. Both outcomes of the push are summed and picked afterwards.
+  wire [TAIL_W:0] enc_loss_kept = {1'b0, enc_loss_q} + {1'b0, enc_back_q};
+  wire [TAIL_W:0] enc_loss_back = {1'b0, enc_back_q};
   wire [SUM_W-1:0] enc_sum_pushed = {1'b0, enc_full ? enc_loss_back : enc_loss_kept} +
       {{(SUM_W - 9) {1'b0}}, enc_tail_seen};
   wire [SUM_W-1:0] enc_sum_held = {1'b0, enc_push_loss ? enc_loss_back : enc_loss_kept} +
@@ -342,6 +343,7 @@ module nd_trace_encoder (
       enc_sec_q <= 1'b0;
       enc_run_q <= {RUN_W{1'b0}};
       enc_loss_q <= {TAIL_W{1'b0}};
+      enc_back_q <= {TAIL_W{1'b0}};
       enc_rec_valid_q <= 1'b0;
       enc_rec_data_q <= {ND_REC_BUS_W{1'b0}};
       enc_rec_nwords_m1_q <= 2'd0;
@@ -351,6 +353,7 @@ module nd_trace_encoder (
       if (!enc_queue_empty || enc_w_traced || enc_r_traced) enc_quiet_q <= {QUIET_W{1'b0}};
       else if (enc_quiet_q != QUIET_HOLD) enc_quiet_q <= enc_quiet_q + 1'b1;
       enc_loss_q <= enc_loss_next;
+      enc_back_q <= fn_drop_loss;
       enc_need_full_q <= (enc_need_full_q & ~enc_push_full) | enc_loss_event;
       enc_sync_q <= (enc_sync_q | snk_sync_req | enc_sec_fall) & ~enc_push_full;
       enc_first_q <= ~dbg_en | (enc_first_q & ~enc_push_full);

@@ -144,7 +144,7 @@ module nd_trace_funnel #(
   wire [NUM_PORTS-1:0] src_backlog;
   wire [NUM_PORTS-1:0] src_flush;
   wire [NUM_PORTS-1:0] src_empty;
-  wire [NUM_PORTS-1:0] src_rep_zero;
+  wire [NUM_PORTS-1:0] src_drop_done;
   wire [ND_REC_WORD_W-1:0] src_head_word[0:NUM_PORTS-1];
   wire [1:0] src_head_len[0:NUM_PORTS-1];
   wire [NUM_PORTS-1:0] src_head_sec;
@@ -296,7 +296,7 @@ module nd_trace_funnel #(
   assign fn_sop = out_sop_q;
   assign fn_eop = out_eop_q;
   assign fn_secure = out_sec_q;
-  assign fn_idle = (&src_empty) & (&src_rep_zero) & ~out_valid_q & ~cur_more_q & ~nxt_valid_q;
+  assign fn_idle = (&src_empty) & (&src_drop_done) & ~out_valid_q & ~cur_more_q & ~nxt_valid_q;
 
   // Sources
   genvar gs;
@@ -361,30 +361,35 @@ module nd_trace_funnel #(
       wire [XPTR_W-1:0] free_nxt = FIFO_DEPTH - (wptr_nxt - rptr_nxt);
 
       // Loss counts. Full and loss records carry one in TAIL, compact records a time delta.
-      // carry_q sums the counts of the records pushed and not yet started. A push adds its count
-      // when it enters and gives it back when it is dropped. A start (load_sop, always of the
-      // record at rptr_q) takes that record's count out, and a flush gives back the rest,
-      // together with the count of the push it drops, so carry_add has one bit more than
-      // carry_q. The push and start decisions settle late, so every sum is formed from the
-      // counts alone and the decisions only pick among them.
+      // The count of a push is registered before any sum takes it (push_tail_q, with
+      // tail_back_q set when the push was dropped), so every sum below is formed from flops and
+      // the late start decision only picks between two of them. carry_q sums the counts of the
+      // records accepted before the previous cycle and not yet started, and carry_in adds the
+      // record accepted in the previous cycle. A record starts two cycles after its push at the
+      // earliest, so the record that a start takes out (always the one at rptr_q) is counted
+      // in carry_q. A flush leaves the count of the records it drops in carry_q for one cycle
+      // (flushed_q) and gives it back then, together with the count of the push it dropped:
+      // a count dropped in cycle c is on fn_drop_loss in cycle c + 2.
+      reg [TAIL_W-1:0] push_tail_q;
+      reg tail_back_q;
+      reg flushed_q;
+      reg drop_back_q;
       wire [ND_REC_TYPE_W-1:0] push_type = push_data[ND_REC_TYPE_LSB+:ND_REC_TYPE_W];
       wire [ND_REC_TYPE_W-1:0] head_type = src_head_word[gs][ND_REC_TYPE_LSB+:ND_REC_TYPE_W];
-      wire push_counted = (push_type == ND_REC_FULL) | (push_type == ND_REC_LOSS);
+      wire push_counted = push_valid & ((push_type == ND_REC_FULL) | (push_type == ND_REC_LOSS));
       wire head_counted = (head_type == ND_REC_FULL) | (head_type == ND_REC_LOSS);
       wire [TAIL_W-1:0] push_tail = push_counted ? push_word[0][ND_REC_TAIL_LSB+:TAIL_W] :
            {TAIL_W{1'b0}};
       wire [TAIL_W-1:0] head_tail = head_counted ? src_head_word[gs][ND_REC_TAIL_LSB+:TAIL_W] :
            {TAIL_W{1'b0}};
-      wire carry_push = push_ok | (push_valid & flush);
-      wire [CARRY_W:0] carry_pushed = {1'b0, carry_q} + {{(CARRY_W + 1 - TAIL_W) {1'b0}}, push_tail};
-      wire [CARRY_W-1:0] carry_started = carry_q - {{(CARRY_W - TAIL_W) {1'b0}}, head_tail};
-      wire [CARRY_W-1:0] carry_both = carry_started + {{(CARRY_W - TAIL_W) {1'b0}}, push_tail};
-      wire [CARRY_W:0] carry_add = carry_push ? carry_pushed : {1'b0, carry_q};
-      wire [CARRY_W-1:0] carry_start = carry_push ? carry_both : carry_started;
-      wire [CARRY_W:0] carry_left = load_sop ? {1'b0, carry_start} : carry_add;
-      wire [CARRY_W-1:0] carry_nxt = flush ? {CARRY_W{1'b0}} : carry_left[CARRY_W-1:0];
-      wire [CARRY_W:0] drop_loss_sum = flush ? carry_left :
-           {{(CARRY_W + 1 - TAIL_W) {1'b0}}, push_drop ? push_tail : {TAIL_W{1'b0}}};
+      wire [TAIL_W-1:0] tail_in = tail_back_q ? {TAIL_W{1'b0}} : push_tail_q;
+      wire [TAIL_W-1:0] tail_back = tail_back_q ? push_tail_q : {TAIL_W{1'b0}};
+      wire [CARRY_W-1:0] carry_in = (flushed_q ? {CARRY_W{1'b0}} : carry_q) +
+           {{(CARRY_W - TAIL_W) {1'b0}}, tail_in};
+      wire [CARRY_W-1:0] carry_started = carry_in - {{(CARRY_W - TAIL_W) {1'b0}}, head_tail};
+      wire [CARRY_W-1:0] carry_nxt = load_sop ? carry_started : carry_in;
+      wire [CARRY_W:0] drop_loss_sum = {1'b0, flushed_q ? carry_q : {CARRY_W{1'b0}}} +
+           {{(CARRY_W + 1 - TAIL_W) {1'b0}}, tail_back};
       wire [TAIL_W-1:0] drop_loss_nxt = (|drop_loss_sum[CARRY_W:TAIL_W]) ? TAIL_MAX :
            drop_loss_sum[TAIL_W-1:0];
 
@@ -430,12 +435,20 @@ module nd_trace_funnel #(
           free_q <= FIFO_DEPTH;
           carry_q <= {CARRY_W{1'b0}};
           drop_loss_q <= {TAIL_W{1'b0}};
+          push_tail_q <= {TAIL_W{1'b0}};
+          tail_back_q <= 1'b0;
+          flushed_q <= 1'b0;
+          drop_back_q <= 1'b0;
         end else begin
           wptr_q <= wptr_nxt;
           rptr_q <= rptr_nxt;
           free_q <= free_nxt;
           carry_q <= carry_nxt;
           drop_loss_q <= drop_loss_nxt;
+          push_tail_q <= push_tail;
+          tail_back_q <= push_drop;
+          flushed_q <= flush;
+          drop_back_q <= flushed_q | tail_back_q;
           rep_q  <= rep_q - {{(DROP_W - ND_LOSS_INC_W) {1'b0}}, rep_out} + drop_count;
           if (flush) begin
             gptr_q <= wptr_nxt;
@@ -481,7 +494,9 @@ module nd_trace_funnel #(
       assign src_backlog[gs] = ungranted_q != {RCNT_W{1'b0}};
       assign src_flush[gs] = flush;
       assign src_empty[gs] = {{XPTR_W{1'b0}}, free_q} == {{ND_FIFO_FREE_W{1'b0}}, FIFO_DEPTH};
-      assign src_rep_zero[gs] = rep_q == {DROP_W{1'b0}};
+      // every drop reported on fn_drop, and its loss count back on fn_drop_loss
+      assign src_drop_done[gs] = (rep_q == {DROP_W{1'b0}}) & ~tail_back_q & ~flushed_q &
+           ~drop_back_q;
       assign src_head_word[gs] = src_mem[rptr_q[PTR_W-1:0]];
       assign src_head_len[gs] = src_len_mem[rptr_q[PTR_W-1:0]];
       assign src_head_sec[gs] = src_sec_mem[rptr_q[PTR_W-1:0]];

@@ -89,12 +89,12 @@ module nd_trace_encoder_checker (
   a_idle :
   assert property (@(posedge clk) disable iff (!dbg_rst_n) enc_idle |-> !enc_rec_valid);
 
-  // a count the funnel gives back is pending from the next cycle on (saturated at most), and the
-  // next record is full
+  // a count the funnel gives back is registered, pending two cycles later (saturated at most),
+  // and the next record is full
   a_drop_loss_pending :
   assert property (@(posedge clk) disable iff (!dbg_rst_n)
-      fn_drop_loss != 0 |=> loss_count >= $past(
-      fn_drop_loss
+      fn_drop_loss != 0 |=> ##1 loss_count >= $past(
+      fn_drop_loss, 2
   ) && need_full);
 
   // standalone loss record only from an idle source

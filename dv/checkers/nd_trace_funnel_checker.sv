@@ -206,7 +206,7 @@ module nd_trace_funnel_checker #(
     logic [63:0] word_mem[FIFO_WORDS];
     logic [FIFO_WORDS-1:0] sec_mem;
     logic nxt_mine, cur_mine;
-    logic [CARRY_W-1:0] carry;
+    logic [CARRY_W-1:0] carry_in;
     logic [CARRY_W:0] drop_loss_sum;
     logic [TAIL_W-1:0] drop_loss;
     logic push_ok;
@@ -219,7 +219,7 @@ module nd_trace_funnel_checker #(
     assign rep = nd_trace_funnel.g_src[s].rep_q;
     assign free = nd_trace_funnel.g_src[s].free_q;
     assign sec_mem = nd_trace_funnel.g_src[s].src_sec_mem;
-    assign carry = nd_trace_funnel.g_src[s].carry_q;
+    assign carry_in = nd_trace_funnel.g_src[s].carry_in;
     assign drop_loss_sum = nd_trace_funnel.g_src[s].drop_loss_sum;
     assign push_ok = nd_trace_funnel.g_src[s].push_ok;
     assign drop_loss = fn_drop_loss[s*TAIL_W+:TAIL_W];
@@ -304,9 +304,11 @@ module nd_trace_funnel_checker #(
       int'(rep) <= FIFO_WORDS + 3 && (!fn_sec_en_q || rep <= 16));
 
     // Loss counts. Counts of full and loss records offered = counts of those started towards
-    // the sink (taken, or first word in the output stage) + counts given back + carry held.
+    // the sink (taken, or first word in the output stage) + counts given back + counts held
+    // (carry_in) + counts on their way back (drop_loss_sum).
     longint count_in, count_sunk, count_back, count_out, push_count, sum_prev, held_prev;
-    logic dropped_prev;
+    longint held_prev2;
+    logic dropped_prev, dropped_prev2;
     assign push_count = enc_rec_valid[s] ? count_of(enc_rec_data[s*256+:64]) : 0;
     assign count_out = (out_valid_q && fn_sop && out_src_q == SRC_W'(s)) ? count_of(fn_data) : 0;
     always_ff @(posedge clk or negedge dbg_rst_n) begin
@@ -316,19 +318,23 @@ module nd_trace_funnel_checker #(
         count_back <= 0;
         sum_prev <= 0;
         held_prev <= 0;
+        held_prev2 <= 0;
         dropped_prev <= 1'b0;
+        dropped_prev2 <= 1'b0;
       end else begin
         count_in <= count_in + push_count;
         if (fn_valid && snk_ready) count_sunk <= count_sunk + count_out;
         count_back <= count_back + longint'(drop_loss_sum);
         sum_prev <= longint'(drop_loss_sum);
-        held_prev <= longint'(carry) + push_count;
+        held_prev <= longint'(carry_in) + push_count;
+        held_prev2 <= held_prev;
         dropped_prev <= src_flush[s] || (push_count != 0 && !push_ok);
+        dropped_prev2 <= dropped_prev;
       end
     end
 
-    // carry_q sums the counts of the records not started: the waiting grant and those behind it,
-    // over the FIFO slots that hold their first words
+    // carry_in sums the counts of the records not started: the waiting grant and those behind
+    // it, over the FIFO slots that hold their first words
     longint held_count;
     always_comb begin
       held_count = 0;
@@ -339,24 +345,29 @@ module nd_trace_funnel_checker #(
       end
     end
     a_carry :
-    assert property (@(posedge clk) disable iff (!dbg_rst_n) longint'(carry) == held_count);
+    assert property (@(posedge clk) disable iff (!dbg_rst_n) longint'(carry_in) == held_count);
     a_count_balance :
     assert property (@(posedge clk) disable iff (!dbg_rst_n)
-      count_in == count_sunk + count_out + count_back + longint'(carry));
-    // the cycle after the drop, saturated, and only then
+      count_in == count_sunk + count_out + count_back + longint'(carry_in)
+        + longint'(drop_loss_sum));
+    // two cycles after the drop, saturated, and only then
     a_drop_loss_sat :
     assert property (@(posedge clk) disable iff (!dbg_rst_n)
       longint'(drop_loss) == (sum_prev > longint'(TailMax) ? longint'(TailMax) : sum_prev));
     a_drop_loss_zero :
-    assert property (@(posedge clk) disable iff (!dbg_rst_n) drop_loss != '0 |-> dropped_prev);
-    // at most the counts the source held and pushed the cycle before
+    assert property (@(posedge clk) disable iff (!dbg_rst_n) drop_loss != '0 |-> dropped_prev2);
+    // at most the counts the source held and pushed in the cycle of the drop
     a_drop_loss_held :
     assert property (@(posedge clk) disable iff (!dbg_rst_n)
-      longint'(drop_loss) <= held_prev);
-    // a count comes back together with the drop report, so the next record is full
+      longint'(drop_loss) <= held_prev2);
+    // a count comes back only after its drop was reported
     a_drop_loss_report :
     assert property (@(posedge clk) disable iff (!dbg_rst_n)
-      drop_loss != '0 |-> fn_drop[s*LOSS_INC_W+:LOSS_INC_W] != '0);
+      drop_loss != '0 |-> $past(fn_drop[s*LOSS_INC_W+:LOSS_INC_W]) != '0);
+    // an idle funnel has no count on its way back
+    a_idle_no_back :
+    assert property (@(posedge clk) disable iff (!dbg_rst_n)
+      fn_idle |-> drop_loss == '0 && drop_loss_sum == '0);
   end
 
   c_drop_loss :
