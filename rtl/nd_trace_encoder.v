@@ -51,6 +51,7 @@ module nd_trace_encoder (
   localparam [TAIL_W-1:0] TAIL_MAX = {TAIL_W{1'b1}};
   // a pending count, a count given back by the funnel and this cycle's losses, before saturation
   localparam integer SUM_W = TAIL_W + 2;
+  localparam integer LOW_W = 10;
   localparam [LOSS_W-1:0] LOSS_INC_MAX = {LOSS_W{1'b1}};
   localparam integer RUN_LAST_VALUE = ND_SYNC_PERIOD - 1;
   localparam [RUN_W-1:0] RUN_LAST = RUN_LAST_VALUE[RUN_W-1:0];
@@ -274,18 +275,23 @@ module nd_trace_encoder (
 
   // loss count carried in TAIL, saturating
   // The count of a record the funnel dropped is registered (enc_back_q) and then added like a
-  // loss of that cycle. It is added to the pending count first, because this cycle's own losses
-  // and the push decision settle late, so the late terms see only a mux and one short-operand
-  // adder. Both outcomes of the push are summed and picked afterwards.
-  wire [TAIL_W:0] enc_loss_kept = {1'b0, enc_loss_q} + {1'b0, enc_back_q};
-  wire [TAIL_W:0] enc_loss_back = {1'b0, enc_back_q};
-  wire [SUM_W-1:0] enc_sum_pushed = {1'b0, enc_full ? enc_loss_back : enc_loss_kept} +
-      {{(SUM_W - 9) {1'b0}}, enc_tail_seen};
-  wire [SUM_W-1:0] enc_sum_held = {1'b0, enc_push_loss ? enc_loss_back : enc_loss_kept} +
-      {{(SUM_W - 9) {1'b0}}, enc_tail_seen} + {{(SUM_W - 1) {1'b0}}, enc_build};
-  wire [SUM_W-1:0] enc_loss_sum = enc_push_txn ? enc_sum_pushed : enc_sum_held;
-  wire [TAIL_W-1:0] enc_loss_next = (|enc_loss_sum[SUM_W-1:TAIL_W]) ? TAIL_MAX :
-      enc_loss_sum[TAIL_W-1:0];
+  // loss of that cycle. Both bases of the sum (the count given back alone when the pending count
+  // leaves on a record, or added to it) come from flops and their upper bits are incremented
+  // ahead. This cycle's losses and the push decisions settle late, so they meet only the low bits,
+  // a pick of the base and a pick by the low carry.
+  wire enc_take_back = enc_push_txn ? enc_full : enc_push_loss;
+  wire [REPORT_W:0] enc_loss_add = {1'b0, enc_tail_seen} + {{REPORT_W{1'b0}}, enc_drop};
+  wire [SUM_W-1:0] enc_back_sum = {{(SUM_W - TAIL_W) {1'b0}}, enc_back_q};
+  wire [SUM_W-1:0] enc_kept_sum = {{(SUM_W - TAIL_W) {1'b0}}, enc_loss_q} + enc_back_sum;
+  wire [SUM_W-LOW_W-1:0] enc_back_up = enc_back_sum[SUM_W-1:LOW_W] + 1'b1;
+  wire [SUM_W-LOW_W-1:0] enc_kept_up = enc_kept_sum[SUM_W-1:LOW_W] + 1'b1;
+  wire [SUM_W-1:0] enc_base = enc_take_back ? enc_back_sum : enc_kept_sum;
+  wire [LOW_W:0] enc_low = {1'b0, enc_base[LOW_W-1:0]} +
+      {{(LOW_W - REPORT_W) {1'b0}}, enc_loss_add};
+  wire [SUM_W-LOW_W-1:0] enc_high = enc_low[LOW_W] ? (enc_take_back ? enc_back_up : enc_kept_up) :
+      enc_base[SUM_W-1:LOW_W];
+  wire [TAIL_W-1:0] enc_loss_next = (|enc_high[SUM_W-LOW_W-1:TAIL_W-LOW_W]) ? TAIL_MAX :
+      {enc_high[TAIL_W-LOW_W-1:0], enc_low[LOW_W-1:0]};
 
   // record words
   wire [WORD_W-1:0] enc_txn_header = {
