@@ -171,11 +171,16 @@ Unit testbenches
        pauses between bursts for longer than the quiet time but never lets
        the FIFO run empty, and no loss record may appear before the end.
        The bench's funnel gives back on ``fn_drop_loss`` the counts of the
-       records its flushes drop, and every test checks that the TAIL
-       counts reaching the sink, plus those given back, cleared by a debug
-       reset or lost to saturation, equal the losses. ``drop_loss``
-       injects small give-backs and ``drop_loss_sat`` counts near
-       2\ :sup:`29` that drive the pending sum past 2\ :sup:`30`.
+       records its flushes drop, two cycles after the flush. The bench
+       adds a count presented in cycle p to the pending count in cycle
+       p + 1 and expects the records built from p + 2 on to be full. Every
+       test checks that the TAIL counts reaching the sink, plus those given
+       back, cleared by a debug reset or lost to saturation, equal the
+       losses. ``drop_loss`` injects small give-backs and
+       ``drop_loss_sat`` counts near 2\ :sup:`29`, which must drive the
+       saturated pending count plus the losses of a cycle to 2\ :sup:`30`
+       or more in at least ten cycles in which no record takes the count
+       (counted from the bench's own model).
    * - funnel
      - ``regs``, ``fair_equal``, ``fair_weights``, ``weights_random``,
        ``bursty_stall``, ``one_word``, ``secure_withdraw``, ``drop_loss``,

@@ -1170,9 +1170,10 @@ class TraceChecker:
     def _settle_losses(self, port, record, cycle, total, lo, hi, owed=0):
         """Checks a record's cumulative loss count and returns the count still owed to later records.
 
-        The counts that records dropped in a secure flush carried come back on fn_drop_loss one
-        cycle after the drop and ride on records built from the cycle after that. A record built
-        in between may fall short by them, and the records after it make up the difference.
+        The counts that records dropped in a secure flush carried come back on fn_drop_loss two
+        cycles after the drop, and the encoder registers them, so they ride on records built from
+        the fourth cycle after the drop on. A record built in between may fall short by them, and
+        the records after it make up the difference.
         """
         self.chk.count("loss counts")
         late = total < lo - self.slack and self._flushed_before(cycle)

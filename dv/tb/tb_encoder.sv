@@ -169,6 +169,8 @@ module tb_encoder;
   longint unsigned prev_time;
   int prev_fn_drop;
   longint prev_drop_loss;
+  // The encoder registers fn_drop_loss, so a count presented in cycle p is a loss of cycle p + 1.
+  longint drop_loss_q = 0;
   int prev_input_lost;
 
   // accounting
@@ -191,7 +193,13 @@ module tb_encoder;
   longint sat_away = 0;  // counts lost to the saturation of the pending count
   longint funnel_sat = 0;  // counts lost to the saturation of fn_drop_loss
   int inject_left = 0;
-  longint wide_sums = 0;  // cycles in which the encoder's loss sum needed bit 30
+  // Cycles in which the saturated pending count and the losses added to it reached 2^30 and no
+  // record took the count, so the encoder's sum needed bit 30. Taken from the model because the
+  // encoder no longer has one sum signal to watch.
+  longint wide_sums = 0;
+  bit wide_prev = 0;
+  longint pending_start;
+  longint lost_start;
   longint loss_inc_total = 0;
   longint delivered = 0;
   longint window_txn = 0;
@@ -222,12 +230,14 @@ module tb_encoder;
 
   // Funnel outputs change only through nonblocking copies, so the DUT samples them race-free.
   // Drops are reported in the cycle of the flush, or in the next one like a registered count.
+  // Their TAIL counts come back on fn_drop_loss two cycles after the flush.
   int late_drop = 0;
   logic [ND_FIFO_FREE_W-1:0] free_r = ND_FIFO_FREE_W'(FifoWords);
   bit flush_r = 0;
   int whole_r = 0;
   int late_drop_r = 0;
   longint back_now = 0;  // TAIL of the full and loss records the flush of this cycle drops
+  longint back_prev = 0;  // the same for the flush of the cycle before, saturated
   logic [ND_REC_TAIL_W-1:0] drop_loss_r = '0;
   assign fn_drop_loss = drop_loss_r;
   assign fn_free = free_r;
@@ -907,6 +917,9 @@ module tb_encoder;
         pushed_full = (enc_rec_data[3:0] == ND_REC_FULL);
       end
       check_idle_rule();
+      if (wide_prev && !pushed_full && !(enc_rec_valid && enc_rec_data[3:0] == ND_REC_LOSS)) wide_sums++;
+      pending_start = eager_lost - reported - discarded - sat_away;
+      lost_start = eager_lost;
 
       // events of the build cycle, after its record
       if (!prev_dbg_en) begin
@@ -990,11 +1003,13 @@ module tb_encoder;
       // remember this cycle's inputs for the record built in it
       input_lost = int'(mon_untracked_lost) + (mon_fnrst_lost_valid ? int'(mon_fnrst_lost_count) : 0);
       input_lost_total += input_lost;
-      eager_lost += input_lost + drop_now + longint'(fn_drop_loss);
-      if (dut.enc_loss_sum[ND_REC_TAIL_W+1]) wide_sums++;
+      eager_lost += input_lost + drop_now + drop_loss_q;
+      wide_prev = dbg_rst_n && (pending_start > TailMax ? TailMax : pending_start) + eager_lost - lost_start >=
+          2 * (TailMax + 1);
       prev_input_lost = input_lost;
       prev_fn_drop = drop_now;
-      prev_drop_loss = longint'(fn_drop_loss);
+      prev_drop_loss = drop_loss_q;
+      drop_loss_q = longint'(fn_drop_loss);
       prev_dbg_en = dbg_en;
       prev2_sec = prev_sec;
       prev_sec = sec_dbg_en;
@@ -1069,13 +1084,13 @@ module tb_encoder;
       flush_r <= flush_now;
       whole_r <= fifo_whole;
       late_drop_r <= late_drop;
-      // Counts of the records the flush dropped come back in the next cycle. Further counts are
+      // Counts of the records a flush dropped come back two cycles after it. Further counts are
       // injected only in cycles without one, each burst of them 1 to 3 cycles long.
       returned_model += back_now > TailMax ? TailMax : back_now;
       funnel_sat += back_now > TailMax ? back_now - TailMax : 0;
       if (p_inject > 0 && inject_left == 0 && !draining && $urandom_range(999) < p_inject)
         inject_left = $urandom_range(3, 1);
-      if (inject_left > 0 && back_now == 0 && dbg_rst_n) begin
+      if (inject_left > 0 && back_prev == 0 && dbg_rst_n) begin
         longint inject;
         if (!inject_big) inject = $urandom_range(1000, 1);
         else if ($urandom_range(1)) inject = TailMax;
@@ -1084,8 +1099,9 @@ module tb_encoder;
         injected_total += inject;
         drop_loss_r <= ND_REC_TAIL_W'(inject);
       end else begin
-        drop_loss_r <= ND_REC_TAIL_W'(back_now > TailMax ? TailMax : back_now);
+        drop_loss_r <= ND_REC_TAIL_W'(back_prev);
       end
+      back_prev = back_now > TailMax ? TailMax : back_now;
     end else begin
       quiet_run = dbg_rst_n ? quiet_run + 1 : 0;
     end
@@ -1271,6 +1287,7 @@ module tb_encoder;
     prev_time = 0;
     prev_fn_drop = 0;
     prev_drop_loss = 0;
+    drop_loss_q = 0;
     prev_input_lost = 0;
     d_time_base = 0;
     d_addr_base = 0;
