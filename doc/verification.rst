@@ -637,8 +637,7 @@ third column, and the other lines end in ``regress``, so ``make regress``
 repeats the whole measurement. The figures below come from one
 ``make regress`` run on the design before the step-pick and loss
 give-back fixes, each run with the model check: 5,360 s on four cores
-(``JOBS=4``), 664 runs passed and none failed. The run on the current
-design is described under the known issues. The table gives the worst figure
+(``JOBS=4``), 664 runs passed and none failed. The table gives the worst figure
 over those seeds, as printed by the bench (stop latency, passthrough,
 stream throughput) or by ``nd_check.py`` (sequenced stops, fairness and
 share).
@@ -686,8 +685,7 @@ share).
      - 1 to 12
      - 12
      - 1.77 % on both measures (seed 12, source 8 with 54 records against
-       55.0). Seed 12 failed at 5.97 % on transaction records on an earlier
-       design.
+       55.0)
      - 5 %
    * - ``fairness_mem``
      - 1 to 12
@@ -720,9 +718,7 @@ share).
    * - ``fairness_stream``
      - 1 to 12
      - 1
-     - 2.76 % on both measures (seed 10, 33 records against 33.9).
-       Seeds 1 and 3, which missed 5 % on transaction records before the
-       idle rule (7.21 % and 6.20 %), are at 1.93 % and 2.18 %.
+     - 2.76 % on both measures (seed 10, 33 records against 33.9)
      - 5 %
    * - ``fairness_mesh_stream``
      - 1 to 12
@@ -744,22 +740,10 @@ share).
 
 CI runs one seed of every top-level test, because a system bench run takes
 up to 103 s on one core (``passthrough`` with its model check), and two
-cores must finish the whole of ``.ci/run`` within the hour. On a fresh
-clone of the current tree with an empty HOME under ``taskset -c 0,1`` and
-``JOBS=2``, while ``make regress``, ``make gates`` and model checks ran on
-the other six cores, it took 3,225 s: ``make test`` 2,188 s (475 passed),
-``make coverage`` 4 s, ``make mutants`` 1,029 s (102 passed), and beside
-them ``make formal`` 1,669 s (32 proofs), lint 260 s and elab 418 s, 718
-passed and 0 failed. The tree measured lacks only the last change of the
-model's step-pick check and its self-test. The first two-core run with the
-faster APB master, on the tree before the funnel's counter tests, proofs
-and mutant rows, took 3,438 s, and there the system bench's build ended
-1,296 s into the run, because the scheduler holds one core for it and it
-shares both with the unit benches and the proofs.
-The last two-core run before the APB master was fixed, on an older tree,
-took 3,782 s (``make test`` 2,941 s). That is seed 1, except that
-``fairness_weights`` runs seed 12, which failed on an earlier design, and
-``fairness_mem`` seed 5, the pass closest to the limit. Where the seed
+cores must finish the whole of ``.ci/run`` within the hour. The CI time
+row of the README gives the measured time. The seed is seed 1, except
+that ``fairness_weights`` runs seed 12 and ``fairness_mem`` seed 5, the
+passes closest to the limit in the run of the table above. Where the seed
 picks the case, every case runs: ``sink_share_other`` 1 and 2 (share 500
 and 100), ``dbg_reset_stop_cut`` 1 to 3, and seeds 1 and 2 of
 ``seq_counts``, ``seq_port_alone``, ``seq_stop_long``, ``seq_halt_pin``
@@ -771,17 +755,14 @@ runs take seconds.
 
 The fairness target counts every delivered record, loss records included.
 The tests also hold the share of transaction records alone to the same 5 %,
-because a saturated source must still deliver transaction records. Since an
+because a saturated source must still deliver transaction records. An
 encoder sends a standalone loss record only when its source is idle, with
-its funnel FIFO empty, no loss record was delivered in any measured window
-of the 72 fairness runs above, and the two measures gave the same worst
-figure in every test. Before that rule, a source whose completions paused
-for 16 to 18 cycles sent a loss record while its FIFO was still full, and
-each such record took one of its turns. That put ``fairness_weights`` seed
-12 of an earlier design at 5.97 % and ``fairness_stream`` seeds 1 and 3 at
-7.21 % and 6.20 % on transaction records, and it kept the fairness traffic
-to one target per initiator with no READY delays. The ``fairness_mesh``
-tests now run the traffic that used to cause those gaps.
+its funnel FIFO empty, so no loss record was delivered in any measured
+window of the 72 fairness runs above, and the two measures gave the same
+worst figure in every test. A source whose completions pause for a few
+cycles while its FIFO is full must therefore not spend a turn on a loss
+record. The ``fairness_mesh`` tests make such pauses by sending from every
+initiator to every target with random READY delays.
 
 Trace port
 ~~~~~~~~~~
@@ -1175,9 +1156,9 @@ until its handshake) are checked like assertions in simulation, so in
 checker's APB master rules check the bench's APB master in the same way.
 The OpenOCD bench lists the same file, so every checker also runs in its
 two-port block, twice for the units of the port slice and once for the
-others. On an earlier tree, whose checkers had 38 cover points, its seven
-runs hit 8 of them, among them a TAP scan that sees busy and a TAP reset
-with a window access in flight. The checkers now have 75.
+others. Its seven runs were last counted on a tree whose checkers had 38
+cover points, and they hit 8 of them, among them a TAP scan that sees busy
+and a TAP reset with a window access in flight.
 
 System bench and logs
 ---------------------
@@ -1552,9 +1533,8 @@ change and compared with the same tests in the two-core CI run. Their
 ``sim.log`` (apart from the run times), ``model.log``, ``ports.log``,
 ``valid.log``, ``cmds.log``, ``trace.log``, ``ni.log`` and ``coverage.dat``
 were identical. All 95 top-level runs of that CI run also left the same
-logs as the six-core CI run of the tree before the funnel's last timing
-change, apart from ``coverage.dat``, because the funnel's RTL changed in
-between. Each simulation below, pinned to one core of a machine that other
+logs as an earlier six-core CI run whose funnel RTL differed, apart from
+``coverage.dat``. Each simulation below, pinned to one core of a machine that other
 jobs kept loaded, took this long by Verilator's own count.
 
 .. list-table::
@@ -2306,106 +2286,104 @@ M01 to M117.
 In the two-core CI run of the current tree ``make mutants`` took 1,029 s
 and reported 102 passed and 0 failed.
 
-The rows up to M58 were first measured with ``make mutants`` on the RTL in
-which the debug-domain sources change only at clock edges. When the APB
-front end of the register block then took each transfer an edge after its
-payload, the four rows on ``nd_config_regs.v`` and ``nd_port_regs.v`` (M02,
-M18, M19, M27) moved and were run again with ``run.py --ids``, together
-with M08, and the proof of M27 was run again with
-``python3 dv/mutants/run.py --ids M27 --prove``. Thirty-two rows were run,
-and none had a build error or a time-out. The table then ended at M58, with
-48 rows killed and 4 equivalent (M27, M43, M50 and M55), and its last
-``make mutants`` run (eight jobs, 307 s) came after a CI run had reported
-M22 and M25 as line-gone because the sequencer had moved their stop network
-lines more than 40 lines from their recorded place. Their rows now point at
-those lines, and both are killed.
+The rows come from twelve draws and a few rows set outside them. A draw
+with ``--since`` takes its lines only from those of ``rtl/*.v`` that
+changed since that revision. ``--since`` takes anything ``git diff``
+accepts, so a range gives the lines of one commit.
 
-All 30 rows of the first draw were run, and every unit passed its own tests
-before its rows were run. Later draws added rows for those whose lines were
-gone: the second draw (``draw.py --add 1 1``) added M31 and M32, the third
-(``--add 0 1``) M33, the fourth (``--add 1 0``) M34 and the fifth
-(``--add 0 1 --round 5``) M35. Six mutants survived the test first named for
-them and are caught by another test of the suite, which the table now names
-(M12, M13, M14), or by a test added for them (M09 by
-``sink/enable_no_clear``, M25 by ``stop_network/time_hi_first``, M26 by
-``monitor/fnrst_untraced``).
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
 
-The sixth draw (``draw.py --add 9 9 --since b6dc8d8 --round 6``) takes its
-lines only from those of ``rtl/*.v`` that changed since revision b6dc8d8. It
-added M41 to M58, which fell on the trigger sequencer, the stop network and
-the AXI writer of the trace sink. M38's line is gone, because the memory
-port's WVALID now comes from a port flop (``ax_port_wvalid_q``). Four of
-the new rows survived the test first named for them. M52 is killed by a
-bench at two ports, and M43, M50 and M55 are proven equivalent with
-SymbiYosys (see the table below).
+   * - Rows
+     - Draw
+     - Lines
+   * - M01 to M30
+     - first draw, 15 control and 15 data lines
+     - all candidate lines
+   * - M31, M32
+     - ``draw.py --add 1 1``
+     - all candidate lines
+   * - M33
+     - ``draw.py --add 0 1``
+     - all candidate lines
+   * - M34
+     - ``draw.py --add 1 0``
+     - all candidate lines
+   * - M35
+     - ``draw.py --add 0 1 --round 5``
+     - all candidate lines, in place of M16
+   * - M36 to M40
+     - added with the memory-port and debug-reset changes
+     - the sink and the monitor
+   * - M41 to M58
+     - ``draw.py --add 9 9 --since b6dc8d8 --round 6``
+     - the trigger sequencer, the stop network and the sink's AXI writer
+   * - M59 to M84
+     - ``draw.py --add 13 13 --since 78280d1 --round 7``
+     - the 183 candidate lines of stream mode (trace port, its FIFO, the
+       framer and the sink)
+   * - M85, M86
+     - ``draw.py --add 2 0 --since 818d68e --round 8``
+     - the only two candidate lines of the encoder's rule that holds a
+       standalone loss record back until the funnel FIFO is empty
+   * - M87 to M100
+     - ``draw.py --add 7 7 --round 9``, with ``--since`` naming the release
+       1.2 commit (0caa5af)
+     - 94 candidate lines of the read-out
+   * - M101
+     - set on the shell's step-pick line with the operator list of
+       ``draw.py``, because a draw cannot target that line alone
+     - ``rtl/nd_shell.v``
+   * - M102 to M105
+     - ``draw.py --add 2 2 --round 10``, over the lines changed since
+       c506735
+     - the 23 candidate lines of the funnel and encoder for the loss
+       give-back
+   * - M106 to M111
+     - ``draw.py --add 3 3 --since 8e8b213^..8e8b213 --round 11``
+     - all six candidate lines of the encoder's loss sums, three control
+       and three data
+   * - M112 to M117
+     - ``draw.py --add 3 3 --since e4852a3^ --round 12``
+     - six of the twelve candidate lines of the funnel's loss-count sums
+       (four control, eight data), on the waiting term of the flush count,
+       the drop count and the carry sums
 
-The seventh draw (``draw.py --add 13 13 --since 78280d1 --round 7``) took
-its lines from the 183 candidate lines that changed for stream mode and
-added M59 to M84 on the trace port, its FIFO, the framer and the sink. All
-of them name sink bench tests, and 24 are killed. M67 is killed only
-since ``sink/stream_buf_reads`` was added. The first version of that test
-let the buffer reads lock to the port's fetch period, so random gaps were
-added to it. M66 is killed by the sink bench's cycle watchdog after
-600,000 cycles (152 s on an idle core). M65 and M84 are proven equivalent
-(see the table below). When the framer moved to its own module, M05, M09,
-M14, M17 and M39 were moved to their new lines.
+The draws placed no row in ``nd_tap.v``, ``nd_timestamp.v``,
+``nd_fabric_debug.v`` or the event unit, and eight in the funnel (M34, M102
+and M112 to M117).
 
-The eighth draw (``draw.py --add 2 0 --since 818d68e --round 8``) took the
-only two candidate lines of the encoder change that holds a standalone loss
-record back until the funnel FIFO is empty. Both are control lines, M85 on
-the pending count and M86 on ``fn_free``. They were run with
-``run.py --ids M85,M86`` and are killed by ``encoder/idle_quiet_last`` and
-``encoder/idle_held``. The ``make mutants`` times above were measured
-before this draw.
+Every row names the test closest to its line, unless that test does not
+kill it. M12, M13 and M14 then name another test of the suite, and M09,
+M25, M26 and M67 a test written for them (``sink/enable_no_clear``,
+``stop_network/time_hi_first``, ``monitor/fnrst_untraced`` and
+``sink/stream_buf_reads``, whose buffer reads have random gaps so that
+they do not lock to the port's fetch period). M02, M08 and M27 name
+``regs/random``, which was chosen while ``regs/dbg_reset``,
+``regs/apb_basic`` and ``regs/arb`` still failed on the unchanged design.
+All three pass now and are lines of ``make test``.
 
-The ninth draw (``draw.py --add 7 7 --round 9``) was taken over the lines
-of the read-out before they were committed, with ``--since`` naming the
-release 1.2 commit (0caa5af). Of the 94 candidate lines it added M87 to
-M100, seven control and seven data rows, on the monitor's change count and
-capture, the table's selection, the access rule of the port registers, the
-withheld W strobes, two read-out decodes and the shell's withheld AR bit.
-``run.py --ids`` with the thirteen rows that can fail a test gave 13
-killed, 0 survived, twelve by ``monitor/readout``, ``regs/ni_access`` and
-``shell/stop_beat`` failing their compares and M90 by the table checker's
-``a_ni_valid_busy``. M96 and M97 were recorded as survivors when the rows
-were first written, and both are killed by ``regs/ni_access`` on the final
-RTL with their line numbers refreshed. M91 is proven equivalent by
-``dv/mutants/M91.eqy`` (``run.py --ids M91 --prove``). It changes the entry
-that an index out of range selects, and such a selection is never valid, so
-its capture reads as zero either way.
+Most rows are killed by their test's own compare. These are killed
+otherwise:
 
-The tenth draw was taken over the lines changed since the interface's
-give-back rule (commit c506735) by the two fixes of the step pick and of
-the loss counts of dropped records. ``draw.py --add 2 2 --round 10`` over
-the 23 candidate lines of the funnel and encoder added M102 to M105 (drawn
-as M101 to M104 and numbered on after the shell's row). For the shell the
-draw could not target the changed pick line alone, so M101 was added on that
-line with the operator list of ``draw.py``. ``run.py --ids`` killed all
-five: M101 by ``shell/beat_step_w_before_aw``, M102 by the funnel checker's
-``a_count_balance`` in ``funnel/drop_loss``, M103 and M104 by the encoder
-checker and M105 by the encoder bench's own count check. The encoder's sums
-were then reordered for timing, which removed the lines of M103 and M105,
-so they are line-gone.
+- M66 by the sink bench's cycle watchdog after 600,000 cycles (152 s on an
+  idle core),
+- M90 by the table checker's ``a_ni_valid_busy``,
+- M102 by the funnel checker's ``a_count_balance`` in ``funnel/drop_loss``,
+- M104 by the encoder checker,
+- M52 only by a bench at two ports (see the table below).
 
-The eleventh and twelfth draws cover the encoder's reordered loss sums
-(commit 8e8b213) and the funnel's sums restructured for timing (commit
-e4852a3), one file each. ``--since`` takes anything ``git diff`` accepts,
-so a range gives the lines of one commit, and because no later commit
-touched the encoder, its line numbers are those of the current RTL.
-``draw.py --add 3 3 --since 8e8b213^..8e8b213 --round 11`` drew all six
-candidate lines of the encoder commit, three control and three data, as
-M106 to M111. ``draw.py --add 3 3 --since e4852a3^ --round 12`` drew six
-of the funnel's twelve candidate lines (four control, eight data) as M112 to
-M117, on the waiting term of the flush count, the drop count and the
-carry sums. No row falls in the body of ``sat_add``, because function
-bodies are not candidates. ``draw.py`` used to skip the lines that
-line-gone rows name. M103 and M105 name lines 280 and 282, which now hold
-two of the encoder's three control lines, so a line-gone row no longer keeps
-its line from a draw. The encoder rows M30, M32, M33 and M104 and the funnel
-rows M34 and M102 were first moved to their new lines.
+M85 and M86 are killed by ``encoder/idle_quiet_last`` and
+``encoder/idle_held``, and M101 by ``shell/beat_step_w_before_aw``. M91 is
+proven equivalent by ``dv/mutants/M91.eqy``
+(``run.py --ids M91 --prove``). It changes the entry that an index out of
+range selects, and such a selection is never valid, so its capture reads
+as zero either way.
 
-``run.py --ids`` with the twelve new rows and the six moved ones, one
-mutant at a time on one core, took 796 s and killed all twelve new rows.
+The rows over the loss sums of the encoder and the funnel are killed as
+follows. ``run.py --ids`` with these twelve rows and six others on the same
+files, one mutant at a time on one core, took 796 s.
 
 .. list-table::
    :header-rows: 1
@@ -2438,46 +2416,19 @@ mutant at a time on one core, took 796 s and killed all twelve new rows.
      - the funnel checker's ``a_balance`` and ``a_rep`` in
        ``funnel/secure_withdraw``
 
-Of the moved rows, M30, M32, M33, M102 and M104 are still killed by their
-named tests, and M34 still survives under its waiver.
-
 A row counts as line-gone only when its old text is nowhere in its file.
-M08 and M31 had been marked line-gone while their text was still a few lines
-away, so they now point at the nearest line with that text and were run
-again. M08 is the reset polarity of the chain in ``nd_sync``, because the
-single-stage branch it was drawn on was removed. M31 is the reset polarity
-of the stop network's stop state (``rc_stopped_q``, ``rc_async_prev_q``),
-because the fan-out flops it was drawn on moved to ``dbg_rst_n_clk``. Both
-are killed.
-
-M16 lost its line when the shell's handshakes moved ahead of the reset gate,
-and the fifth draw added M35 in its place. M35 fills the upper bits of the
-AXI writer's issue offset in ``nd_trace_sink_axi`` with ones, which moves
-every burst inside the 8 KiB ring of ``sink/mem_basic``, so that test kills
-it. M23 lost its line when the encoder's loss count was restructured for
-timing, and M29 when the monitor's per-ID head read was dropped.
-
-When the register block, the stop network, the TAP and the time base moved
-their debug-domain flops to ``dbg_rst_n_clk``, the rows on
-``nd_config_regs.v`` and ``nd_stop_network.v`` (M02, M12, M22, M25, M27,
-M31) were moved to their new lines and run again. The realigned reset
-branches of the register block are why ``run.py`` no longer compares the
-spacing inside a line. No row is placed in ``nd_tap.v``, ``nd_timestamp.v``
-or ``nd_fabric_debug.v``. On an earlier RTL ``regs/dbg_reset``,
-``regs/apb_basic`` and ``regs/arb`` failed on the unchanged design (for
-example ``a_no_ready_in_reset`` at cycle 2193 of ``dbg_reset`` seed 1, and a
-transfer of seven cycles in ``apb_basic``), so their verdicts said nothing
-about a mutant. M02, M08 and M27 therefore name ``regs/random``, which
-passed on that design. All three tests are lines of ``make test`` now and
-are not listed as known failures.
-
-Earlier RTL changes moved other rows, which were run again at their new
-lines with the same outcomes: the shell rows (M06, M28), the encoder rows
-(M15, M30, M32, M33) and the monitor rows M21 and M26, which moved with the
-filter evaluation to ``nd_port_monitor_match.v``.
-
-The draws placed no row in tap, event_unit or the top level, and eight in
-the funnel (M34, M102 and M112 to M117).
+M16, M23 and M29 are described in the table below. M38's line went when
+the memory port's WVALID moved to a port flop (``ax_port_wvalid_q``), and
+the text of M103 and M105 is not in the encoder's present loss sums, which
+M106 to M111 cover. M08 and M31 name the nearest line that holds their
+text, the reset polarity of the chain in ``nd_sync`` (M08) and of the stop
+network's stop state, ``rc_stopped_q`` and ``rc_async_prev_q`` (M31), and
+both are killed. M35 fills the upper bits of the AXI writer's issue offset
+in ``nd_trace_sink_axi`` with ones, which moves every burst inside the
+8 KiB ring of ``sink/mem_basic``, so that test kills it. M39 is killed only
+through the sink bench's model of a fall that the synchronizer misses,
+because with a normal fall the beat it spoils is sent with WSTRB zero
+anyway.
 
 .. list-table::
    :header-rows: 1
@@ -2495,8 +2446,7 @@ the funnel (M34, M102 and M112 to M117).
        and the row is kept as a record.
    * - M23 (encoder)
      - carry into the loss-count sum of ``nd_trace_encoder``
-     - Line gone. The sum is now formed for both outcomes of the push
-       decision, and the row is kept as a record.
+     - Line gone, and the row is kept as a record.
    * - M27 (regs)
      - reset value of ``cfg_own_rdata_s1_q`` in ``nd_config_regs``
      - Equivalent. The ones reach ``cfg_own_rdata_s2_q`` and the response
@@ -2638,22 +2588,14 @@ close a combinational loop through the fault. Both lines are in
        cycle 2665 on port 7, by ``ap_stop_raises_only_allowed`` and the
        bench's stop check.
 
-With the checkers of the previous revision and ``+no_model``, no bound
-assertion fired on P01 in ``shell/stop_beat`` before the bench failed on
-its own at cycle 142, and on P03 only ``ap_step_done_settled`` fired, at
-cycle 96, because the raised AW left the port unsettled as a step ended.
-In ``tb_top`` with those checkers the bench's own checks still failed P01
-in ``stop_latency`` (cycle 2660), ``burst_stop_early_w`` (2159),
-``global_stop_settled`` (2157) and ``beat_step_interleaved_r`` (2386, where
-the AR withheld for a step did not pass). With the new checkers
-``ap_stop_raises_only_allowed`` fires in the same cycle or earlier, in
+In ``tb_top`` ``ap_stop_raises_only_allowed`` also fails P01 in
 ``burst_stop_early_w`` at cycle 2156 on port 14 and in
 ``beat_step_interleaved_r`` at cycle 2057 on port 4. P03 is not caught by
-``beat_step_interleaved_r`` seed 1, which passes with the new checkers. The
-``stop`` task of ``dv/formal/nd_shell.sby`` passed on both faults with
-``as_stop_only_closes`` alone, which looks at handshakes only, so the task
-now also proves ``as_stop_raises_only_allowed``, the one-expression form of
-the new check, and fails on both faults at step 5.
+``beat_step_interleaved_r`` seed 1. ``as_stop_only_closes`` looks at
+handshakes only and passes on both faults, so the ``stop`` task of
+``dv/formal/nd_shell.sby`` also proves ``as_stop_raises_only_allowed``, the
+one-expression form of the same check, which fails on both faults at
+step 5.
 
 The reference model was run on P01's fault as well, in ``tb_top`` built
 from a copy of ``rtl/`` with the fault and with the checkers of the
@@ -2813,26 +2755,7 @@ Known issues
 
 Tests that fail on the current design stay in the suite and are listed in
 ``dv/tests/known_failures.txt``. ``make test`` reports them but does not
-fail on them. The list is empty on the current design. ``fairness_stream``
-seeds 1 and 3, listed until the encoder's idle rule for standalone loss
-records, pass (see the fairness rows). ``loss_fnreset`` seed 3 failed in
-the model when it was written, because the model let the losses of a
-functional reset ride on a record built just before the fall. The
-specification fixes them on the first record built after the release, and
-the model now follows it (``PortStream`` self-tests). ``stale_memory`` seed 1, which failed once in an earlier CI
-run because the model expected RAM word 0xfde among the stale words, was a
-model fault: in memory mode the model dropped the pad words that a fall of
-ENABLE adds after a session's last record, so its count of written words
-came out two short. The model's session padding fixed it, and the model of
-that earlier tree fails the same seed on the current logs with the same
-word. ``fairness_weights`` seed 12
-passes on the current design (see the fairness rows above), and the three
-top-level sink-port seeds that the model first rejected were model faults:
-a full record took losses from outside its window, and the model did not
-know that a redacted answer to a sync request leaves the address base
-unknown, which the specification's list of full-record rules now states
-(a decoder that starts at the block of a sync answer knows no earlier
-base). These are the open points, each with its reason.
+fail on them. The list is empty on the current design. These are the open points, each with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -2841,35 +2764,23 @@ base). These are the open points, each with its reason.
    * - Issue
      - Reason
    * - Hold before placement at the trace buffer macros
-     - ``make synth`` gives -0.446 ns of hold slack at the slow corner and
-       -0.158 ns at the fast one, from the write data staging flops of the
-       sink to the data inputs of both SRAM macros, whose hold time is
-       0.87 ns at the slow corner. The clock is ideal before placement, so
+     - ``make synth`` gives negative hold slack at both corners (see the
+       whole-block and sink rows of the README), from the write data staging
+       flops of the sink to the data inputs of both SRAM macros, whose hold
+       time is 0.87 ns at the slow corner. The clock is ideal before placement, so
        no RTL change is made, and the layout's hold repair inserts the delay
        (see the sink layout). Every other path of the block meets setup and
        hold at both corners before placement.
    * - Funnel synthesis at full size misses setup
-     - ``make synth UNIT=funnel`` gives -0.533 ns of setup slack at the slow
-       corner (+3.824 ns fast). The path starts at the TAIL bits of one
+     - ``make synth UNIT=funnel`` misses setup at the slow corner (see the
+       funnel row of the README). The path starts at the TAIL bits of one
        source's ``enc_rec_data``, which the unit's SDC gives 3.5 ns of input
        delay, and runs through that source's loss-count sums into
        ``drop_loss_q``. In the whole block the input comes from an encoder
-       flop. Before the two attempts below the worst path (-0.671 ns) went
-       from one source's flush through the cancel of another source's
-       waiting grant into its FN_SEC_DROP counter. The first attempt formed
-       the cancel inside each source, added the counters' increments to
-       their low eight bits with the upper bits picked by the carry, and
-       formed the loss-count sums from the counts alone, picked by the push,
-       start and flush decisions afterwards. That took the counters off the
-       worst paths and left -0.403 ns with the counter change alone and
-       -0.533 ns with the sums as well (kept). The second attempt cut the
-       sums of the pushed count into two or three carry-select parts and
-       gave -0.414 and -0.697 ns, so it was not kept. Every variant was
-       proven equivalent to the previous funnel with Yosys. ABC maps the
-       unit against the typical-corner library with the clock period as its
-       only target, so it does not see the input delay and builds the
-       adders as ripple chains, and the RTL's structure moved the worst
-       path by a few tenths of a nanosecond either way.
+       flop, and the whole block and the funnel's layout meet timing. ABC
+       maps the unit against the typical-corner library with the clock
+       period as its only target, so it does not see the input delay and
+       builds the adders as ripple chains.
    * - Loss give-back at the top level
      - ``loss_sec_flush`` cannot aim a tagged full record at the cycle in
        which secure debug falls. It relies on six falls at random phase
@@ -2878,20 +2789,9 @@ base). These are the open points, each with its reason.
        accepts a full or loss record from 8 cycles before to 4 cycles after
        a fall of secure debug that lacks a given-back count, if the records
        after it make the count up.
-   * - Figures of the measured-results tables from an earlier design
-     - ``make regress`` on the current design (three cores, 3,721 s) passed
-       695 of 696 lines. The failure, ``top/ni_gran_txn`` seed 2, was the
-       model's step-pick check, which required the picked AW's handshake
-       before any W beat, while the stopping rules let the first W beat pass
-       while that AW waits downstream. The check was corrected, and the
-       model passes on that run's logs and on those of all 316 regress runs
-       with a model check. The figures that the README's measured-results
-       tables quote were read from the earlier run on the design before the
-       step-pick and loss give-back fixes and were not read again from this
-       one.
    * - Reset crossings left with one sampling flop
      - Every flop that a flop outside the debug reset samples, and every
-       output that the debug reset clears, now changes only just after a
+       output that the debug reset clears, changes only just after a
        clock edge, except the APB response, which the specification puts in
        the same reset as the requester (PRESETn). A few paths still start at
        a flop cleared at the fall of a reset and have exactly one sampling
@@ -2899,7 +2799,7 @@ base). These are the open points, each with its reason.
        later: the stop network's merge flops and interrupt status (from the
        event units' triggers and the command flops). Simulation cannot show
        them, because Verilator takes one value for every flop. The sink's
-       response flops no longer belong here: the memory side takes
+       response flops are not among them, because the memory side takes
        ``snk_rst_n``, so BVALID and BRESP change only just after clock edges.
    * - A debug reset with L = 1 and a late fall (minor)
      - When the input falls within a setup time of edge 0 and rises at edge
@@ -2946,24 +2846,18 @@ base). These are the open points, each with its reason.
        timing), can pair the beats of an abandoned burst with a later AW and
        leave the ring invalid until a CLEAR (see the sink's "Resets").
    * - The trace RAM can take an unknown access after power-up
-     - The RAM now closes on ``dbg_rst_n_clk``, so in the first two cycles
+     - The RAM closes on ``dbg_rst_n_clk``, so in the first two cycles
        after power-up, before the clocked resets act, its enables and
        address come from flops that are still unknown. The contents are
        undefined then anyway. The SRAM model of ``make gates`` therefore
-       checks the enables from the third clock edge, where it checked them
-       from the first before.
+       checks the enables from the third clock edge.
    * - Pre-placement timing rests on the flow's buffering
      - The synthesized netlist is timed after ``remove_buffers`` and
        ``repair_design -pre_placement``, which add 367,966 buffers to the
        full block. Unbuffered, the monitor's table index (``b_idx_s2``)
        drives thousands of pins through one net and showed -91.382 ns, and
        the chains of smallest buffers from synthesis cost the funnel over
-       five nanoseconds. Two RTL changes were made for paths that still
-       failed. The encoder sums its loss count for both outcomes of the push
-       decision (the port slice's worst path after buffering, -0.041 ns from
-       the funnel's drop count), and the monitor counts traced opens and
-       closes a cycle late (the worst path of a first port-slice layout,
-       -0.051 ns after the clock tree). Wires add no delay before placement.
+       five nanoseconds. Wires add no delay before placement.
    * - Instances share one module by an experimental slang option
      - ``make synth`` passes ``--disable-instance-caching=false`` to the
        slang frontend so that the sixteen port slices are one module. The
@@ -2980,28 +2874,16 @@ base). These are the open points, each with its reason.
        its 256-beat early-write buffer, and the four runs never filled the
        16-beat one (at most 6 beats ahead of their AW).
    * - Some checker cover points are reached only in the unit testbenches
-     - Every checker also runs in ``tb_top`` (see "Bound checkers"). On an
-       earlier tree, whose checkers had 38 cover points, the 42 top-level
-       runs of the time passed with them and hit 23 of the cover points, and
-       the OpenOCD bench hit 8, among them a TAP scan that sees busy.
-       Others, such as an error response on the sink's memory port, need
-       stimulus that only the unit benches apply.
+     - Every checker also runs in ``tb_top`` and the OpenOCD bench (see
+       "Bound checkers"). Some cover points, such as an error response on
+       the sink's memory port, need stimulus that only the unit benches
+       apply.
    * - Mutant rows whose lines are gone
-     - M16, M23 and M29 lost their lines to the shell's handshakes ahead of
-       the reset gate, the smaller monitor and the encoder's timing change,
-       and their text is nowhere in their files, so they are kept as
-       line-gone. M35 was drawn to replace M16. M08 and M31 were found at
-       new lines in their files and are run again (both killed). M36 to M40
-       were added with the memory-port and debug-reset changes, and M36,
-       M37, M39 and M40 are killed. M39 needs the sink bench's model of a
-       fall that the synchronizer misses, because with a normal fall the
-       beat it spoils is sent with WSTRB zero anyway. M38 lost its line when
-       the memory port's WVALID moved to a port flop. M103 and M105 lost
-       theirs when the encoder's loss sums were reordered for timing, and
-       M106 to M111 were drawn over the new lines. The proofs of M27 (eqy) and of
-       M43, M50, M55, M65 and M84 (sby) run with
-       ``python3 dv/mutants/run.py --ids M27 M43 M50 M55 M65 M84 --prove``,
-       not in ``make mutants``.
+     - M16, M23, M29, M38, M103 and M105 name text that is nowhere in their
+       files, so they are kept as line-gone and not run (see "Results").
+   * - Equivalence proofs of mutants are not in ``make mutants``
+     - The proofs of M27 (eqy) and of M43, M50, M55, M65 and M84 (sby) run
+       with ``python3 dv/mutants/run.py --ids M27 M43 M50 M55 M65 M84 --prove``.
    * - Buffer-mode fairness windows rest on a probe inside the block
      - The buffer holds half a window, so ``fairness_equal`` and
        ``fairness_weights`` place each record by the cycle the sink took its
@@ -3058,13 +2940,11 @@ base). These are the open points, each with its reason.
        in ``dv/gates``, which follows the datasheet's operation table. The
        macro's BIST mode and its clock-to-output time are not simulated.
    * - A VALID raised during a step is not judged as raised
-     - ``ap_stop_raises_only_allowed`` in ``nd_shell_formal_props`` now
+     - ``ap_stop_raises_only_allowed`` in ``nd_shell_formal_props``
        checks every VALID that a stopped shell raises downstream outside a
        step against the "Stopping" table, in the shell bench and in all 16
        shells of the system bench, and it catches the planted faults P01 to
-       P04 (see "Planted faults"). ``ap_stop_only_closes`` alone looked at
-       handshakes, so such a VALID turned waiting and its handshake a cycle
-       later passed. The model now also checks every new downstream VALID of
+       P04 (see "Planted faults"). The model also checks every new downstream VALID of
        a stop against that table (``valid.log``), up to the first step
        command of the stop, and its self-tests fail a raised AR and a raised
        AW. Still not checked are a VALID raised during a step that is still
@@ -3111,11 +2991,10 @@ base). These are the open points, each with its reason.
    * - ``nd_fabric_debug.v`` is a little over the 600-line guideline
      - 617 lines of logic, most of them the port lists of its instances.
    * - ``.ci/run`` close to the hour on two cores
-     - The target is 60 minutes on two cores. The current tree took 3,225 s
-       (54 minutes) with other jobs on the rest of the machine, so the
-       margin is small. The two cores are busy throughout, so only less
-       work shortens the run. The largest shares are the mutants (1,029 s
-       on both cores), the system bench's runs, of which the reference
+     - The target is 60 minutes on two cores, and the two-core run in the
+       CI time row of the README left a small margin. The two cores are busy
+       throughout, so only less work shortens the run. The largest shares
+       are the mutants, the system bench's runs, of which the reference
        model's check is near a third, and its build.
    * - Read-out model tolerances
      - ``nd_ni.py`` accepts an access within one cycle of a stop, continue
