@@ -179,17 +179,25 @@ Unit testbenches
    * - funnel
      - ``regs``, ``fair_equal``, ``fair_weights``, ``weights_random``,
        ``bursty_stall``, ``one_word``, ``secure_withdraw``, ``drop_loss``,
-       ``count_wrap``, ``sec_flush_count``, ``loss_drop_count``,
-       ``clear_busy``
+       ``drop_idle``, ``count_wrap``, ``sec_flush_count``,
+       ``loss_drop_count``, ``clear_busy``
      - Whole records in order per source, no interleaving, no bubble, the 5 %
        fairness target in every 8,192-cycle window (equal weights and 1 to
        4), delivered plus lost equals offered, secure withdrawal.
        ``fn_drop_loss`` is compared every cycle with the bench's own model
-       of the FIFO, and ``drop_loss`` drops full and loss records by every
-       cause (a withdrawal flush, a flush beside a record that starts in
-       that cycle, a cancelled grant, a tagged push in and after the fall
-       cycle, a record that does not fit, saturation).
-       The first eight tests read the counters once, after the drain,
+       of the FIFO. The counts dropped in cycle c are expected in cycle
+       c + 2 and zero is expected in every other cycle. ``drop_loss`` drops
+       full and loss records by every cause (a withdrawal flush, a flush
+       beside a record that starts in that cycle, a cancelled grant, a
+       tagged push in and after the fall cycle, a record that does not fit,
+       saturation). ``fn_idle`` is also compared every cycle. The bench
+       expects it high exactly when no accepted record is waiting or
+       streaming, every drop has been reported on ``fn_drop`` and there was
+       no drop in the two cycles before. ``drop_idle`` drops records at an
+       otherwise idle funnel, some just as a record of another source
+       finishes, so that the report or the give-back alone holds
+       ``fn_idle`` low (at least 200 cycles of each per seed).
+       The first nine tests read the counters once, after the drain,
        against the totals (``regs`` also after a CLEAR of the idle funnel).
        The last four read FN_LOSS, FN_RECORDS and FN_SEC_DROP
        of every source while traffic runs, against a model that books each

@@ -128,10 +128,11 @@ module tb_funnel;
   int fails = 0;
 
   // Loss counts given back: the TAIL of every full and loss record dropped in a cycle, summed and
-  // saturated, is expected on fn_drop_loss in the next cycle. occ is the bench's own count of
-  // the words each FIFO holds, which decides whether a push fits.
+  // saturated, is expected on fn_drop_loss two cycles later and zero in every other cycle. occ is
+  // the bench's own count of the words each FIFO holds, which decides whether a push fits.
   int occ[P];
   longint back_push[P];    // counts of the pushes dropped in the previous cycle
+  longint back_due[P];     // counts of the drops two cycles before, due on fn_drop_loss now
   longint back_total[P];
   longint back_seen[P];
   // how often each kind of drop gave a count back (a test checks it reached every kind)
@@ -142,6 +143,16 @@ module tb_funnel;
   longint n_back_sat = 0;
   longint n_back_start = 0;
   longint n_back_cancel = 0;
+
+  // fn_idle model. A drop of cycle c keeps the funnel busy in cycles c + 1 and c + 2, while its
+  // report and its give-back are on their way.
+  bit push_dropped = 1'b0;
+  bit dropped_prev2 = 1'b0;
+  longint n_idle_hold1 = 0;
+  longint n_idle_hold2 = 0;
+
+  // directed pushes of the drop_idle test: 1 full, 2 secure full, 3 compact, 4 loss record
+  int shot[P];
 
   // Register model. Every increment is booked to the cycle of its event and lands in the counter
   // at the end of that cycle. Flush drops are found one cycle late, so they are added to the
@@ -232,6 +243,7 @@ module tb_funnel;
       bit fall;
       bit new_word;
       bit hs;
+      bit flush_dropped;
       cycle++;
       fall = sec_prev && !sec_dbg_en;
       hs = fn_valid && snk_ready;
@@ -289,6 +301,7 @@ module tb_funnel;
       end
 
       // Flush of the previous cycle, now that the started record is known
+      flush_dropped = 1'b0;
       for (int s = 0; s < P; s++) begin
         longint back;
         longint back_flush;
@@ -322,31 +335,62 @@ module tb_funnel;
             if (fall_push_full[s]) n_full_flush++;
             if (last_sec[s] >= 16) n_flush16++;
           end
-          if (n > 0) gate[s] = 1'b1;
+          if (n > 0) begin
+            gate[s] = 1'b1;
+            flush_dropped = 1'b1;
+          end
           flush_pending[s].delete();
           if (back_flush > 0) n_back_flush++;
           if (back_flush > 0 && started) n_back_start++;
           if (back_flush > 0 && cancel_prev[s]) n_back_cancel++;
         end
 
-        // Counts given back for the drops of the previous cycle
+        // Counts given back for the drops of two cycles before
+        if (longint'(fn_drop_loss[s*TAIL_W+:TAIL_W]) != back_due[s]) begin
+          fail($sformatf("source %0d: fn_drop_loss %0d, expected %0d for the drops of cycle %0d", s,
+                         fn_drop_loss[s*TAIL_W+:TAIL_W], back_due[s], cycle - 2));
+        end
+        back_total[s] += back_due[s];
+        back_seen[s] += longint'(fn_drop_loss[s*TAIL_W+:TAIL_W]);
+
+        // and those of the previous cycle, due in the next one
         back = back_flush + back_push[s];
         if (back > TAIL_MAX) begin
           back = TAIL_MAX;
           n_back_sat++;
         end
-        if (longint'(fn_drop_loss[s*TAIL_W+:TAIL_W]) != back) begin
-          fail($sformatf("source %0d: fn_drop_loss %0d, expected %0d for the drops of cycle %0d", s,
-                         fn_drop_loss[s*TAIL_W+:TAIL_W], back, cycle - 1));
-        end
-        back_total[s] += back;
-        back_seen[s] += longint'(fn_drop_loss[s*TAIL_W+:TAIL_W]);
+        back_due[s] = back;
         back_push[s] = 0;
         if (int'(fn_free[s*5+:5]) > FIFO_WORDS - occ[s]) begin
           fail($sformatf("source %0d: fn_free %0d with %0d words held", s, fn_free[s*5+:5], occ[s]));
         end
       end
       flush_armed = 1'b0;
+
+      // Idle
+      begin
+        bit busy;
+        bit unreported;
+        bit dropped_prev;
+        bit idle_expected;
+        busy = fn_valid;
+        unreported = 1'b0;
+        for (int s = 0; s < P; s++) begin
+          foreach (q[s][k]) if (!q[s][k].dropped) busy = 1'b1;
+          if (model_drop[s] > drop_seen[s]) unreported = 1'b1;
+        end
+        dropped_prev = push_dropped || flush_dropped;
+        idle_expected = !busy && !unreported && !dropped_prev && !dropped_prev2;
+        if (fn_idle !== idle_expected) begin
+          fail($sformatf("fn_idle %b, expected %b (records held %b, drops unreported %b, drops in cycles %0d and %0d: %b %b)",
+                         fn_idle, idle_expected, busy, unreported, cycle - 1, cycle - 2, dropped_prev,
+                         dropped_prev2));
+        end
+        if (!busy && dropped_prev && !dropped_prev2) n_idle_hold1++;
+        if (!busy && !unreported && !dropped_prev && dropped_prev2) n_idle_hold2++;
+        dropped_prev2 = dropped_prev;
+        push_dropped = 1'b0;
+      end
 
       // Counters after the previous cycle's increments
       if (clear_last) begin
@@ -448,6 +492,7 @@ module tb_funnel;
             // a full FIFO counts only when its flush also takes this push
             if (!flushed) fall_push_full[s] = 1'b0;
             gate[s] = 1'b1;
+            push_dropped = 1'b1;
             back_push[s] += count_of(r.words[0]);
             if (count_of(r.words[0]) > 0) begin
               if (flushed && fall) n_back_fall_push++;
@@ -503,14 +548,21 @@ module tb_funnel;
         len = $urandom_range(max_len, min_len);
         enc_loss_inc[s*4+:4] <= (!gen_stop && (loss_pct > 0) && ($urandom_range(99) < loss_pct)) ?
             4'($urandom_range(15, 1)) : 4'd0;
-        if (!gen_stop && src_on[s] && (len <= credit || (over_pct > 0 && $urandom_range(99) < over_pct)) &&
-            ($urandom_range(99) < src_pct[s])) begin
+        if (shot[s] != 0 ||
+            (!gen_stop && src_on[s] && (len <= credit || (over_pct > 0 && $urandom_range(99) < over_pct)) &&
+             ($urandom_range(99) < src_pct[s]))) begin
           bit sec;
           bit compact;
           bit loss_rec;
           sec = $urandom_range(99) < secure_pct;
           compact = $urandom_range(99) < compact_pct;
           loss_rec = !compact && loss_rec_pct > 0 && $urandom_range(99) < loss_rec_pct;
+          if (shot[s] != 0) begin
+            sec = shot[s] == 2;
+            compact = shot[s] == 3;
+            loss_rec = shot[s] == 4;
+            shot[s] = 0;
+          end
           if (loss_rec) begin
             len = 2;
             sec = 1'b0;
@@ -576,17 +628,21 @@ module tb_funnel;
     repeat (n) @(posedge clk);
   endtask
 
-  task automatic drain();
+  task automatic wait_idle();
     int guard;
-    gen_stop = 1'b1;
-    ready_pct = 100;
     guard = 0;
-    wait_cycles(4);
     while (!fn_idle) begin
       @(posedge clk);
       guard++;
       if (guard > 20000) fail("funnel never idle after the sources stopped");
     end
+  endtask
+
+  task automatic drain();
+    gen_stop = 1'b1;
+    ready_pct = 100;
+    wait_cycles(4);
+    wait_idle();
     wait_cycles(4);
   endtask
 
@@ -605,7 +661,7 @@ module tb_funnel;
         fail($sformatf("source %0d: fn_drop reported %0d, model %0d", s, drop_seen[s],
                        model_drop[s]));
       end
-      if (back_seen[s] != back_total[s] || back_push[s] != 0) begin
+      if (back_seen[s] != back_total[s] || back_push[s] != 0 || back_due[s] != 0) begin
         fail($sformatf("source %0d: fn_drop_loss gave back %0d, model %0d", s, back_seen[s],
                        back_total[s]));
       end
@@ -850,6 +906,70 @@ module tb_funnel;
         if (n_back_flush == 0 || n_back_start == 0 || n_back_cancel == 0 || n_back_fall_push == 0 ||
             n_back_sec == 0 || n_back_full == 0 || n_back_sat == 0) begin
           fail("a kind of drop never gave a count back, the test did not exercise it");
+        end
+      end
+      "drop_idle": begin
+        // Drops at an otherwise idle funnel, some a few cycles after a record of another source,
+        // so the report and the give-back alone hold fn_idle low
+        gen_stop = 1'b1;
+        for (int round = 0; round < 600; round++) begin
+          int s;
+          int kind;
+          wait_idle();
+          wait_cycles($urandom_range(3));
+          s = $urandom_range(P - 1);
+          kind = $urandom_range(4);
+          if ($urandom_range(1) == 1) begin
+            shot[(s + $urandom_range(P - 1, 1)) % P] = $urandom_range(1) == 1 ? 4 : 1;
+            wait_cycles($urandom_range(6));
+          end
+          case (kind)
+            0: begin
+              // secure push while secure debug is low
+              sec_dbg_en <= 1'b0;
+              wait_cycles($urandom_range(3, 1));
+              shot[s] = 2;
+            end
+            1: begin
+              // Secure push in the fall cycle. The shot is set away from the rising edge, so the
+              // source sees it at the same edge at which secure debug falls.
+              @(negedge clk);
+              shot[s] = 2;
+              @(posedge clk);
+              sec_dbg_en <= 1'b0;
+            end
+            2: begin
+              // every source at once
+              sec_dbg_en <= 1'b0;
+              wait_cycles($urandom_range(3, 1));
+              for (int p = 0; p < P; p++) shot[p] = 2;
+            end
+            3: begin
+              // a compact record behind a drop, which gives nothing back
+              sec_dbg_en <= 1'b0;
+              wait_cycles($urandom_range(3, 1));
+              shot[s] = 2;
+              wait_cycles($urandom_range(4, 1));
+              shot[s] = 3;
+            end
+            default: begin
+              // drops in two cycles in a row
+              sec_dbg_en <= 1'b0;
+              wait_cycles($urandom_range(3, 1));
+              shot[s] = 2;
+              wait_cycles(1);
+              shot[(s + $urandom_range(1)) % P] = 2;
+            end
+          endcase
+          wait_cycles(8);
+          sec_dbg_en <= 1'b1;
+        end
+        drain();
+        check_accounts();
+        $display("cycles held low only by drops of the cycle before: %0d, of two cycles before: %0d, fall pushes given back: %0d",
+                 n_idle_hold1, n_idle_hold2, n_back_fall_push);
+        if (n_idle_hold1 < 200 || n_idle_hold2 < 200 || n_back_fall_push < 50) begin
+          fail("too few cycles held low by a recent drop alone, the test did not exercise them");
         end
       end
       "count_wrap": begin
