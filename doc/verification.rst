@@ -1923,7 +1923,8 @@ Task               Engine    Properties
 fair               yices     service bound of the arbiter
 count0, count1     bitwuzla  record accounting, FIFO invariants and
                              ``as_carry`` of source 0 and of source 1
-loss               yices     balance of loss counts and ``fn_drop_loss``
+loss               yices     balance of loss counts, ``fn_drop_loss``
+                             and ``fn_idle``
 counter            yices     step of FN_LOSS, FN_RECORDS and FN_SEC_DROP
 cover              yices     corner cases from reset
 counter_cover      yices     saturation and carry of the counters
@@ -1942,14 +1943,30 @@ minus the records delivered and the drops reported on ``fn_drop`` equal the
 records still inside the funnel (not yet granted, granted and waiting, in
 the output stage, or dropped and not yet reported). That difference is
 never negative and is zero whenever ``fn_idle`` is high. They also show
-that ``carry_q`` is the sum of the loss counts of the records not yet
-started (``as_carry``).
+that ``carry_in`` is the sum of the loss counts of the records not yet
+started (``as_carry``). ``carry_in`` is ``carry_q`` plus the count of the
+record accepted in the cycle before. In the cycle after a flush it reads
+``carry_q`` as zero, because ``carry_q`` then still holds the count that the
+flush gives back.
 
 ``loss`` shows for both sources that the loss counts of the full and loss
-records offered, less those taken by the sink and those given back on
-``fn_drop_loss``, equal the count of a first word in the output stage plus
-``carry_q``, and that ``fn_drop_loss`` is the saturated sum of the cycle
-before and zero otherwise.
+records offered, less those taken by the sink and those given back, equal
+the count of a first word in the output stage plus ``carry_in`` plus the
+count on its way back (``drop_loss_sum``). A count is taken as given back in
+the cycle ``drop_loss_sum`` carries it, before saturation. Three more
+properties cover the port:
+
+* ``fn_drop_loss`` is ``drop_loss_sum`` of the cycle before, saturated at
+  2\ :sup:`29` - 1 (``as_drop_loss_sat``).
+* ``fn_drop_loss`` is zero unless the source flushed, or dropped a full or
+  loss record, two cycles before (``as_drop_loss_zero``).
+* While ``fn_idle`` is high, ``fn_drop_loss`` and ``drop_loss_sum`` are both
+  zero (``as_idle_no_back``), so no dropped count is still on its way back.
+
+For example, a flush in cycle *c* that drops a held record with count 5
+and a pushed loss record with count 3 leaves 5 in ``carry_q`` and 3 in
+``push_tail_q``. ``drop_loss_sum`` is 8 in cycle *c* + 1, and
+``fn_drop_loss`` is 8 in cycle *c* + 2.
 
 Neither the service bound nor the record accounting is inductive on its
 own, and abc pdr did not decide them (it reached frame 152 in 25 minutes).
@@ -1995,6 +2012,8 @@ as_sec_pend          ``sec_pend_q`` is the number of tagged records among
                      the granted and the waiting ones
 as_rep               at most 7 drops wait to be reported, so the drop
                      counter never wraps
+as_drop_back         a count on its way back comes from a drop of the
+                     cycle before (``loss``)
 as_cur_out,          a streaming record has its current word in the
 as_out_more,         output stage, and a word that is not the last one
 as_cur_left          has more to follow
@@ -2006,13 +2025,18 @@ The harness keeps the difference of loss counts in one register. With
 three running sums (offered, taken and given back) each step has to
 regroup a five-term sum. That form took yices 123 s for ``loss`` at 4-bit
 TAIL and was undecided after 300 s at 29 bits (also with bitwuzla), while
-the one-register form took 1 s and 26 s. The balance and both
-``fn_drop_loss`` properties need none of the FIFO invariants, because in
-every cycle ``carry_q`` and the give-back together change by exactly the
-count pushed less the count started, and the started count is the one that
-appears in the output stage.
+the one-register form took 1 s and 26 s. The balance is written with
+``drop_loss_sum`` subtracted from that register. With it added on the right
+instead, yices left the step undecided after 15 minutes and bitwuzla took
+281 s, while the subtracted form took yices 85 to 96 s. The balance and the
+``fn_drop_loss`` properties need none of the FIFO invariants, because
+``carry_in`` and ``drop_loss_sum`` together always hold ``carry_q`` plus
+``push_tail_q``. That sum changes in every cycle by exactly the count pushed
+less the count started, and the started count is the one that appears in the
+output stage. ``as_drop_loss_zero`` looks two cycles back, so at depth 1 it
+needs ``as_drop_back`` as a step, and ``loss`` proves that too.
 
-``as_carry`` ties ``carry_q`` to the FIFO contents, so its step must show
+``as_carry`` ties ``carry_in`` to the FIFO contents, so its step must show
 that a sum over the slots that hold a record not yet started moves exactly
 by the counts pushed and started, with the slots at any position. Earlier
 proofs therefore ran with 4-bit TAIL. At 29 bits yices left the loss-count
@@ -2022,7 +2046,8 @@ in one task, bitwuzla decided it in 268 s, while boolector was undecided
 after 200 s. Each of ``count0`` and ``count1`` therefore asserts the
 invariants of its own source only, together with those of the output
 stage, and runs with bitwuzla, which took 80 to 100 s for either task in
-four runs. Leaving out the other source's invariants only removes
+four runs. With ``as_carry`` on ``carry_in`` they took 84 and 86 s, and
+112 and 129 s in a run beside an undecided ``loss``. Leaving out the other source's invariants only removes
 hypotheses from the induction, so the two tasks together prove every
 invariant of both sources. Two other forms of the sum did not help. One
 ghost count per slot, summed in slot order, was undecided after 240 s with
@@ -2034,6 +2059,30 @@ In copies of the RTL with a push drop that gives back nothing,
 ``fn_drop_loss`` saturated one bit late, or a start that takes out only the
 low 28 bits of its count, ``loss`` failed each time, and ``count0`` and
 ``count1`` failed on the last one with ``as_carry``.
+
+After the give-back moved to two cycles after the drop, ``loss`` and
+``count0`` were run as 12-step BMC on four more copies, and each failed:
+
+=========================================  =================================
+Broken copy                                Failed property (step)
+=========================================  =================================
+flush gives back ``carry_q`` but not the   ``as_count_balance`` (3)
+count of the push it dropped
+``fn_drop_loss`` presented one cycle       ``as_drop_loss_sat``,
+early (``drop_loss_nxt``)                  ``as_drop_loss_zero`` (2)
+``fn_idle`` ignores ``drop_back_q``        ``as_idle_no_back`` (3)
+``carry_in`` does not mask ``carry_q``     ``as_count_balance`` (3),
+after a flush                              ``as_carry`` in ``count0`` (3)
+=========================================  =================================
+
+A copy whose ``fn_idle`` ignores ``flushed_q`` passed the same BMC at 4-bit
+TAIL, and at 29 bits the BMC was stopped at step 5 without a result. We
+expect no failure there. A flush that gives back a count has dropped at
+least one record, so ``rep_q`` is nonzero in the next cycle and ``fn_idle``
+is low anyway. The ``flushed_q`` term of ``fn_idle`` is therefore redundant
+but harmless. ``loss`` cannot show this at depth 1, because it does not know
+how ``carry_q`` relates to ``rep_q``, and its step fails there on
+``as_idle_no_back``.
 
 ``counter`` proves the step of FN_LOSS, FN_RECORDS and FN_SEC_DROP
 (``loss_cnt_q``, ``rec_cnt_q`` and ``sec_cnt_q``) of every source. The
@@ -2070,7 +2119,13 @@ checked in every top-level test.
 
 The ``cover`` task reaches a wait of two grants, a wait that meets the bound
 of three, a flush with records queued, a drop for a full FIFO, idle after
-traffic and FN_LOSS above 255 (in step 17), each for both sources.
+traffic and FN_LOSS above 255 (in step 17), each for both sources. For the
+give-back it reaches, in the cycle after a flush, a held count given back
+together with the count of the dropped push (step 3), a held count given
+back after a flush that started a counted record (step 4) or cancelled a
+waiting grant (step 5), and a sum above 2\ :sup:`29` - 1 that
+``fn_drop_loss`` presents saturated (step 4). ``fn_idle`` is also reached in
+the cycle after ``fn_drop_loss`` was nonzero (step 4).
 
 Trigger sequencer
 ~~~~~~~~~~~~~~~~~

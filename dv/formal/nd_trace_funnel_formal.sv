@@ -389,23 +389,27 @@ module nd_trace_funnel_formal (
         as_rep :
         assert (dut.g_src[s].rep_q <= FIFO_WORDS + 3
             && (!dut.fn_sec_en_q || dut.g_src[s].rep_q <= 16));
-        as_carry : assert (dut.g_src[s].carry_q == held_count);
+        as_carry : assert (dut.g_src[s].carry_in == held_count);
       end
     end
 `endif
 
 `ifdef CHECK_LOSS
     // Loss counts of full and loss records. The count offered, less the count taken by the sink
-    // and the count given back (before saturation), is held in the output stage or in carry_q,
-    // modulo 2^BAL_W. as_carry makes carry_q exact. The difference is kept in one register
-    // because three running sums left yices minutes of work even at 4 bits.
+    // and the count given back (before saturation), is held in the output stage, in carry_in
+    // or on its way back in drop_loss_sum, modulo 2^BAL_W. as_carry makes carry_in exact. The
+    // difference is kept in one register because three running sums left yices minutes of
+    // work even at 4 bits.
     localparam int BAL_W = CARRY_W;
     logic [BAL_W-1:0] count_inside, count_out, push_count;
-    logic [CARRY_W:0] sum_prev;
-    logic dropped_prev;
+    logic [CARRY_W:0] sum_prev, drop_loss_sum;
+    logic [CARRY_W-1:0] carry_in;
+    logic dropped_prev, dropped_prev2;
     logic [TAIL_W-1:0] drop_loss;
 
     assign drop_loss = fn_drop_loss[s*TAIL_W+:TAIL_W];
+    assign drop_loss_sum = dut.g_src[s].drop_loss_sum;
+    assign carry_in = dut.g_src[s].carry_in;
     assign push_count = enc_rec_valid[s] ? BAL_W'(count_of(enc_rec_data[s*256+:64])) : '0;
     assign count_out = (out_valid && dut.out_sop_q && out_src == s) ? BAL_W'(count_of(fn_data)) : '0;
 
@@ -414,25 +418,48 @@ module nd_trace_funnel_formal (
         count_inside <= '0;
         sum_prev <= '0;
         dropped_prev <= 1'b0;
+        dropped_prev2 <= 1'b0;
       end else begin
         count_inside <= count_inside + push_count - ((fn_valid && snk_ready) ? count_out : '0)
-            - BAL_W'(dut.g_src[s].drop_loss_sum);
-        sum_prev <= dut.g_src[s].drop_loss_sum;
+            - BAL_W'(drop_loss_sum);
+        sum_prev <= drop_loss_sum;
         dropped_prev <= flush[s] || (push_count != '0 && !dut.g_src[s].push_ok);
+        dropped_prev2 <= dropped_prev;
       end
     end
 
+    // The give-back is subtracted on the left. With it added on the right, yices left the step
+    // undecided after 15 minutes, and bitwuzla took 281 s.
+    // as_drop_back is the step that as_drop_loss_zero needs at depth 1. A count on its way
+    // back comes from a drop of the cycle before.
     always_comb begin
       if (!init) begin
-        as_count_balance : assert (count_inside == count_out + BAL_W'(dut.g_src[s].carry_q));
+        as_count_balance :
+        assert (count_inside - BAL_W'(drop_loss_sum) == count_out + BAL_W'(carry_in));
         as_drop_loss_sat :
         assert (drop_loss == ((sum_prev > (CARRY_W + 1)'(TAIL_MAX)) ? TAIL_MAX : sum_prev[TAIL_W-1:0]));
-        as_drop_loss_zero : assert (drop_loss == '0 || dropped_prev);
+        as_drop_back : assert (drop_loss_sum == '0 || dropped_prev);
+        as_drop_loss_zero : assert (drop_loss == '0 || dropped_prev2);
+        as_idle_no_back : assert (!fn_idle || (drop_loss == '0 && drop_loss_sum == '0));
       end
     end
 `endif
 
 `ifdef COVER
+    // Flushes that start or cancel a counted record, and give-backs, one cycle back
+    logic start_flushed, cancel_flushed, sum_clipped, given_back;
+    logic head_counted;
+
+    assign head_counted = dut.g_src[s].head_tail != '0;
+
+    always_ff @(posedge clk) begin
+      start_flushed <= !init && flush[s] && dut.g_src[s].load_sop && head_counted;
+      cancel_flushed <= !init && dut.g_src[s].cancel;
+      sum_clipped <= !init && dut.g_src[s].drop_loss_sum > (CARRY_W + 1)'(TAIL_MAX);
+      given_back <= !init && fn_drop_loss[s*TAIL_W+:TAIL_W] != '0;
+    end
+
+    // carry_q is the held count being given back in the cycle after a flush
     always_comb begin
       if (!init) begin
         cv_waited : cover (waited[s] == 2 && grant[s]);
@@ -440,10 +467,13 @@ module nd_trace_funnel_formal (
         cv_flush : cover (flush[s] && balance[s] > 1);
         cv_full_drop : cover (fn_drop[s*ND_LOSS_INC_W+:ND_LOSS_INC_W] != 0 && !flush[s]);
         cv_idle_after_traffic : cover (fn_idle && seen[s]);
-        cv_drop_loss_start :
-        cover (flush[s] && dut.g_src[s].load_sop && dut.g_src[s].drop_loss_sum != '0);
-        cv_drop_loss_cancel : cover (dut.g_src[s].cancel && dut.g_src[s].drop_loss_sum != '0);
-        cv_drop_loss_sat : cover (fn_drop_loss[s*TAIL_W+:TAIL_W] == TAIL_MAX);
+        cv_drop_loss_start : cover (start_flushed && dut.g_src[s].carry_q != '0);
+        cv_drop_loss_cancel : cover (cancel_flushed && dut.g_src[s].carry_q != '0);
+        cv_drop_loss_push :
+        cover (dut.g_src[s].flushed_q && dut.g_src[s].carry_q != '0
+            && dut.g_src[s].tail_back_q && dut.g_src[s].push_tail_q != '0);
+        cv_drop_loss_sat : cover (sum_clipped && fn_drop_loss[s*TAIL_W+:TAIL_W] == TAIL_MAX);
+        cv_idle_after_back : cover (fn_idle && given_back);
         cv_loss_past_byte : cover (dut.g_src[s].loss_cnt_q[31:8] != '0);
       end
     end
