@@ -2277,8 +2277,8 @@ cores with an empty cache, took 156 s this way and 176 s in the plain order.
 Results
 ~~~~~~~
 
-The status column of ``mutants.tsv`` holds these counts over its 117 rows,
-M01 to M117.
+The status column of ``mutants.tsv`` holds these counts over its 132 rows,
+M01 to M132.
 
 .. list-table::
    :header-rows: 1
@@ -2286,7 +2286,7 @@ M01 to M117.
    * - Status
      - Rows
    * - killed
-     - 102
+     - 106
    * - equivalent
      - 7 (M27 and M91 by eqy, M43, M50, M55, M65 and M84 by sby)
    * - waived
@@ -2294,12 +2294,15 @@ M01 to M117.
    * - survived
      - 0
    * - line-gone
-     - 6 (M16, M23, M29, M38, M103, M105)
+     - 17 (M16, M23, M29, M38, M103 to M114, M117)
 
-In the two-core CI run of the current tree ``make mutants`` took 1,029 s
-and reported 102 passed and 0 failed.
+The last full run of ``make mutants`` was the two-core CI run before the
+timing change of the loss give-back. It took 1,029 s and reported 102
+passed and 0 failed. That change touched only the funnel and the encoder,
+so afterwards we ran only their rows again (see the give-back table below).
+The rows of the other units were not run again.
 
-The rows come from twelve draws and a few rows set outside them. A draw
+The rows come from thirteen draws and a few rows set outside them. A draw
 with ``--since`` takes its lines only from those of ``rtl/*.v`` that
 changed since that revision. ``--since`` takes anything ``git diff``
 accepts, so a range gives the lines of one commit.
@@ -2362,10 +2365,15 @@ accepts, so a range gives the lines of one commit.
      - six of the twelve candidate lines of the funnel's loss-count sums
        (four control, eight data), on the waiting term of the flush count,
        the drop count and the carry sums
+   * - M118 to M132
+     - ``draw.py --add 8 7 --since b32f543 --round 13``
+     - 15 of the 29 candidate lines (16 control, 13 data) of the change
+       that registers the give-back in the funnel and the encoder, ten in
+       the funnel and five in the encoder
 
 The draws placed no row in ``nd_tap.v``, ``nd_timestamp.v``,
-``nd_fabric_debug.v`` or the event unit, and eight in the funnel (M34, M102
-and M112 to M117).
+``nd_fabric_debug.v`` or the event unit, and 18 in the funnel (M34, M102,
+M112 to M119, M122 to M126, M128, M129 and M132).
 
 Every row names the test closest to its line, unless that test does not
 kill it. M12, M13 and M14 then name another test of the suite, and M09,
@@ -2383,8 +2391,8 @@ otherwise:
 - M66 by the sink bench's cycle watchdog after 600,000 cycles (152 s on an
   idle core),
 - M90 by the table checker's ``a_ni_valid_busy``,
-- M102 by the funnel checker's ``a_count_balance`` in ``funnel/drop_loss``,
-- M104 by the encoder checker,
+- M102, M118, M126, M128, M129 and M132 by the funnel checker's
+  ``a_count_balance`` in ``funnel/drop_loss``,
 - M52 only by a bench at two ports (see the table below).
 
 M85 and M86 are killed by ``encoder/idle_quiet_last`` and
@@ -2394,9 +2402,11 @@ proven equivalent by ``dv/mutants/M91.eqy``
 range selects, and such a selection is never valid, so its capture reads
 as zero either way.
 
-The rows over the loss sums of the encoder and the funnel are killed as
-follows. ``run.py --ids`` with these twelve rows and six others on the same
-files, one mutant at a time on one core, took 796 s.
+The rows over the loss give-back of the funnel and the encoder are killed
+as follows. We ran every funnel and encoder row that is in the count
+(``run.py --units funnel encoder --jobs 4 --build-jobs 1``), 25 rows on
+four cores that another job was also using, and it took 188 s. All were
+killed except M34, which survived under its waiver.
 
 .. list-table::
    :header-rows: 1
@@ -2404,36 +2414,62 @@ files, one mutant at a time on one core, took 796 s.
    * - Rows
      - Fault
      - Killed by
-   * - M106, M107, M108
-     - the pushed sum with its top bit set (M106) or the upper bits of its
-       loss term set (M107), and the given-back count with its top bit set
-       (M108)
-     - the encoder checker's ``a_compact_after_loss`` in
-       ``encoder/drop_loss``
-   * - M109, M110, M111
-     - the held sum with its top bit set (M109) or the upper bits of its
-       loss term set (M110), and the kept count with its top bit set (M111)
-     - the encoder bench's loss count check at cycle 12 of
-       ``encoder/drop_loss``
-   * - M112, M113, M114
-     - ``carry_pushed`` with its top bit set, the upper bits of the count
-       that a start takes out set, and the two outcomes of ``carry_start``
-       swapped
+   * - M118, M126, M128, M129
+     - the upper bits set in the count that a start takes out (M118) and in
+       the pushed count that ``carry_in`` adds (M126), the two outcomes of
+       ``carry_nxt`` swapped (M128), and ``tail_in`` all ones after a dropped
+       push (M129)
      - the funnel checker's ``a_count_balance`` in ``funnel/drop_loss``
-   * - M117
-     - top bit set in ``carry_add`` without a push
-     - the funnel checker's ``a_drop_loss_held`` in ``funnel/drop_loss``
+   * - M132
+     - top bit of ``drop_loss_sum`` set, so ``fn_drop_loss`` is saturated in
+       every cycle
+     - the funnel checker's ``a_count_balance`` in ``funnel/drop_loss``
    * - M115, M116
      - upper bits set in the waiting term of ``flush_count`` and in the
        drop count outside a flush
      - the funnel checker's ``a_balance`` and ``a_rep`` in
        ``funnel/secure_withdraw``
+   * - M119, M123
+     - reset value of ``drop_back_q`` and of ``tail_back_q`` set to 1
+     - the funnel bench's ``fn_idle`` check in cycle 1 of
+       ``funnel/drop_idle``, the first cycle after reset, in which no drop
+       has happened and ``fn_idle`` must be high
+   * - M124, M125
+     - ``drop_back_q`` not inverted in ``src_drop_done`` (M124), and the
+       compare of ``rep_q`` with zero inverted (M125)
+     - the funnel bench's ``fn_idle`` check in cycle 1 of
+       ``funnel/drop_idle``
+   * - M122
+     - ``drop_back_q`` set from ``flushed_q & tail_back_q``, so a dropped
+       push without a flush no longer holds ``fn_idle`` low in the second
+       cycle after the drop
+     - the funnel bench's ``fn_idle`` check in cycle 8 of
+       ``funnel/drop_idle``, two cycles after the dropped secure record
+   * - M120, M130
+     - the two outcomes of ``enc_take_back`` swapped (M120) and those of
+       ``enc_base`` swapped (M130)
+     - the encoder bench's loss count check at cycle 43 of
+       ``encoder/drop_loss``
+   * - M121
+     - reset value of ``enc_back_q`` set to ones, which adds a saturated
+       count right after reset
+     - the encoder bench's loss count check at cycle 12 of
+       ``encoder/drop_loss``
+   * - M127, M131
+     - a one above the base (M127) or above this cycle's losses (M131) in
+       the operands of ``enc_low``, which inverts the low carry, so 1,024 is
+       added in every cycle without a carry
+     - the encoder bench's loss count check at cycle 12 of
+       ``encoder/drop_loss``
 
 A row counts as line-gone only when its old text is nowhere in its file.
 M16, M23 and M29 are described in the table below. M38's line went when
-the memory port's WVALID moved to a port flop (``ax_port_wvalid_q``), and
-the text of M103 and M105 is not in the encoder's present loss sums, which
-M106 to M111 cover. M08 and M31 name the nearest line that holds their
+the memory port's WVALID moved to a port flop (``ax_port_wvalid_q``). M103
+to M114 and M117 name lines of earlier loss sums of the encoder (M103 to
+M111) and of the funnel's carry sums (M112 to M114, M117). The change that
+registers the give-back replaced those lines, and M118 to M132 were drawn
+over the present ones. M104, M106 to M114 and M117 were all killed on
+the sums they named. M08 and M31 name the nearest line that holds their
 text, the reset polarity of the chain in ``nd_sync`` (M08) and of the stop
 network's stop state, ``rc_stopped_q`` and ``rc_async_prev_q`` (M31), and
 both are killed. M35 fills the upper bits of the AXI writer's issue offset
@@ -2892,8 +2928,9 @@ fail on them. The list is empty on the current design. These are the open points
        the sink's memory port, need stimulus that only the unit benches
        apply.
    * - Mutant rows whose lines are gone
-     - M16, M23, M29, M38, M103 and M105 name text that is nowhere in their
-       files, so they are kept as line-gone and not run (see "Results").
+     - M16, M23, M29, M38, M103 to M114 and M117 name text that is nowhere
+       in their files, so they are kept as line-gone and not run (see
+       "Results").
    * - Equivalence proofs of mutants are not in ``make mutants``
      - The proofs of M27 (eqy) and of M43, M50, M55, M65 and M84 (sby) run
        with ``python3 dv/mutants/run.py --ids M27 M43 M50 M55 M65 M84 --prove``.
