@@ -926,7 +926,8 @@ model and proof runs (``make lint``, ``make elab``, ``make model``,
        and now registers the input before adding it.
      - ``make synth UNIT=funnel``, ``make pnr UNIT=funnel``,
        ``make pnr UNIT=encoder``,
-       ``funnel/drop_loss``, ``encoder/drop_loss``, ``top/loss_sec_flush``,
+       ``funnel/drop_loss``, ``funnel/drop_idle``, ``encoder/drop_loss``,
+       ``top/loss_sec_flush``,
        ``make formal`` (funnel)
 
 The reviewers also recomputed the stop pipeline (six cycles for a command

@@ -2875,16 +2875,6 @@ fail on them. The list is empty on the current design. These are the open points
        no RTL change is made, and the layout's hold repair inserts the delay
        (see the sink layout). Every other path of the block meets setup and
        hold at both corners before placement.
-   * - Funnel synthesis at full size misses setup
-     - ``make synth UNIT=funnel`` misses setup at the slow corner (see the
-       funnel row of the README). The path starts at the TAIL bits of one
-       source's ``enc_rec_data``, which the unit's SDC gives 3.5 ns of input
-       delay, and runs through that source's loss-count sums into
-       ``drop_loss_q``. In the whole block the input comes from an encoder
-       flop, and the whole block and the funnel's layout meet timing. ABC
-       maps the unit against the typical-corner library with the clock
-       period as its only target, so it does not see the input delay and
-       builds the adders as ripple chains.
    * - Loss give-back at the top level
      - ``loss_sec_flush`` cannot aim a tagged full record at the cycle in
        which secure debug falls. It relies on six falls at random phase
@@ -2892,7 +2882,9 @@ fail on them. The list is empty on the current design. These are the open points
        funnel bench's ``drop_loss`` covers that cycle. The trace model
        accepts a full or loss record from 8 cycles before to 4 cycles after
        a fall of secure debug that lacks a given-back count, if the records
-       after it make the count up.
+       after it make the count up. The encoder bench's stand-in for the
+       funnel keeps a count on its way back through a debug reset, and no
+       encoder test puts a debug reset next to a flush or a give-back.
    * - Reset crossings left with one sampling flop
      - Every flop that a flop outside the debug reset samples, and every
        output that the debug reset clears, changes only just after a

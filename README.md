@@ -170,7 +170,7 @@ Closure checks:
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Read-out access and secure rules proof | proven | `nd_port_regs` alone with a free register bus, shell status, enables, withheld bits, payloads and capture: an `NI_*` access is answered exactly when the port was stopped with `dbg_en` high in its request cycle, a refused one returns zero and changes nothing, only an accepted `NI_INDEX` write captures, and secure addresses, strobes and data read zero without `sec_dbg_en`; four tasks proven by abc pdr and a cover task (smtbmc, depth 12) that reaches an answered and a refused access, a capture with all three requests withheld and secure words shown and hidden, each task under 20 s alone; four deliberate test bugs in copies of the RTL each fail their task | `make formal` |
-| Mutants | every mutant killed, at most two waived | M101 to M117 lie on the step pick and the loss give-back: M101 is killed by `shell/beat_step_w_before_aw`, M102, M104 and M106 to M117 by the funnel and encoder checkers and the encoder bench, and M103 and M105 are line-gone. M87 to M100 are the read-out's rows. In all, 102 rows killed, 7 proven equivalent (M27, M43, M50, M55, M65, M84, M91), 2 waived (M24, M34) and 6 line-gone (M16, M23, M29, M38, M103, M105), as in `doc/verification.rst`; four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them | `make mutants` |
+| Mutants | every mutant killed, at most two waived | M101 is killed by `shell/beat_step_w_before_aw`. M102, M115, M116 and M118 to M132 lie on the loss give-back and are killed by the funnel and encoder checkers and benches (`funnel/drop_loss`, `funnel/drop_idle`, `encoder/drop_loss`). M87 to M100 are the read-out's rows. In all, 106 rows killed, 7 proven equivalent (M27, M43, M50, M55, M65, M84, M91), 2 waived (M24, M34) and 17 line-gone (M16, M23, M29, M38, M103 to M114, M117), as in `doc/verification.rst`; four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them | `make mutants` |
 | CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 3,225 s (54 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while `make regress`, `make gates` and model checks ran on the other six cores: `make test` 2,188 s (475 passed, 0 failed), `make coverage` 4 s, `make mutants` 1,029 s (102 passed), and beside them `make formal` 1,669 s (32 proofs), lint 260 s and elab 418 s; 718 passed, 0 failed. On eight cores (`JOBS=8`, fresh clone, empty HOME, nothing else running) the current tree took 988 s (16 minutes): `make test` 724 s, `make coverage` 5 s, `make mutants` 257 s, and beside them `make formal` 388 s, lint 56 s and elab 89 s; 718 passed, 0 failed | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 368,964 and 221,586 states | `make model` |
 
@@ -184,20 +184,20 @@ Slack is in ns.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Port slice size | at most 118,000 cells | 115,086 cells | `make cells` |
-| Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,528,362 cells and 2 macros, 366,080 flops, 53.0 mm2; synthesis 1,410 s and 9.4 GB, timing step 2,092 s and 13.9 GB, pinned to two cores while two layouts, a testbench run and proofs loaded the machine; `clk` setup +0.663 slow, +3.279 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +9.485 slow, +10.030 fast; release of the debug reset (recovery and removal) setup +8.801 slow, +9.726 fast, hold +0.571 slow, +0.237 fast; TAP request payload and toggle (`tck` to `clk`) +9.791 slow, +10.154 fast, response (`clk` to `tck`) +9.485 slow, +10.030 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
-| Port slice, full size | no negative slack | 218,603 cells, 21,398 flops; synthesis 584 s and 0.55 GB, timing step 122 s; setup +1.903 slow, +2.771 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.688 slow, +0.457 fast. `make synth UNIT=encoder`: 9,274 cells, 1,217 flops, setup +1.260 slow, +4.541 fast | `make synth UNIT=port_slice` |
-| Funnel, full size | no negative slack | **missed**: 192,804 cells, 20,578 flops; setup -0.533 slow, +3.824 fast; hold +0.321 slow, +0.136 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.994 slow, +0.589 fast. The failing path runs from the TAIL bits of one source's `enc_rec_data` input (3.5 ns input delay) through that source's loss-count sums into `drop_loss_q`. In the whole block the same input comes from an encoder flop (row above) | `make synth UNIT=funnel` |
+| Port slice size | at most 118,000 cells | 115,018 cells | `make cells` |
+| Whole block at full size, with the trace port | within three hours and 20 GB, no negative slack | 3,599,263 cells and 2 macros, 367,056 flops, 53.6 mm2; synthesis 1,015 s and 9.5 GB, timing step 2,169 s and 14.0 GB, pinned to two cores while two layouts, testbench runs and proofs loaded the machine; `clk` setup +0.663 slow, +3.279 fast; `trc_clk` setup +8.332 slow, +9.543 fast, port pins against `trc_clk_out` +1.407 slow, +1.574 fast; `tck` setup +9.485 slow, +10.030 fast; release of the debug reset (recovery and removal) setup +8.801 slow, +9.726 fast, hold +0.571 slow, +0.237 fast; TAP request payload and toggle (`tck` to `clk`) +9.791 slow, +10.154 fast, response (`clk` to `tck`) +9.485 slow, +10.030 fast; hold +0.288 slow, +0.123 fast on `tck` and `trc_clk`, and -0.434 slow, -0.152 fast on `clk`, the ten worst paths at each corner all at the trace buffer macros' data inputs (ideal clock before placement) | `make synth` |
+| Port slice, full size | no negative slack | 212,742 cells, 21,427 flops; synthesis 328 s and 0.54 GB, timing step 72 s; setup +1.908 slow, +2.771 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +5.984 slow, +6.516 fast, hold +0.708 slow, +0.466 fast. `make synth UNIT=encoder`: 9,162 cells, 1,246 flops, setup +1.316 slow, +4.576 fast, hold +0.360 slow, +0.180 fast | `make synth UNIT=port_slice` |
+| Funnel, full size | no negative slack | 197,670 cells, 21,090 flops; synthesis 250 s and 0.65 GB, timing step 101 s; setup +0.757 slow, +4.330 fast; hold +0.321 slow, +0.136 fast; release of the debug reset setup +5.984 slow, +6.516 fast, hold +1.025 slow, +0.603 fast. The worst paths run from `snk_ready` (3.5 ns input delay) through the start decision into the low byte of a source's FN_LOSS or FN_SEC_DROP counter | `make synth UNIT=funnel` |
 | Sink with both macros and the trace port | no negative slack | 9,090 cells and 2 macros, 1,540 flops; `clk` setup +0.490 slow, +5.179 fast; `trc_clk` setup +8.379 slow, +9.561 fast; port pins against `trc_clk_out` +1.424 slow, +1.582 fast; release of the debug reset setup +6.192 slow, +6.607 fast, hold +0.574 slow, +0.238 fast; hold +0.288 slow, +0.123 fast on `trc_clk`, and -0.434 slow, -0.152 fast on `clk` at the macros' data inputs only | `make synth UNIT=sink` |
 | Monitor, full size | no negative slack | 168,627 cells, 14,287 flops; setup +2.166 slow, +6.053 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +6.016 slow, +6.530 fast, hold +0.873 slow, +0.538 fast | `make synth UNIT=monitor` |
 | Register block with TAP, full size | no negative slack | 1,749 cells, 477 flops; `clk` setup +5.854 slow, +6.468 fast; `tck` setup +9.485 slow, +10.030 fast; TAP request +9.791 slow, +10.154 fast, response +9.485 slow, +10.030 fast; release of the debug reset setup +9.338 slow, +9.954 fast, hold +0.571 slow, +0.237 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=regs` |
-| Stop network with timestamp and trigger sequencer, full size | no negative slack | 7,937 cells, 1,122 flops (the sequencer 4,731 cells and 737 flops); setup +4.648 slow, +5.954 fast; hold +0.288 slow, +0.123 fast | `make synth UNIT=stop` |
+| Stop network with timestamp and trigger sequencer, full size | no negative slack | 7,937 cells, 1,122 flops (the sequencer 4,731 cells and 737 flops); setup +4.648 slow, +5.954 fast; hold +0.288 slow, +0.123 fast; release of the debug reset setup +9.338 slow, +9.956 fast, hold +0.707 slow, +0.295 fast | `make synth UNIT=stop` |
 | Register block with TAP, two ports, routed | every net routed, no DRC, no negative slack | 2,139 cells, 2,354 nets all routed, 0 DRC; setup +5.215 slow, +6.267 fast; hold +0.200 slow, +0.154 fast; TAP request +9.642 slow, +10.095 fast, response +9.403 slow, +10.004 fast; release of the debug reset setup +7.712 slow, +9.312 fast, hold +0.533 slow, +0.218 fast | `make pnr UNIT=regs` |
-| Stop network with timestamp and trigger sequencer, two ports, routed | every net routed, no DRC, no negative slack | 4,671 cells, 4,720 nets all routed, 0 DRC; setup +3.067 slow, +5.420 fast; hold +0.130 slow, +0.192 fast | `make pnr UNIT=stop` |
-| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 17,605 cells, 18,026 nets all routed, 0 DRC; setup +0.398 slow, +4.356 fast; hold +0.485 slow, +0.197 fast; release of the debug reset setup +4.429 slow, +5.965 fast, hold +0.700 slow, +0.398 fast | `make pnr UNIT=funnel` |
+| Stop network with timestamp and trigger sequencer, two ports, routed | every net routed, no DRC, no negative slack | 4,671 cells, 4,720 nets all routed, 0 DRC; setup +3.067 slow, +5.420 fast; hold +0.130 slow, +0.192 fast; release of the debug reset setup +7.630 slow, +9.318 fast, hold +0.566 slow, +0.227 fast | `make pnr UNIT=stop` |
+| Funnel, two sources, routed | every net routed, no DRC, no negative slack | 17,562 cells, 17,983 nets all routed, 0 DRC; setup +0.785 slow, +4.558 fast; hold +0.461 slow, +0.191 fast; release of the debug reset setup +4.578 slow, +6.037 fast, hold +0.945 slow, +0.502 fast | `make pnr UNIT=funnel` |
 | Sink with both macros and the trace port, routed, `clk` and `trc_clk` | every net routed, no DRC, no negative slack | 13,432 cells and 2 macros, 13,643 nets all routed, 0 DRC; setup +0.404 slow, +1.445 fast (the fast corner's worst path is a trace pin against `trc_clk_out`); hold +0.250 slow, +0.126 fast; release of the debug reset setup +4.537 slow, +5.996 fast, hold +0.760 slow, +0.314 fast | `make pnr UNIT=sink` |
 | Shell, full size, routed | every net routed, no DRC, no negative slack | 528 cells, 550 nets all routed, 0 DRC; setup +1.123 slow, +2.501 fast; hold +0.248 slow, +0.192 fast; reset release setup +5.812 slow, +6.490 fast, hold +0.566 slow, +0.387 fast. `make synth UNIT=shell`: 468 cells, 55 flops, setup +1.979 slow, +2.805 fast | `make pnr UNIT=shell` |
-| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,971 cells, 12,467 nets all routed, 0 DRC; setup +0.638 slow, +4.452 fast; hold +0.171 slow, +0.191 fast; release of the debug reset setup +4.586 slow, +6.014 fast, hold +0.896 slow, +0.502 fast | `make pnr UNIT=encoder` |
+| Trace encoder, full size, routed | every net routed, no DRC, no negative slack | 11,930 cells, 12,411 nets all routed, 0 DRC; setup +0.684 slow, +4.458 fast; hold +0.133 slow, +0.190 fast; release of the debug reset setup +4.613 slow, +6.048 fast, hold +0.999 slow, +0.514 fast | `make pnr UNIT=encoder` |
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 10,849 cells, 11,361 nets all routed, 0 DRC; setup +2.357 slow, +5.154 fast; hold +0.474 slow, +0.197 fast; release of the debug reset setup +4.247 slow, +5.896 fast, hold +0.720 slow, +0.408 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,548 cells, 26,022 nets all routed, 0 DRC; setup +0.310 slow, +4.105 fast; hold +0.409 slow, +0.171 fast; release of the debug reset setup +5.066 slow, +6.251 fast, hold +0.439 slow, +0.291 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 64,400 cells, 65,272 nets all routed, 0 DRC; setup +0.429 slow, +5.032 fast; hold +0.247 slow, +0.123 fast; release of the debug reset setup +3.782 slow, +5.648 fast, hold +1.036 slow, +0.544 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
@@ -213,17 +213,13 @@ after 1.1 with the trigger sequencer. Since then the RTL has gained the
 read-out of network interface state while stopped and two fixes: a beat
 step no longer takes a first W beat whose AW has not passed, and a record
 that the funnel drops gives back the loss count it carried
-(`fn_drop_loss`), so the TAIL counts of a port add up to FN_LOSS. The
-constraints now time the release of the synchronized debug reset in every
-unit and the TAP's payload crossing. The unit layouts and syntheses in the
-tables, the whole-block synthesis, `make gates`, `make model`,
-`make regress` and `.ci/run` on two cores ran on the current RTL and
-constraints, except the stop network's layout and synthesis, which are
-older. The constraint changes leave that unit's own constraints as they
-were, because its debug reset pins stay raw inputs and it has no TAP. Release
-1.3 is not stated, because `make synth UNIT=funnel` misses setup by
-0.533 ns at the slow corner on the unit's input budget (see the known
-issues).
+(`fn_drop_loss`, two cycles after the drop), so the TAIL counts of a port
+add up to FN_LOSS. The constraints now time the release of the
+synchronized debug reset in every unit and the TAP's payload crossing.
+Every figure of the synthesis and layout tables, `make gates`,
+`make regress` and `.ci/run` ran on the current RTL and constraints;
+`make model` ran on the current shell, which these changes left alone.
+These changes are not yet a named release.
 
 ## Known issues
 
@@ -239,8 +235,6 @@ the old session into the new statistics; a VALID raised during a step is
 judged by the step properties only through its handshakes; and the hold
 slack before placement is negative at the trace buffer macros' inputs until
 the layout's hold repair. `.ci/run` took 54 minutes on two cores, close to
-its 60-minute limit. `make synth UNIT=funnel` misses setup by 0.533 ns at
-the slow corner on the unit's input budget, while the whole block and the
-funnel's layout meet timing. The read-out does not
+its 60-minute limit. The read-out does not
 show the untracked tail of the W order or how many untracked commands stand
 ahead of an entry, and `NI_CHANGE` wraps after 2^32 cycles with handshakes.
