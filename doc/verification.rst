@@ -648,9 +648,9 @@ the five ``loss_*`` tests measure the bound on loss reporting. Every seed
 of a row has its line in ``top.tests``. ``make test`` runs the seeds in the
 third column, and the other lines end in ``regress``, so ``make regress``
 repeats the whole measurement. The figures below come from one
-``make regress`` run on the design before the step-pick and loss
-give-back fixes, each run with the model check: 5,360 s on four cores
-(``JOBS=4``), 664 runs passed and none failed. The table gives the worst figure
+``make regress`` run of the current design, each run with the model
+check: 2,148 s with ``JOBS=6`` on six cores shared with a gate-level run,
+699 runs passed and none failed. The table gives the worst figure
 over those seeds, as printed by the bench (stop latency, passthrough,
 stream throughput) or by ``nd_check.py`` (sequenced stops, fairness and
 share).
@@ -679,9 +679,9 @@ share).
      - 1 to 12
      - 1
      - 4 to 6 cycles over the 113 sequenced stops that withheld a
-       handshake. A stop whose last stage a port's match completed takes
-       6 cycles, and one that a halt input or the pin completed takes 4
-       from the logged change, as their own stops do
+       handshake. ``nd_check.py`` prints only the range for each seed, so
+       the latency by cause (a port's match, or a halt input or the pin)
+       cannot be read from this ``make regress`` run
      - as a filter stop
    * - ``passthrough``
      - 1 to 3
@@ -743,12 +743,14 @@ share).
        ``loss_fnreset``, ``loss_dbgreset``
      - 1 to 3
      - 1
-     - 212 standalone loss records within the bound of the specification.
-       The quiet port's record came 651 to 928 cycles after its last
-       completion with the sink running, 3,576 to 3,957 with the sink
-       frozen and restarted, 4,469 to 4,571 with the memory port stalled
-       and released. 4 records after a functional reset are checked for
-       their count only
+     - standalone loss records within the bound of the specification
+       wherever the model could apply it. The quiet port's record came 651
+       to 928 cycles after its last completion with the sink running, 3,576
+       to 3,957 with the sink frozen and restarted, 4,469 to 4,571 with the
+       memory port stalled and released. Records after a functional reset
+       are checked for their count only. A passing test prints neither the
+       number of standalone loss records nor the number after a functional
+       reset, so neither count can be read from this ``make regress`` run
      - the bound
 
 CI runs one seed of every top-level test, because a system bench run takes

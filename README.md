@@ -136,19 +136,19 @@ for `fairness_weights` (12) and `fairness_mem` (5), 95 top-level runs in
 all. The other seeds that the tables quote are lines of
 `dv/tests/cases/top.tests` that end in `regress` and run in `make regress`
 (221 lines). The figures of the next table come from one `make regress`
-run on the design before the step-pick and loss give-back fixes: 5,360 s
-on four cores, 664 passed, 0 failed, no known failure.
+run of the current design with `JOBS=6` on six cores shared with a
+gate-level run: 2,148 s, 699 passed, 0 failed, no known failure.
 
 | Figure | Target | Measured, worst over all seeds | Make target (test) |
 |---|---|---|---|
 | Filter match to withheld handshake | at most 6 cycles, same cycle on all 16 ports | 6 cycles on every port for every stop (12 seeds, 12 stops each), also 6 with the funnel full and the sink's memory stalled (2 seeds) | `make test` (`top/stop_latency` seed 1, `top/stop_funnel_full` seed 1), `make regress` (the other seeds) |
-| Sequenced stop, from the match that completes the last stage | as a filter stop: 6 cycles, same cycle on all 16 ports | 6 cycles on every enabled port for every stop whose last stage a port's match completed, and 4 cycles from the logged change for those a halt input or the pin completed, the same as those inputs' own stops (12 seeds, 113 sequenced stops that withheld a handshake, 4 to 6 cycles, each checked by the model on every port) | `make test` (`top/seq_random` seed 1), `make regress` (seeds 2 to 12) |
+| Sequenced stop, from the match that completes the last stage | as a filter stop: 6 cycles, same cycle on all 16 ports | 4 to 6 cycles (12 seeds, 113 sequenced stops that withheld a handshake, each checked by the model on every port). The model prints only the range for each seed, so the latency by cause (a port's match, or a halt input or the pin) cannot be read from this `make regress` run | `make test` (`top/seq_random` seed 1), `make regress` (seeds 2 to 12) |
 | Handshakes with stops disabled | identical to a wire over 100,000 cycles | identical every cycle on all 16 ports (3 seeds, 100,064 cycles and at least 1,921,663 handshakes each) | `make test` (`top/passthrough` seed 1), `make regress` (seeds 2 and 3) |
 | Funnel fairness, 16 saturated sources | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 1.77 %, and transaction records alone give the same worst figure in every test: 0.69 % with equal weights (at least 135 records per source and window), 1.77 % with weights 1 to 4 (a weight-1 source with 54 records against 55.0), 1.42 % in memory mode at equal weights (at least 63 records) and 0.69 % with every initiator sending to every target and random READY delays (`fairness_mesh`, no funnel FIFO empty in any measured cycle). No loss record was delivered in a measured window | `make test` (`top/fairness_equal` seed 1, `top/fairness_weights` seed 12, `top/fairness_mem` seed 5, `top/fairness_mesh` seed 1), `make regress` (the other seeds) |
 | Sink share of memory-port cycles | at most the share (25 % default) in any 1,024-cycle window | at most 256 W beats in any sliding window at the default share (12 seeds), 500 at share 500 and 100 at share 100 (6 seeds each), each run with three long memory stalls | `make test` (`top/sink_share_default` seed 1, `top/sink_share_other` seeds 1 and 2), `make regress` (the other seeds) |
 | Trace port throughput, every width | one word every 64/W `trc_clk` cycles, no idle transfer while words are staged | 64.00, 32.00, 16.00, 8.00 and 4.00 `trc_clk` cycles per word at W = 1, 2, 4, 8 and 16, each over 2,560 cycles with the RAM holding at least 35 staged words at both ends of the window, and 0 idle transfers (seed 1) | `make test` (`top/stream_throughput`) |
 | Stream fairness, 16 saturated sources, W = 16, `trc_clk` equal to `clk`, equal weights | within 5 % of the weight share of all delivered records, loss records included, in every 8,192-cycle window | no seed of 12 is worse than 2.76 % on all records and on transaction records alone (at least 33 records per source and window), also with every initiator sending to every target and random READY delays (`fairness_mesh_stream`, no funnel FIFO empty in any measured cycle) | `make test` (`top/fairness_stream` seed 1, `top/fairness_mesh_stream` seed 1), `make regress` (seeds 2 to 12) |
-| Loss count reported after its source goes idle | the specification's bound: the standalone loss record is built in cycle max(c + 17, e), and the FIFO drains within 32 × (sum of weights) words of the sink | 212 standalone loss records within the bound (15 runs, 16 ports each), among them one per run from a port that went quiet after overflowing, built 651 to 928 cycles after its last completion with the sink running, 3,576 to 3,957 with the sink frozen after a trigger and then restarted, and 4,469 to 4,571 with the memory port stalled and then released; 4 records after a functional reset are checked for their count but not the bound. Records delivered plus losses counted equal records offered on every port | `make test` (`top/loss_idle`, `loss_frozen`, `loss_mem_stall`, `loss_fnreset`, `loss_dbgreset` seed 1), `make regress` (seeds 2 and 3) |
+| Loss count reported after its source goes idle | the specification's bound: the standalone loss record is built in cycle max(c + 17, e), and the FIFO drains within 32 × (sum of weights) words of the sink | standalone loss records within the bound wherever the model could apply it (15 runs, 16 ports each), among them one per run from a port that went quiet after overflowing, built 651 to 928 cycles after its last completion with the sink running, 3,576 to 3,957 with the sink frozen after a trigger and then restarted, and 4,469 to 4,571 with the memory port stalled and then released. Records after a functional reset are checked for their count but not the bound. A passing test prints neither how many standalone loss records there were nor how many came after a functional reset, so these counts cannot be read from this `make regress` run. Records delivered plus losses counted equal records offered on every port | `make test` (`top/loss_idle`, `loss_frozen`, `loss_mem_stall`, `loss_fnreset`, `loss_dbgreset` seed 1), `make regress` (seeds 2 and 3) |
 | Network interface read-out while stopped | every capture as the reference model predicts it from the port logs; in a stopped fabric every transaction open at an initiator port is open at a target port, withheld at a target shell or in a NoC queue, and every NoC queue head towards a stopped target reads as withheld | 12 tests on seeds 1 to 3, every capture checked by the model. Whole fabric (`ni_walk_all`): all 16 ports walked, 10 to 19 NoC queue heads read as withheld, the held target with 60 open and UNTRACKED_OPEN 23 or 24, every initiator transaction accounted for. A walk while beats pass saw `NI_CHANGE` move by 54 to 212 and the repeated walk agreed (`ni_walk_moving`); 24 captures of open 256-beat reads while a beat returned every cycle (`ni_long_read`); `NI_CHANGE` moved exactly once across a functional reset (`ni_fn_reset`); both secure cases of the review hid the data (`ni_secure`) | `make test` (`top/ni_*` seed 1), `make regress` (seeds 2 and 3) |
 
 The fairness tests check every window twice, over all delivered records
