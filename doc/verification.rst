@@ -1775,13 +1775,10 @@ the proof of the port registers under "Network interface read-out".
 Proof results
 ~~~~~~~~~~~~~
 
-In the last CI run on six cores, before the funnel tasks were split and the
-counter tasks added, all 28 tasks passed and ``make formal`` took 435 s
-beside ``make test`` (795 s in the last two-core run, before the loss-count
-invariants). On the current tree all 32 tasks passed in one run of
-``run.sh`` with ``FORMAL_JOBS=1`` on one core shared with another job
-(``taskset -c 2``), which took 747 s. There the funnel tasks took 2, 93,
-92, 26, 1, 5 and 2 s in the order of the table. The table lists the tasks in the order in which
+In the two-core CI run of the current tree (see the README's CI time row)
+all 32 tasks passed and ``make formal`` took 1,686 s beside ``make test``.
+There the funnel tasks took 6, 205, 167, 175, 2, 11 and 3 s in the order of
+the table. The table lists the tasks in the order in which
 ``run.sh`` prints them. The FIFO tasks ``depth1``, ``depth2`` and ``depth3``
 prove the FIFO at 2, 4 and 8 entries, ``depth1_pdr`` at 2 entries with the
 second engine, and ``cover`` runs at 4 entries.
@@ -2353,11 +2350,8 @@ M01 to M132.
    * - line-gone
      - 17 (M16, M23, M29, M38, M103 to M114, M117)
 
-The last full run of ``make mutants`` was the two-core CI run before the
-timing change of the loss give-back. It took 1,029 s and reported 102
-passed and 0 failed. That change touched only the funnel and the encoder,
-so afterwards we ran only their rows again (see the give-back table below).
-The rows of the other units were not run again.
+In the two-core CI run of the current tree ``make mutants`` ran every
+counted row and took 1,157 s, with 106 passed and 0 failed.
 
 The rows come from thirteen draws and a few rows set outside them. A draw
 with ``--since`` takes its lines only from those of ``rtl/*.v`` that
@@ -2791,7 +2785,7 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 These figures come from ``make coverage`` in the two-core CI run of the
-current tree, over the data of its ``make test``: 474 passing runs of the
+current tree, over the data of its ``make test``: 477 passing runs of the
 unit testbenches, the OpenOCD bench and the system bench with every unit
 checker bound, and no failing run. The port registers, the monitor's table
 and the shell reach all of their lines and branches.
@@ -2799,14 +2793,14 @@ and the shell reach all of their lines and branches.
 ==================================  ===========  =====  =======
 Measure                             Covered      Total  Percent
 ==================================  ===========  =====  =======
-lines of ``rtl/*.v``                2,393        2,397  99.8 %
-branches of ``rtl/*.v``             1,096        1,112  98.6 %
+lines of ``rtl/*.v``                2,403        2,407  99.8 %
+branches of ``rtl/*.v``             1,098        1,114  98.6 %
 cover points in bound checkers      105          105
 ==================================  ===========  =====  =======
 
 In the same run every file was at 90 % or more of its lines and branches,
 the lowest being ``nd_tap.v`` with 90.7 % of its branches, and the system
-bench alone reached 98.8 % of the lines and 95.1 % of the branches. The
+bench alone reached 98.8 % of the lines and 95.0 % of the branches. The
 points below were not reached. They can be reached by design, so none is
 excluded.
 
@@ -2827,7 +2821,7 @@ excluded.
        strobed.
    * - ``nd_trace_port_out.v`` 111
      - A width code above 4 loaded into the port's width copy.
-   * - ``nd_port_monitor.v`` 704, ``nd_trace_funnel.v`` 512-513,
+   * - ``nd_port_monitor.v`` 704, ``nd_trace_funnel.v`` 527-528,
        ``nd_trace_port.v`` 193, ``nd_trace_sink.v`` 438
      - Saturation of the untracked, funnel, held-word and sink word
        counters, which needs a very long run or a counter forced close to

@@ -164,14 +164,14 @@ Closure checks:
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (2,393 of 2,397), 98.6 % of branches (1,096 of 1,112), 105 of 105 cover points of the bound checkers, over the 474 passing runs with coverage of `make test` in the two-core CI run (`make coverage` 107 passed, 0 failed). The lines not reached are the TAP's Pause-IR path, one encoder queue case and the saturation of the funnel counters, which the funnel's `counter` proof covers | `make coverage` |
+| RTL line and branch coverage, cover points | 90 %, every cover point hit | 99.8 % of lines (2,403 of 2,407), 98.6 % of branches (1,098 of 1,114), 105 of 105 cover points of the bound checkers, over the 477 passing runs with coverage of `make test` in the two-core CI run (`make coverage` 107 passed, 0 failed). The lines not reached are the TAP's Pause-IR path, one encoder queue case and the saturation of the funnel counters, which the funnel's `counter` proof covers | `make coverage` |
 | Shell proofs | proven | handshake, completion, stop, coupling and step properties proven (abc pdr) at two ports and four outstanding, the stop task also for every VALID a stopped shell raises downstream, the step task also that a beat step passes a W beat ahead of its AW only as the first beat of an AW raised and withheld | `make formal` |
-| Funnel proofs | proven | service bound, record accounting and the balance of loss counts (offered = started towards the sink + given back on `fn_drop_loss` + held) proven by k-induction at depth 1 with two sources, four-word FIFOs and the product's 29-bit loss counts (`as_carry` per source with bitwuzla, 80 to 100 s each), and the step of every FN_LOSS, FN_RECORDS and FN_SEC_DROP counter against a 33-bit saturating sum, saturated values included | `make formal` |
+| Funnel proofs | proven | service bound, record accounting and the balance of loss counts (offered = started towards the sink + given back on `fn_drop_loss` + on its way back + held) proven by k-induction at depth 1 with two sources, four-word FIFOs and the product's 29-bit loss counts, with `fn_drop_loss` two cycles after the drop and no count on its way back while `fn_idle` is high, and the step of every FN_LOSS, FN_RECORDS and FN_SEC_DROP counter against a 33-bit saturating sum, saturated values included; the longest funnel task took 205 s in the two-core CI run | `make formal` |
 | Trigger sequencer proofs | proven | at most one stage change per cycle, never past the last stage and register refusal proven by abc pdr; the last stage fires at most once per arming (abc pdr); completion only with a selected event and its count reached, timeout exactly TIMEOUT timed cycles after the last entry or restart, and actions, status and done time against a cycle model, proven by k-induction of length 10 with strengthening invariants; two ports, two halt inputs, COUNT below 4 and TIMEOUT below 8 | `make formal` |
 | Trace port FIFO proof | proven | every word written leaves exactly once, in order and unchanged, no push while full and no pop while empty, with two free clocks and free resets: unbounded by k-induction of length 4 with strengthening invariants at 2, 4 and 8 entries, and by abc pdr at 2 entries | `make formal` |
 | Read-out access and secure rules proof | proven | `nd_port_regs` alone with a free register bus, shell status, enables, withheld bits, payloads and capture: an `NI_*` access is answered exactly when the port was stopped with `dbg_en` high in its request cycle, a refused one returns zero and changes nothing, only an accepted `NI_INDEX` write captures, and secure addresses, strobes and data read zero without `sec_dbg_en`; four tasks proven by abc pdr and a cover task (smtbmc, depth 12) that reaches an answered and a refused access, a capture with all three requests withheld and secure words shown and hidden, each task under 20 s alone; four deliberate test bugs in copies of the RTL each fail their task | `make formal` |
 | Mutants | every mutant killed, at most two waived | M101 is killed by `shell/beat_step_w_before_aw`. M102, M115, M116 and M118 to M132 lie on the loss give-back and are killed by the funnel and encoder checkers and benches (`funnel/drop_loss`, `funnel/drop_idle`, `encoder/drop_loss`). M87 to M100 are the read-out's rows. In all, 106 rows killed, 7 proven equivalent (M27, M43, M50, M55, M65, M84, M91), 2 waived (M24, M34) and 17 line-gone (M16, M23, M29, M38, M103 to M114, M117), as in `doc/verification.rst`; four planted faults (P01 to P04 in `dv/mutants/planted.tsv`) make a stopped shell raise ARVALID or AWVALID downstream, and the shell bench, the system bench's checkers and the model each catch them | `make mutants` |
-| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 3,225 s (54 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, while `make regress`, `make gates` and model checks ran on the other six cores: `make test` 2,188 s (475 passed, 0 failed), `make coverage` 4 s, `make mutants` 1,029 s (102 passed), and beside them `make formal` 1,669 s (32 proofs), lint 260 s and elab 418 s; 718 passed, 0 failed. On eight cores (`JOBS=8`, fresh clone, empty HOME, nothing else running) the current tree took 988 s (16 minutes): `make test` 724 s, `make coverage` 5 s, `make mutants` 257 s, and beside them `make formal` 388 s, lint 56 s and elab 89 s; 718 passed, 0 failed | `.ci/run` |
+| CI time | within 120 minutes, 60 minutes on two cores and near half an hour on eight | 3,448 s (57 minutes) on a fresh clone with an empty HOME under `taskset -c 0,1` and `JOBS=2`, with nothing else running after its first 22 minutes (a gate-level run shared the machine until then): `make test` 2,285 s (478 passed, 0 failed), `make coverage` 3 s, `make mutants` 1,157 s (106 passed), and beside them `make formal` 1,686 s (32 proofs), lint 234 s and elab 320 s; 725 passed, 0 failed. Not measured on eight cores for this tree | `.ci/run` |
 | Shell protocol model | no violation, no hang | pass, 368,964 and 221,586 states | `make model` |
 
 Implementation on IHP SG13G2. `make synth` maps a unit or the whole block
@@ -201,7 +201,7 @@ Slack is in ns.
 | Port registers, full size, routed | every net routed, no DRC, no negative slack | 10,849 cells, 11,361 nets all routed, 0 DRC; setup +2.357 slow, +5.154 fast; hold +0.474 slow, +0.197 fast; release of the debug reset setup +4.247 slow, +5.896 fast, hold +0.720 slow, +0.408 fast | `make pnr UNIT=port_regs` |
 | Event unit, full size, routed | every net routed, no DRC, no negative slack | 25,548 cells, 26,022 nets all routed, 0 DRC; setup +0.310 slow, +4.105 fast; hold +0.409 slow, +0.171 fast; release of the debug reset setup +5.066 slow, +6.251 fast, hold +0.439 slow, +0.291 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), because the platform's Metal2 tracks lie off that grid | `make pnr UNIT=event` |
 | Monitor, four outstanding, 16-beat early write buffer, routed | every net routed, no DRC, no negative slack | 64,400 cells, 65,272 nets all routed, 0 DRC; setup +0.429 slow, +5.032 fast; hold +0.247 slow, +0.123 fast; release of the debug reset setup +3.782 slow, +5.648 fast, hold +1.036 slow, +0.544 fast. Routed on tracks of the cell site grid with cell padding (`syn/config.mk`), as the event unit; on the platform's tracks detailed routing had ended its first pass with 49,599 violations | `make pnr UNIT=monitor` |
-| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 234,247 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 55 of 55 pass on the SRAM macro model; synthesis 249 s | `make gates` |
+| Top level at the laid-out size (two ports, four outstanding, 16-beat early write buffer), synthesized, not laid out | passes a top-level test, control outputs known after reset from X | 236,853 cells; `stop_latency` and `e2e_trace` pass on seeds 1 and 2; every control output known 68 cycles after reset from X; sink tests 55 of 55 pass on the SRAM macro model; synthesis 202 s | `make gates` |
 
 The hold slack before placement is negative only at the data inputs of the
 trace buffer macros, whose hold time is 0.87 ns at the slow corner, because
@@ -234,7 +234,7 @@ and a late fall can send one extra sync record and let one completion of
 the old session into the new statistics; a VALID raised during a step is
 judged by the step properties only through its handshakes; and the hold
 slack before placement is negative at the trace buffer macros' inputs until
-the layout's hold repair. `.ci/run` took 54 minutes on two cores, close to
+the layout's hold repair. `.ci/run` took 57 minutes on two cores, close to
 its 60-minute limit. The read-out does not
 show the untracked tail of the W order or how many untracked commands stand
 ahead of an entry, and `NI_CHANGE` wraps after 2^32 cycles with handshakes.
